@@ -1,0 +1,109 @@
+=======================
+Rosalind-PPE design
+=======================
+
+The block is one pipeline behind a skid FIFO. Everything behind the FIFO
+read side advances only in unstalled cycles (``advance`` high), so every
+timing below counts unstalled cycles. The shared widths, codes and
+structures are in ``rtl/rpe_pkg.sv``, and units meet through the
+interfaces listed below.
+
+::
+
+   s_axis -> rpe_ingress ---------------------------------------------+
+             normalise, skid FIFO, head capture, epoch stamp, root     |
+                 | head_if_0           | head_if_1                   beat_if
+                 v                     v                               |
+              rpe_lane 0            rpe_lane 1                         |
+              12 x rpe_parse_stage, extract, assemble                  |
+                 |  ^ match_if_0       |  ^ match_if_1                 |
+                 |  +-- rpe_match_bank (12 x rpe_xmatch) --+           |
+                 | lane_out_0          | lane_out_1                    v
+                 +---------------------+-------------------------> rpe_egress -> m_axis
+   s_axil -> rpe_cfg -- tbl_if --> rpe_match_bank
+                    -- prof_if --> roots to rpe_ingress, profiles to the lanes
+                    -- epoch_if <-> admissions and departures
+
+Units and interfaces
+====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - interface
+     - contents and timing
+   * - ``rpe_beat_if``
+     - one ``beat_t`` from the FIFO read side to the payload delay line. In
+       every unstalled cycle it carries the beat that enters the delay line
+       (``valid`` low for a bubble). The start beat of a packet admitted in
+       cycle w is on it in cycle w.
+   * - ``rpe_head_if``
+     - one ``head_t`` per lane: window, window length and flags, port, the
+       stamped epoch and the root entry. A packet admitted in cycle w is on
+       it in cycle w + 2 (``LAT_HEAD``).
+   * - ``rpe_lane_out_if``
+     - one ``lane_out_t`` per lane: metadata block and status word, in cycle
+       w + 2 + 47 (``LAT_LANE``). Held while ``advance`` is low.
+   * - ``rpe_match_if``
+     - per lane, one ``match_req_t`` and one ``match_rsp_t`` per stage.
+       Compare request (node, key, epoch) in stage cycle 2 with the hit and
+       index returned in the same cycle. Action read by index in stage
+       cycle 3 with the action returned in the same cycle.
+   * - ``rpe_tbl_if``
+     - match table write (one cycle, whole stored entry) and read by stage
+       and index, from ``rpe_cfg`` to ``rpe_match_bank``.
+   * - ``rpe_prof_if``
+     - root entries and flag and TLV profiles, held in flip-flops in
+       ``rpe_cfg``, with their tags.
+   * - ``rpe_epoch_if``
+     - the epoch that governs admissions in this cycle, admission pulses
+       with the stamped epoch, and departure pulses from the lane outputs.
+
+Pipeline
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - step
+     - cycles
+     - unit
+   * - FIFO read of the start beat
+     - w - 1
+     - ``rpe_ingress``
+   * - window close, epoch stamp
+     - w
+     - ``rpe_ingress``
+   * - root lookup
+     - w + 1
+     - ``rpe_ingress``
+   * - twelve stages of three cycles
+     - w + 2 to w + 37
+     - ``rpe_parse_stage``
+   * - TLV engines and extraction
+     - w + 38 to w + 45
+     - ``rpe_lane``
+   * - assembly and status
+     - w + 46 to w + 48
+     - ``rpe_md_assemble``
+   * - alignment and output register
+     - w + 49, w + 50
+     - ``rpe_egress``
+   * - start beat and metadata on ``m_axis``
+     - w + 51
+     - ``rpe_egress``
+
+A parse stage takes a ``slot_t`` in cycle t and hands it on in cycle t + 3.
+Its cycles are: the 64-byte header view at the cursor and the shift count
+of the length mask; the length function, flag presence and prefix sums,
+key, compare, conditions and counter operation; the bound checks,
+exception resolution, action read, cursor advance and the node's records.
+A slot whose walk has ended passes through unchanged. Stage k writes only
+``records[k]`` and ``regions[k]``.
+
+The payload delay line is 51 cycles from ``beat_if`` to the output
+register. It is one write and one read per unstalled cycle into SRAM
+(``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops beside
+it.

@@ -1,0 +1,919 @@
+=========================
+Rosalind-PPE interface
+=========================
+
+Rosalind-PPE parses the head of every received packet against a parse graph
+loaded through its register port and emits a 128-byte metadata block and a
+status word beside the packet's first segment. The packet itself passes
+through unchanged, delayed by a fixed number of unstalled cycles. This
+document specifies what is seen at the ports and registers. The parse
+semantics follow the kernel parser described in *Parsing and parser
+fundamentals* (sections "Mechanics of a parser", "Parameterized functions",
+"Features in CPL" and "Metadata").
+
+One clock (``clk``, 384 MHz) runs the whole block, including both stream
+ports and the register port. One synchronous active-low reset (``rst_n``)
+covers it.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, every port is sampled on its rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - receive beat valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - high whenever the block is out of reset
+   * - ``s_axis_tdata``
+     - in
+     - 2048
+     - segment 0 is bytes 0 to 127, segment 1 bytes 128 to 255, byte 0 in bits 7:0
+   * - ``s_axis_tsop``
+     - in
+     - 2
+     - bit s: segment s starts a packet
+   * - ``s_axis_teop``
+     - in
+     - 2
+     - bit s: segment s ends a packet
+   * - ``s_axis_tcount``
+     - in
+     - 16
+     - bits 8s+7:8s: bytes used in segment s, 1 to 128, meaningful with its end
+   * - ``s_axis_terr``
+     - in
+     - 2
+     - bit s: MAC error, meaningful with the end in segment s
+   * - ``s_axis_tport``
+     - in
+     - 8
+     - bits 4s+3:4s: receive port, meaningful with the start in segment s
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - transmit beat valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - transmit ready, see `Backpressure`_
+   * - ``m_axis_tdata``
+     - out
+     - 2048
+     - as ``s_axis_tdata``
+   * - ``m_axis_tsop``, ``m_axis_teop``
+     - out
+     - 2, 2
+     - as on the receive port, after normalisation
+   * - ``m_axis_tcount``, ``m_axis_terr``, ``m_axis_tport``
+     - out
+     - 16, 2, 8
+     - as on the receive port, after normalisation
+   * - ``m_axis_ttrunc``
+     - out
+     - 2
+     - bit s: segment s ends a packet that was truncated
+   * - ``m_axis_tmeta``
+     - out
+     - 2048
+     - bits 1024s+1023:1024s: metadata block of the packet starting in segment s
+   * - ``m_axis_tstatus``
+     - out
+     - 640
+     - bits 320s+319:320s: status word of the packet starting in segment s
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data: ``awvalid``, ``awready``,
+       ``awaddr``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``,
+       ``bready``, ``bresp``, ``arvalid``, ``arready``, ``araddr``,
+       ``rvalid``, ``rready``, ``rdata``, ``rresp``
+   * - ``irq``
+     - out
+     - 1
+     - level, parity error status bit and its enable
+
+The top-level parameters are ``SKID_DEPTH`` (64) and ``HOLD_WAIT`` (16).
+
+Receive stream
+==============
+
+A beat carries two 128-byte segments. A packet always starts at byte 0 of a
+segment, so one segment holds bytes of one packet only and one beat starts
+at most two packets. A segment with ``tsop`` set starts a packet, and every
+later segment up to and including the one with ``teop`` set belongs to it.
+A segment that belongs to no packet is idle and its data is ignored. Whole
+beats may be idle (``s_axis_tvalid`` low) inside a packet. A count of 0 or
+above 128 is taken as 128. ``s_axis_tready`` is high in every cycle out of
+reset, because the MAC cannot be stalled.
+
+Normalisation
+-------------
+
+Every packet that enters the block leaves it with exactly one start and one
+end. The receive side applies these rules in this order.
+
+1. A valid beat in which no segment belongs to a packet is dropped and
+   counted in ``RX_STRAY``.
+2. A start while a packet is open ends the open packet at its last segment,
+   with the truncated mark, and counts it in ``RX_TRUNCATED``.
+3. When the skid FIFO is full, an arriving beat is dropped whole. A packet
+   that was open before that beat ends at its last written segment with the
+   truncated mark and is counted in ``RX_TRUNCATED``. A packet whose start is
+   in the dropped beat is dropped whole and counted in ``RX_DROPPED``. The
+   remaining segments of both, up to their ends, are dropped.
+4. The newest FIFO entry of a packet that has no end yet is not read out
+   until another beat has been written behind it. When ``HOLD_WAIT`` cycles
+   pass after it was written and no beat has followed, the packet ends at
+   that entry's last segment with the truncated mark, is counted in
+   ``RX_TRUNCATED``, and the rest of it is dropped up to its end.
+
+A truncated packet ends in a segment that held data, so its count is 128
+and its MAC error bit is clear. Two packets are never merged, and the
+segment after a truncation end never continues the truncated packet.
+
+Head window
+-----------
+
+The skid FIFO is read at most once per unstalled cycle. A packet is
+admitted a fixed number of unstalled cycles after its start beat is read,
+the same for both segments. This cycle is called the window close, it is
+the reference point of the latency figure, and every packet has the same
+timing from it on.
+
+The window of a packet that starts in segment 0 is both segments of its
+start beat. The window of a packet that starts in segment 1 is segment 1 of
+its start beat followed by segment 0 of the packet's next beat. Rule 4
+above keeps the start beat in the FIFO until that next beat is present, and
+the next beat is read (or, when it must itself wait, looked at without
+being removed) in the following unstalled cycle. A packet whose start beat
+is released by the ``HOLD_WAIT`` rule has a 128-byte window and the head
+gap flag.
+
+Window bytes past the packet's end read as zero. The window length is the
+number of packet bytes in the window. A packet is held whole when its end
+lies inside the window and it is not truncated. The full-window flag is set
+when the packet extends past the window. The MAC error flag in the status
+word is the MAC error of an end that lies inside the window.
+
+Transmit stream
+===============
+
+Every beat that is written to the skid FIFO leaves on the transmit port
+with its data and its framing after normalisation, in the same order. Beat
+spacing is not preserved. Beats dropped by the normalisation rules do not
+leave. ``m_axis_ttrunc`` is set on the end segment of every truncated
+packet. Bytes past the end of an end segment are passed as received.
+
+In the beat that carries a packet's start segment s, ``m_axis_tmeta`` and
+``m_axis_tstatus`` for segment s hold that packet's metadata block and
+status word. For a segment without a start both are zero.
+
+Backpressure
+------------
+
+The pipeline behind the skid FIFO advances in cycle t when the advance
+enable is high. The enable is the value of
+``m_axis_tready || !m_axis_tvalid`` registered at the end of cycle t-1, and
+it is high in the first cycle after reset. A cycle in which it is high is an
+unstalled cycle. Only a valid transmit beat that is refused freezes the
+pipeline, so an idle output or a receiver that waits for ``tvalid`` before
+raising ``tready`` never deadlocks the block. A two-entry output buffer
+holds the beats already in flight when the enable falls. While the pipeline
+is frozen the receive port keeps accepting beats into the skid FIFO.
+
+Latency
+-------
+
+The latency L is 51 unstalled cycles. For every packet, exactly L unstalled
+cycles pass after its window close cycle w, up to and including the cycle in
+which its start beat is first presented with ``m_axis_tvalid``. With
+``m_axis_tready`` held high this is cycle w + 51. L does not depend on the
+packet, its length, the graph, the epoch or the exception.
+
+Metadata block
+==============
+
+The 128-byte block is a 32-byte base area (bytes 0 to 31) followed by three
+32-byte frames (frame f occupies bytes 32(f+1) to 32(f+1)+31). Byte 0 of the
+block is in bits 7:0 of the packet's segment of ``m_axis_tmeta``. The block
+starts as zeros and the records of the walk are written into it in walk
+order, each node's rules in rule order, so a later record wins byte by byte.
+A frame is selected by the encapsulation depth (see `Encapsulation`_).
+
+Status word
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - bits
+     - field
+     - meaning
+   * - 4:0
+     - exception
+     - exception code, see `Exception codes`_
+   * - 10:5
+     - stop node
+     - node id of the last node the walk processed, 0 for no root
+   * - 14:11
+     - headers
+     - number of nodes that passed all their checks
+   * - 16:15
+     - depth
+     - encapsulation depth at the end of the walk
+   * - 17
+     - epoch
+     - epoch the packet was stamped with
+   * - 21:18
+     - condition code
+     - code of the failing condition, 0 unless the exception is a condition
+   * - 22
+     - truncated
+     - the packet's end inside the window was made by truncation
+   * - 23
+     - MAC error
+     - MAC error of an end inside the window
+   * - 24
+     - head gap
+     - the window holds only segment 1 of the start beat because of ``HOLD_WAIT``
+   * - 25
+     - full window
+     - the packet extends past the window
+   * - 26
+     - parity
+     - a parity error ended the walk
+   * - 27
+     - TLV unparsed
+     - at least one TLV region slot below is valid
+   * - 36:28
+     - stop cursor
+     - window offset of the last node the walk processed
+   * - 45:37
+     - window length
+     - packet bytes in the window, 0 to 256
+   * - 63:46
+     - reserved
+     - zero
+   * - 75:64
+     - region valid
+     - bit k: slot k holds an unparsed TLV region
+   * - 79:76
+     - reserved
+     - zero
+   * - 80+20k+7 : 80+20k
+     - region k offset
+     - window offset of the TLV region of the node at stage k (k = 0 to 11)
+   * - 80+20k+16 : 80+20k+8
+     - region k length
+     - its length in bytes
+   * - 80+20k+19 : 80+20k+17
+     - reserved
+     - zero
+
+Parse semantics
+===============
+
+A walk processes one node per stage, at most twelve. The root node is taken
+from the root table. Each node is described by a node descriptor (see
+`Node descriptor`_), and the descriptor of every next node is the action of
+the transition entry that matched. All multi-byte header fields used for
+keys, conditions and flag words are read in network byte order; the length
+function loads its field in the little-endian host order of the kernel.
+Header bytes at or past window offset 256 read as zero.
+
+Node processing
+---------------
+
+For a node at cursor c, with window length n, the checks run in the order
+below, and the first one that fails ends the walk with its code. A failing
+node writes no record and registers no TLV region. A bound check on an end
+offset e passes when e <= n. When it fails, the code is ``LENGTH`` if the
+packet is held whole and ``TRUNCATED`` otherwise.
+
+1. Parity: a parity error in the descriptor, or in a profile it names, gives
+   ``PARITY``.
+2. Configuration: a flag-field or TLV profile named by the descriptor that
+   is not a member of the packet's epoch gives ``CONFIG``.
+3. Minimum bound: c + ``min_len``.
+4. Length function, when ``len_enable`` is set. A result below ``min_len``
+   gives ``LENGTH`` whatever the window. The base length is the result, or
+   ``min_len`` when the function is off.
+5. Flag fields, when ``flag_enable`` is set: the header length is the base
+   length plus the sizes of the present flags.
+6. Header bound: c + header length.
+7. Conditions 0 then 1: ``CONDITION``, with the failing condition's code.
+8. Counter operation and its limit: ``COUNTER_LIMIT``.
+9. Encapsulation limit: ``ENCAP_LIMIT``.
+
+A node that passes increments the header count, makes its records and
+registers its TLV region. A leaf then ends the walk with ``NONE``.
+Otherwise the next-protocol key is looked up in the stage's transition
+table. A miss ends the walk with ``NO_TRANSITION`` and keeps the node's
+records. A hit when the header count has reached the header limit ends the
+walk with ``HEADER_LIMIT``. Otherwise the walk goes on at the matched
+node, with the cursor advanced by the header length unless the node is an
+overlay node, which leaves the cursor where it was.
+
+The header limit is the root entry's ``header_limit``, where 0 and values
+above 12 mean 12. A hit at the twelfth node therefore always gives
+``HEADER_LIMIT``.
+
+Every field that a node reads at a fixed offset (length field, flags word,
+condition fields, next-protocol key) must lie inside its ``min_len``. The
+driver must keep to this rule, because such fields are read before or
+without any bound check on them.
+
+Length function
+---------------
+
+The length function is F(field_offset, field_len, field_mask, endianswap,
+multiplier, add_length) of the reference's section on parameterized
+functions, with ``len_off``, ``len_bytes``, ``len_mask``, ``len_swap``,
+``len_mult`` and ``len_add``:
+
+1. v = the ``len_bytes`` bytes at c + ``len_off`` as a little-endian number
+   (``len_bytes`` 0 is taken as 1 and 5 to 7 as 4);
+2. v = (v & ``len_mask``) >> (number of trailing zero bits of ``len_mask``,
+   0 when the mask is 0);
+3. when ``len_swap`` is set, the low ``len_bytes`` bytes of v are reversed;
+4. F = v * ``len_mult`` + ``len_add``.
+
+IPv4 is F(0, 1, 0x0f, false, 4, 0), TCP F(12, 1, 0xf0, false, 4, 0), an
+IPv6 extension header F(1, 1, 0xff, false, 8, 8) and Geneve
+F(0, 1, 0x3f, false, 4, 8).
+
+Flag fields
+-----------
+
+A flag-field node names one of eight flag-field profiles. The flags word is
+the 16-bit big-endian value at c + ``word_off``. Flag i (0 to 7) is present
+when it is enabled and ``(word & mask_i) == value_i``. The header length is
+the base length plus ``size_i`` for every present flag. The field of a
+present flag i starts at the base length plus the sizes of the present
+flags below i. For GRE the profile has C (mask 0x8000, size 4), K (0x2000,
+4) and S (0x1000, 4) in that order, so with all three present the key is at
+bytes 8 to 11 and the sequence number at bytes 12 to 15.
+
+Conditions
+----------
+
+Condition k, when enabled, reads the 16-bit big-endian value at
+c + ``offset``. It passes when ``((value & mask) == cond_value)`` differs
+from ``negate``. The first failing condition ends the walk with
+``CONDITION`` and its 4-bit ``code`` in the status word.
+
+Counters
+--------
+
+Every packet has four 8-bit counters that start at zero. A node's counter
+operation acts on counter ``count_idx``: increment (saturating at 255),
+decrement (saturating at 0) or clear. After an increment, a value above the
+root entry's ``count_limit`` of that counter gives ``COUNTER_LIMIT``.
+
+Encapsulation
+-------------
+
+The encapsulation depth starts at 0. An encapsulation node raises it by one
+before it makes its records. Following the reference's metadata example,
+in which encap-layer 1 is the second encapsulation level, the outermost
+headers form the first level and use frame 0, and the depth is the index of
+the frame that frame records write. A node that would raise the depth above
+the root entry's ``encap_limit`` (where 3 means 2) or to 3, the fourth
+level, ends the walk with ``ENCAP_LIMIT`` and writes nothing. In a walk
+Ethernet, IPv4, GRE, IPv4, GRE, IPv4, GRE, IPv4 with GRE as the
+encapsulation node, the third GRE ends the walk.
+
+Records
+-------
+
+Each of the four rules of a node, when enabled and its source is not
+``NONE``, makes one record of ``len_m1`` + 1 bytes (1 to 16), written at
+``md_off`` in the base area, or in frame ``depth`` when ``frame`` is set.
+Bytes that would pass the end of the 32-byte area are not written. The
+sources are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - source
+     - code
+     - bytes written
+   * - ``HEADER``
+     - 0
+     - window bytes from c + ``arg[7:0]``
+   * - ``FLAG``
+     - 1
+     - window bytes from the field of flag ``arg[2:0]``; no record when that
+       flag is absent or the node has no flag fields
+   * - ``OFFSET``
+     - 2
+     - the cursor c
+   * - ``LENGTH``
+     - 3
+     - the header length
+   * - ``NODE``
+     - 4
+     - the node id
+   * - ``COUNTER``
+     - 5
+     - counter ``arg[1:0]`` after the node's own operation
+   * - ``CONST``
+     - 6
+     - ``arg``
+   * - ``NONE``
+     - 7
+     - nothing
+
+The last four sources are 16-bit immediates. They are written in the
+little-endian host order of the kernel, byte 0 first, and bytes past the
+second are zero. A 2-byte ``OFFSET`` rule at ``md_off`` 0 is the
+``ip_offset`` of the reference's five-tuple parser.
+
+TLV regions
+-----------
+
+A node with ``tlv_enable`` set registers the region from
+c + ``tlv_off`` to the end of its header, when that is not empty. The TLV
+engines parse the first two regions of a walk that are at most 64 bytes
+long, using the TLV profile named by the node. Every other region is
+reported in the status word, in the slot of the stage whose node
+registered it.
+
+A TLV engine walks the region with the profile's rules. A byte equal to
+``pad1_type`` (when enabled) is a one-byte TLV. A byte equal to
+``end_type`` (when enabled) ends the list. Any other TLV has the type
+``(byte[type_off] & type_mask)`` and the length
+``(byte[len_off] & len_mask) * len_mult + len_add``. A TLV whose header
+(the larger of ``type_off`` and ``len_off`` plus one) does not fit in the
+rest of the region, whose length is below ``min_tlv``, or whose end passes
+the region end gives ``TLV_LENGTH``. More than ``count_limit`` TLVs give
+``TLV_LIMIT``. A TLV whose type matches an enabled type entry writes
+``len_m1`` + 1 bytes from its offset ``src_off`` at ``md_off`` of the base
+or of the frame at the region's depth. A TLV exception ends the walk at
+the region's node, after that node's records and the records of the TLVs
+before the failing one.
+
+Exception codes
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - name
+     - code
+     - meaning
+   * - ``NONE``
+     - 0
+     - the walk reached a leaf
+   * - ``NO_ROOT``
+     - 1
+     - no root entry of the packet's epoch holds its port
+   * - ``PARITY``
+     - 2
+     - a parity error in an entry the walk used
+   * - ``CONFIG``
+     - 3
+     - a profile named by a node is not a member of the packet's epoch
+   * - ``LENGTH``
+     - 4
+     - a header passes the end of a packet held whole, or the length function
+       gave less than the minimum
+   * - ``TRUNCATED``
+     - 5
+     - a header passes the end of the window of a packet not held whole
+   * - ``CONDITION``
+     - 6
+     - a condition failed
+   * - ``COUNTER_LIMIT``
+     - 7
+     - a counter passed its limit
+   * - ``ENCAP_LIMIT``
+     - 8
+     - too many encapsulations
+   * - ``NO_TRANSITION``
+     - 9
+     - the next-protocol lookup missed
+   * - ``HEADER_LIMIT``
+     - 10
+     - the walk would go past the header limit
+   * - ``TLV_LENGTH``
+     - 11
+     - a malformed TLV
+   * - ``TLV_LIMIT``
+     - 12
+     - too many TLVs in a region
+
+A packet without a root has an all-zero metadata block, stop node 0, stop
+cursor 0, header count 0 and depth 0.
+
+Tables
+======
+
+Every table entry holds its contents, a membership bit for each of the two
+epochs stored twice (``member`` and ``member_check``), and a parity bit.
+An entry takes part in a walk of epoch e only when ``member[e]`` is set.
+
+Transition match
+----------------
+
+Every stage has 32 entries. For a node with id ``node`` and key ``key`` in
+epoch e, entry i matches when ``member[e]`` is set,
+``((node ^ node_value) & node_mask) == 0`` and
+``((key ^ key_value) & key_mask) == 0``. The lowest-indexed matching entry
+wins and its action is the next node's descriptor. The key is the
+``next_bytes`` bytes (0 to 4, 5 to 7 taken as 4) at c + ``next_off`` as a
+big-endian number, so a node without a key field matches on its node id
+alone. Stage k's table is used for the transition out of the node at stage
+k, so the same transition must be written into every stage where its node
+can appear.
+
+Root table
+----------
+
+Eight entries. The root of a packet on port p in epoch e is the
+lowest-indexed entry with ``member[e]`` set and bit p of ``port_set`` set.
+It supplies the first node's descriptor and the walk limits.
+
+Entry images
+============
+
+Entries are read and written as bit images through the staging registers.
+Bit 0 of an image is bit 0 of ``TBL_DATA0``. Unused high bits are written as
+zero and read as zero.
+
+Node descriptor (308 bits)
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - field
+     - bits
+     - meaning
+   * - ``node_id``
+     - 307:302
+     - node id, the transition key's node half
+   * - ``leaf``
+     - 301
+     - the walk ends after this node
+   * - ``overlay``
+     - 300
+     - the cursor does not advance past this node
+   * - ``encap``
+     - 299
+     - encapsulation node
+   * - ``min_len``
+     - 298:291
+     - minimum header length in bytes
+   * - ``len_enable``
+     - 290
+     - the header length comes from the length function
+   * - ``len_off``
+     - 289:284
+     - length field offset
+   * - ``len_bytes``
+     - 283:281
+     - length field size, 1 to 4
+   * - ``len_mask``
+     - 280:249
+     - length field mask
+   * - ``len_swap``
+     - 248
+     - byte swap after masking
+   * - ``len_mult``
+     - 247:244
+     - multiplier
+   * - ``len_add``
+     - 243:236
+     - added length
+   * - ``flag_enable``
+     - 235
+     - flag-field node
+   * - ``flag_prof``
+     - 234:232
+     - flag-field profile
+   * - ``next_off``
+     - 231:226
+     - next-protocol key offset
+   * - ``next_bytes``
+     - 225:223
+     - next-protocol key size, 0 to 4
+   * - ``cond[1]``
+     - 222:179
+     - condition 1, layout below
+   * - ``cond[0]``
+     - 178:135
+     - condition 0
+   * - ``count_op``
+     - 134:133
+     - 0 none, 1 increment, 2 clear, 3 decrement
+   * - ``count_idx``
+     - 132:131
+     - counter
+   * - ``tlv_enable``
+     - 130
+     - the header holds a TLV region
+   * - ``tlv_prof``
+     - 129:128
+     - TLV profile
+   * - ``tlv_off``
+     - 127:120
+     - region offset in the header
+   * - ``rule[r]``
+     - 30r+29 : 30r
+     - rule r (0 to 3), layout below
+
+A condition (44 bits, from its top bit down): ``enable`` (1), ``negate``
+(1), ``offset`` (6), ``mask`` (16), ``value`` (16), ``code`` (4).
+
+A rule (30 bits, from its top bit down): ``enable`` (1), ``frame`` (1),
+``md_off`` (5), ``len_m1`` (4), ``source`` (3), ``arg`` (16).
+
+Other images
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - table, width
+     - bits
+     - field
+   * - match, 384
+     - 383:378
+     - ``node_value``
+   * - 
+     - 377:372
+     - ``node_mask``
+   * - 
+     - 371:340
+     - ``key_value``
+   * - 
+     - 339:308
+     - ``key_mask``
+   * - 
+     - 307:0
+     - action, a node descriptor
+   * - root, 362
+     - 361:346
+     - ``port_set``, bit p for port p
+   * - 
+     - 345:342
+     - ``header_limit``
+   * - 
+     - 341:340
+     - ``encap_limit``
+   * - 
+     - 8j+315 : 8j+308
+     - ``count_limit`` of counter j
+   * - 
+     - 307:0
+     - root node descriptor
+   * - flag profile, 310
+     - 309:304
+     - ``word_off``
+   * - 
+     - 38i+37
+     - flag i ``enable``
+   * - 
+     - 38i+36 : 38i+21
+     - flag i ``mask``
+   * - 
+     - 38i+20 : 38i+5
+     - flag i ``value``
+   * - 
+     - 38i+4 : 38i
+     - flag i ``size`` in bytes
+   * - TLV profile, 490
+     - 489, 488:481
+     - ``pad1_enable``, ``pad1_type``
+   * - 
+     - 480, 479:472
+     - ``end_enable``, ``end_type``
+   * - 
+     - 471:470, 469:462
+     - ``type_off``, ``type_mask``
+   * - 
+     - 461:460, 459:452
+     - ``len_off``, ``len_mask``
+   * - 
+     - 451:448, 447:440
+     - ``len_mult``, ``len_add``
+   * - 
+     - 439:437, 436:432
+     - ``min_tlv``, ``count_limit``
+   * - 
+     - 27t+26 : 27t
+     - type entry t (0 to 15): ``enable`` (1), ``tlv_type`` (8), ``frame``
+       (1), ``md_off`` (5), ``len_m1`` (4), ``src_off`` (8), from the top
+       bit down
+
+Registers
+=========
+
+All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` is
+ignored and every write is a full word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - address
+     - name
+     - access
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x52504531
+   * - 0x004
+     - ``PARAMS``
+     - RO
+     - 31:24 latency L, 23:16 entries per stage, 15:12 stages, 11:8 root
+       entries, 7:0 skid FIFO depth
+   * - 0x010
+     - ``EPOCH``
+     - RO
+     - 0 active epoch, 1 drain busy, 2 digest busy
+   * - 0x014
+     - ``COMMIT``
+     - WO
+     - writing 1 in bit 0 commits the idle epoch
+   * - 0x020
+     - ``TBL_CMD``
+     - WO
+     - 31:28 command, 27:24 table, 19:16 stage, 7:0 index
+   * - 0x024
+     - ``TBL_TAG``
+     - RO
+     - tag of the last entry read: 1:0 ``member``, 3:2 ``member_check``,
+       4 parity
+   * - 0x040 to 0x07c
+     - ``TBL_DATA0`` to ``TBL_DATA15``
+     - RW
+     - staging image, bit 0 of the image in bit 0 of ``TBL_DATA0``
+   * - 0x080
+     - ``PAR_STATUS``
+     - RW1C
+     - 0 sticky parity error (write 1 to clear), 7:4 table, 11:8 stage,
+       20:16 index of the first error
+   * - 0x084
+     - ``IRQ_ENABLE``
+     - RW
+     - 0 enables ``irq`` from the parity error bit
+   * - 0x0a0
+     - ``RX_DROPPED``
+     - RO
+     - packets dropped whole at the skid FIFO
+   * - 0x0a4
+     - ``RX_TRUNCATED``
+     - RO
+     - packets truncated by normalisation
+   * - 0x0a8
+     - ``RX_STRAY``
+     - RO
+     - beats dropped because no segment belonged to a packet
+
+The three receive counters are 32 bits, wrap, and clear on reset. A read
+of an unmapped address returns zero with ``SLVERR``, and a write to an
+unmapped or read-only address is ignored with ``SLVERR``. Reads of
+``COMMIT`` and ``TBL_CMD`` return zero with ``OKAY``.
+
+The port takes one read and one write at a time. The address and data of a
+write may arrive in either order or together, and the write takes effect in
+the cycle both have been received (cycle c). A read and a write that are
+accepted in the same cycle are both performed, and the read returns the
+value from before the write.
+
+Table commands
+--------------
+
+Tables are 0 match (stage 0 to 11, index 0 to 31), 1 root (index 0 to 7),
+2 flag profile (0 to 7) and 3 TLV profile (0 to 3). The stage field is
+ignored for tables 1 to 3. The idle epoch is the one that is not active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - code
+     - command
+     - effect
+   * - 1
+     - ``READ``
+     - the entry's image to the staging registers, its tag to ``TBL_TAG``
+   * - 2
+     - ``WRITE``
+     - the staging image to the entry, with its parity; membership unchanged
+   * - 3
+     - ``WRITE_BAD``
+     - as ``WRITE``, with inverted parity, to test the parity check
+   * - 4
+     - ``SET_IDLE``
+     - sets both copies of the entry's idle-epoch membership bit
+   * - 5
+     - ``CLEAR_IDLE``
+     - clears both copies of the entry's idle-epoch membership bit
+
+An entry changes in one cycle, so a walk sees it whole. A command responds
+with ``SLVERR`` and changes nothing when its code, table, stage or index is
+out of range, when it is ``WRITE`` or ``WRITE_BAD`` on an entry that is a
+member of the active epoch, or when it is any command but ``READ`` while the
+drain or the digest is busy. The parity bit is the XOR of every bit of the
+entry's image.
+
+Epochs and commit
+-----------------
+
+There are two epochs. After reset the active epoch is 0, every membership
+bit is clear, every entry is zero and every packet gets ``NO_ROOT``. The
+driver fills the idle epoch, by writing entries that are not members of the
+active epoch and setting their idle membership bits, and then writes
+``COMMIT``.
+
+A commit whose write takes effect in cycle c governs every packet admitted
+in cycle c+4 or later, and no packet admitted earlier. Both packets of one
+start beat are admitted in the same cycle and so always share an epoch.
+``EPOCH`` shows the new active epoch, and the drain as busy, from cycle
+c+1. The drain ends in the first cycle, at c+4 or later, in which no packet
+admitted in the old epoch is still being parsed, which is at most L cycles
+after the last such admission plus any stalled cycles. While the drain is
+busy, a commit and every table command but ``READ`` respond with
+``SLVERR``. A packet is therefore parsed with the tables of one epoch only,
+and no entry that a packet in flight can use is ever changed.
+
+Parity
+------
+
+``WRITE`` stores the parity of the image. The walk checks parity, and the
+agreement of ``member`` with ``member_check``, on every entry it uses:
+every root entry and every match entry of its stage that is a member of the
+packet's epoch in either copy, the matched action, and every profile it
+names. An error ends the walk with ``PARITY`` and the parity status flag,
+latches the first failing table, stage and index in ``PAR_STATUS``, and
+raises ``irq`` while ``IRQ_ENABLE`` is set.
+
+Reset
+=====
+
+While ``rst_n`` is low every ready and valid output of the block is low,
+``irq`` is low, and no transfer is accepted. Reset clears the skid FIFO,
+every packet in flight (none of them leaves afterwards), the tables, the
+epochs, the counters and the registers. In the first cycle after
+``rst_n`` is sampled high, a receive beat and a register access are
+accepted, and the advance enable is high.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - a register read and write of one address accepted in one cycle
+     - both are performed, the read returns the old value
+   * - a table command and a walk using the same entry
+     - cannot meet, because only entries outside the active epoch are
+       written and no command but ``READ`` runs during a drain
+   * - a commit and a table command
+     - cannot meet, because the port takes one write at a time
+   * - a commit during the digest
+     - ``SLVERR``, the commit has no effect
+   * - a commit effective in cycle c and an admission in cycle c+3 or c+4
+     - c+3 is stamped with the old epoch, c+4 with the new one
+   * - two packets in one start beat and a commit
+     - both take the same epoch
+   * - a receive beat while the skid FIFO is full and the pipeline frozen
+     - the beat is dropped by normalisation rule 3
+
+Verification observation points
+===============================
+
+Two signals of ``rpe_top`` are named for testbenches, because the window
+close is not visible at the ports: ``advance`` (the advance enable) and
+``admit`` (2 bits, bit s high in the window close cycle of a packet that
+starts in segment s, only in unstalled cycles).

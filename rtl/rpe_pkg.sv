@@ -1,0 +1,407 @@
+package rpe_pkg;
+
+  // stream
+  localparam int SEGMENTS = 2;
+  localparam int SEG_BYTES = 128;
+  localparam int BEAT_BYTES = SEGMENTS * SEG_BYTES;
+  localparam int BEAT_W = BEAT_BYTES * 8;
+  localparam int PORT_W = 4;
+  localparam int PORTS = 1 << PORT_W;
+  localparam int SEG_COUNT_W = 8;
+
+  // head window
+  localparam int WINDOW_BYTES = 256;
+  localparam int WINDOW_W = WINDOW_BYTES * 8;
+  localparam int WIN_LEN_W = 9;
+  localparam int CURSOR_W = 9;
+  localparam int VIEW_BYTES = 64;
+  localparam int VIEW_W = VIEW_BYTES * 8;
+
+  // walk
+  localparam int STAGES = 12;
+  localparam int STAGE_W = 4;
+  localparam int ENTRIES = 32;
+  localparam int ENTRY_IDX_W = 5;
+  localparam int NODE_W = 6;
+  localparam int KEY_W = 32;
+  localparam int RULES = 4;
+  localparam int COUNTERS = 4;
+  localparam int COUNTER_W = 8;
+  localparam int CONDITIONS = 2;
+  localparam int HDR_COUNT_W = 4;
+  localparam int DEPTH_W = 2;
+  localparam int MAX_DEPTH = 2;
+  localparam int EPOCHS = 2;
+
+  // profiles and roots
+  localparam int ROOTS = 8;
+  localparam int ROOT_IDX_W = 3;
+  localparam int FLAG_PROFILES = 8;
+  localparam int FLAG_PROF_W = 3;
+  localparam int FLAGS = 8;
+  localparam int TLV_PROFILES = 4;
+  localparam int TLV_PROF_W = 2;
+  localparam int TLV_TYPES = 16;
+  localparam int TLV_REGION_BYTES = 64;
+  localparam int TLV_RECORDS = 16;
+  localparam int TLV_ENGINES = 2;
+
+  // metadata
+  localparam int MD_BYTES = 128;
+  localparam int MD_W = MD_BYTES * 8;
+  localparam int MD_AREA_BYTES = 32;
+  localparam int MD_FRAMES = 3;
+  localparam int MD_OFF_W = 5;
+  localparam int MD_LEN_W = 4;
+  localparam int MD_IMM_W = 16;
+
+  // latency in unstalled cycles
+  localparam int LAT_HEAD = 2;
+  localparam int LAT_STAGE = 3;
+  localparam int LAT_WALK = STAGES * LAT_STAGE;
+  localparam int LAT_TLV = 8;
+  localparam int LAT_ASSEMBLE = 3;
+  localparam int LAT_LANE = LAT_WALK + LAT_TLV + LAT_ASSEMBLE;
+  localparam int LAT_EGRESS = 2;
+  localparam int LATENCY = LAT_HEAD + LAT_LANE + LAT_EGRESS;
+  localparam int DELAY_DEPTH = LATENCY + 1;
+
+  // ingress
+  localparam int SKID_DEPTH = 64;
+  localparam int HOLD_WAIT = 16;
+
+  // exception codes, listed in the order a node checks them
+  typedef enum logic [4:0] {
+    EXC_NONE          = 5'd0,
+    EXC_NO_ROOT       = 5'd1,
+    EXC_PARITY        = 5'd2,
+    EXC_CONFIG        = 5'd3,
+    EXC_LENGTH        = 5'd4,
+    EXC_TRUNCATED     = 5'd5,
+    EXC_CONDITION     = 5'd6,
+    EXC_COUNTER_LIMIT = 5'd7,
+    EXC_ENCAP_LIMIT   = 5'd8,
+    EXC_NO_TRANSITION = 5'd9,
+    EXC_HEADER_LIMIT  = 5'd10,
+    EXC_TLV_LENGTH    = 5'd11,
+    EXC_TLV_LIMIT     = 5'd12
+  } exc_e;
+
+  typedef enum logic [1:0] {
+    COUNT_NONE      = 2'd0,
+    COUNT_INCREMENT = 2'd1,
+    COUNT_CLEAR     = 2'd2,
+    COUNT_DECREMENT = 2'd3
+  } count_op_e;
+
+  typedef enum logic [2:0] {
+    SRC_HEADER  = 3'd0,
+    SRC_FLAG    = 3'd1,
+    SRC_OFFSET  = 3'd2,
+    SRC_LENGTH  = 3'd3,
+    SRC_NODE    = 3'd4,
+    SRC_COUNTER = 3'd5,
+    SRC_CONST   = 3'd6,
+    SRC_NONE    = 3'd7
+  } src_e;
+
+  // table access
+  typedef enum logic [3:0] {
+    TBL_MATCH = 4'd0,
+    TBL_ROOT  = 4'd1,
+    TBL_FLAG  = 4'd2,
+    TBL_TLV   = 4'd3
+  } table_e;
+
+  typedef enum logic [3:0] {
+    CMD_NOP        = 4'd0,
+    CMD_READ       = 4'd1,
+    CMD_WRITE      = 4'd2,
+    CMD_WRITE_BAD  = 4'd3,
+    CMD_SET_IDLE   = 4'd4,
+    CMD_CLEAR_IDLE = 4'd5
+  } cmd_e;
+
+  localparam int STAGING_WORDS = 16;
+  localparam int STAGING_W = STAGING_WORDS * 32;
+
+  // node descriptor
+  typedef struct packed {
+    logic        enable;
+    logic        negate;
+    logic [5:0]  offset;
+    logic [15:0] mask;
+    logic [15:0] value;
+    logic [3:0]  code;
+  } cond_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic                   frame;
+    logic [MD_OFF_W-1:0]    md_off;
+    logic [MD_LEN_W-1:0]    len_m1;
+    src_e                   source;
+    logic [MD_IMM_W-1:0]    arg;
+  } rule_t;
+
+  typedef struct packed {
+    logic [NODE_W-1:0]      node_id;
+    logic                   leaf;
+    logic                   overlay;
+    logic                   encap;
+    logic [7:0]             min_len;
+    logic                   len_enable;
+    logic [5:0]             len_off;
+    logic [2:0]             len_bytes;
+    logic [31:0]            len_mask;
+    logic                   len_swap;
+    logic [3:0]             len_mult;
+    logic [7:0]             len_add;
+    logic                   flag_enable;
+    logic [FLAG_PROF_W-1:0] flag_prof;
+    logic [5:0]             next_off;
+    logic [2:0]             next_bytes;
+    cond_t [CONDITIONS-1:0] cond;
+    count_op_e              count_op;
+    logic [1:0]             count_idx;
+    logic                   tlv_enable;
+    logic [TLV_PROF_W-1:0]  tlv_prof;
+    logic [7:0]             tlv_off;
+    rule_t [RULES-1:0]      rule;
+  } desc_t;
+
+  localparam int DESC_W = $bits(desc_t);
+
+  // table entries, contents only
+  typedef struct packed {
+    logic [NODE_W-1:0] node_value;
+    logic [NODE_W-1:0] node_mask;
+    logic [KEY_W-1:0]  key_value;
+    logic [KEY_W-1:0]  key_mask;
+    desc_t             action;
+  } match_entry_t;
+
+  typedef struct packed {
+    logic [PORTS-1:0]                    port_set;
+    logic [HDR_COUNT_W-1:0]              header_limit;
+    logic [DEPTH_W-1:0]                  encap_limit;
+    logic [COUNTERS-1:0][COUNTER_W-1:0]  count_limit;
+    desc_t                               root;
+  } root_entry_t;
+
+  typedef struct packed {
+    logic        enable;
+    logic [15:0] mask;
+    logic [15:0] value;
+    logic [4:0]  size;
+  } flag_t;
+
+  typedef struct packed {
+    logic [5:0]        word_off;
+    flag_t [FLAGS-1:0] flag;
+  } flag_prof_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic [7:0]             tlv_type;
+    logic                   frame;
+    logic [MD_OFF_W-1:0]    md_off;
+    logic [MD_LEN_W-1:0]    len_m1;
+    logic [7:0]             src_off;
+  } tlv_type_t;
+
+  typedef struct packed {
+    logic                        pad1_enable;
+    logic [7:0]                  pad1_type;
+    logic                        end_enable;
+    logic [7:0]                  end_type;
+    logic [1:0]                  type_off;
+    logic [7:0]                  type_mask;
+    logic [1:0]                  len_off;
+    logic [7:0]                  len_mask;
+    logic [3:0]                  len_mult;
+    logic [7:0]                  len_add;
+    logic [2:0]                  min_tlv;
+    logic [4:0]                  count_limit;
+    tlv_type_t [TLV_TYPES-1:0]   types;
+  } tlv_prof_t;
+
+  // every stored entry carries its membership twice and a parity bit
+  typedef struct packed {
+    logic [EPOCHS-1:0] member;
+    logic [EPOCHS-1:0] member_check;
+    logic              parity;
+  } entry_tag_t;
+
+  typedef struct packed {
+    entry_tag_t   tag;
+    match_entry_t entry;
+  } match_store_t;
+
+  typedef struct packed {
+    entry_tag_t  tag;
+    root_entry_t entry;
+  } root_store_t;
+
+  typedef struct packed {
+    entry_tag_t tag;
+    flag_prof_t entry;
+  } flag_store_t;
+
+  typedef struct packed {
+    entry_tag_t tag;
+    tlv_prof_t  entry;
+  } tlv_store_t;
+
+  // stream beat
+  typedef struct packed {
+    logic                                  valid;
+    logic [BEAT_W-1:0]                     data;
+    logic [SEGMENTS-1:0]                   sop;
+    logic [SEGMENTS-1:0]                   eop;
+    logic [SEGMENTS-1:0][SEG_COUNT_W-1:0]  count;
+    logic [SEGMENTS-1:0]                   mac_err;
+    logic [SEGMENTS-1:0][PORT_W-1:0]       port;
+    logic [SEGMENTS-1:0]                   trunc;
+  } beat_t;
+
+  // head handed to a lane
+  typedef struct packed {
+    logic                  valid;
+    logic [WINDOW_W-1:0]   window;
+    logic [WIN_LEN_W-1:0]  win_len;
+    logic                  whole;
+    logic                  full;
+    logic                  trunc;
+    logic                  gap;
+    logic                  mac_err;
+    logic [PORT_W-1:0]     port;
+    logic                  epoch;
+    logic                  root_hit;
+    logic                  root_parity_err;
+    root_entry_t           root;
+  } head_t;
+
+  // records and regions
+  typedef struct packed {
+    logic                 valid;
+    logic                 frame;
+    logic [DEPTH_W-1:0]   depth;
+    logic [MD_OFF_W-1:0]  md_off;
+    logic [MD_LEN_W-1:0]  len_m1;
+    logic                 immediate;
+    logic [MD_IMM_W-1:0]  source;
+  } record_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [TLV_PROF_W-1:0] prof;
+    logic [7:0]            offset;
+    logic [8:0]            length;
+    logic [NODE_W-1:0]     node_id;
+    logic [DEPTH_W-1:0]    depth;
+  } region_t;
+
+  // walk state carried from stage to stage
+  typedef struct packed {
+    logic                                 valid;
+    logic [WINDOW_W-1:0]                  window;
+    logic [WIN_LEN_W-1:0]                 win_len;
+    logic                                 whole;
+    logic                                 full;
+    logic                                 trunc;
+    logic                                 gap;
+    logic                                 mac_err;
+    logic [PORT_W-1:0]                    port;
+    logic                                 epoch;
+    logic                                 running;
+    exc_e                                 exc;
+    logic [3:0]                           cond_code;
+    logic                                 parity_err;
+    logic [NODE_W-1:0]                    stop_node;
+    logic [CURSOR_W-1:0]                  stop_cursor;
+    desc_t                                desc;
+    logic [CURSOR_W-1:0]                  cursor;
+    logic [DEPTH_W-1:0]                   depth;
+    logic [HDR_COUNT_W-1:0]               hdr_count;
+    logic [COUNTERS-1:0][COUNTER_W-1:0]   count;
+    logic [HDR_COUNT_W-1:0]               header_limit;
+    logic [DEPTH_W-1:0]                   encap_limit;
+    logic [COUNTERS-1:0][COUNTER_W-1:0]   count_limit;
+    record_t [STAGES-1:0][RULES-1:0]      records;
+    region_t [STAGES-1:0]                 regions;
+  } slot_t;
+
+  // status word beside every start segment
+  typedef struct packed {
+    logic [2:0]    reserved;
+    logic [8:0]    length;
+    logic [7:0]    offset;
+  } region_slot_t;
+
+  typedef struct packed {
+    region_slot_t [STAGES-1:0] region;
+    logic [3:0]                reserved_hi;
+    logic [STAGES-1:0]         region_valid;
+    logic [17:0]               reserved;
+    logic [WIN_LEN_W-1:0]      win_len;
+    logic [CURSOR_W-1:0]       stop_cursor;
+    logic                      tlv_unparsed;
+    logic                      parity_err;
+    logic                      full;
+    logic                      gap;
+    logic                      mac_err;
+    logic                      trunc;
+    logic [3:0]                cond_code;
+    logic                      epoch;
+    logic [DEPTH_W-1:0]        depth;
+    logic [HDR_COUNT_W-1:0]    hdr_count;
+    logic [NODE_W-1:0]         stop_node;
+    exc_e                      exc;
+  } status_t;
+
+  localparam int STATUS_W = $bits(status_t);
+
+  typedef struct packed {
+    logic           valid;
+    logic [MD_W-1:0] md;
+    status_t        status;
+  } lane_out_t;
+
+  // match lookup, one per stage and lane
+  typedef struct packed {
+    logic                   valid;
+    logic                   epoch;
+    logic [NODE_W-1:0]      node;
+    logic [KEY_W-1:0]       key;
+    logic [ENTRY_IDX_W-1:0] act_index;
+  } match_req_t;
+
+  typedef struct packed {
+    logic                   hit;
+    logic [ENTRY_IDX_W-1:0] index;
+    logic                   parity_err;
+    desc_t                  action;
+    logic                   action_parity_err;
+  } match_rsp_t;
+
+  // register map, byte addresses
+  localparam logic [11:0] REG_ID          = 12'h000;
+  localparam logic [11:0] REG_PARAMS      = 12'h004;
+  localparam logic [11:0] REG_EPOCH       = 12'h010;
+  localparam logic [11:0] REG_COMMIT      = 12'h014;
+  localparam logic [11:0] REG_TBL_CMD     = 12'h020;
+  localparam logic [11:0] REG_TBL_TAG     = 12'h024;
+  localparam logic [11:0] REG_TBL_DATA    = 12'h040;
+  localparam logic [11:0] REG_PAR_STATUS  = 12'h080;
+  localparam logic [11:0] REG_IRQ_ENABLE  = 12'h084;
+  localparam logic [11:0] REG_RX_DROPPED  = 12'h0a0;
+  localparam logic [11:0] REG_RX_TRUNC    = 12'h0a4;
+
+  localparam logic [31:0] ID_VALUE = 32'h5250_4531;
+
+  function automatic logic [31:0] params_value();
+    return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), 8'(SKID_DEPTH)};
+  endfunction
+
+endpackage
