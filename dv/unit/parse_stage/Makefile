@@ -1,0 +1,18 @@
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/parse_stage
+
+.PHONY: run lint clean
+
+run:
+	cd $(ROOT) && python3 dv/unit/parse_stage/stage_model.py --out $(BUILD)/vectors
+	cd $(ROOT) && verilator --binary --assert -j 4 -Wno-fatal --top-module tb_parse_stage \
+	  -Mdir $(BUILD)/obj -f dv/unit/parse_stage/files.f dv/unit/parse_stage/tb_parse_stage.sv
+	cd $(ROOT) && $(BUILD)/obj/Vtb_parse_stage +vectors=$(BUILD)/vectors
+
+lint:
+	cd $(ROOT) && verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module rpe_parse_stage \
+	  -f dv/unit/parse_stage/files.f
+	cd $(ROOT) && slang -f dv/unit/parse_stage/files.f --top rpe_parse_stage
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,775 @@
+#!/usr/bin/env python3
+"""Reference model of one parse stage and writer of the stage test vectors.
+
+The node semantics follow the "Parse semantics" section of doc/interface.rst.
+Structure layouts follow the packed types of rtl/rpe_pkg.sv, most significant
+field first.
+"""
+
+import argparse
+import copy
+import os
+import random
+
+WINDOW_BYTES = 256
+STAGES = 12
+RULES = 4
+FLAGS = 8
+FLAG_PROFILES = 8
+TLV_PROFILES = 4
+TB_ENTRIES = 4
+STAGE_A = 4
+STAGE_B = 11
+
+# exception codes
+NONE, NO_ROOT, PARITY, CONFIG, LENGTH, TRUNCATED, CONDITION = range(7)
+COUNTER_LIMIT, ENCAP_LIMIT, NO_TRANSITION, HEADER_LIMIT = range(7, 11)
+
+# counter operations and rule sources
+COUNT_NONE, COUNT_INCREMENT, COUNT_CLEAR, COUNT_DECREMENT = range(4)
+SRC_HEADER, SRC_FLAG, SRC_OFFSET, SRC_LENGTH, SRC_NODE, SRC_COUNTER, SRC_CONST, SRC_NONE = range(8)
+
+COND = [("enable", 1), ("negate", 1), ("offset", 6), ("mask", 16), ("value", 16), ("code", 4)]
+RULE = [("enable", 1), ("frame", 1), ("md_off", 5), ("len_m1", 4), ("source", 3), ("arg", 16)]
+DESC = [
+    ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
+    ("len_enable", 1), ("len_off", 6), ("len_bytes", 3), ("len_mask", 32), ("len_swap", 1),
+    ("len_mult", 4), ("len_add", 8), ("flag_enable", 1), ("flag_prof", 3), ("next_off", 6),
+    ("next_bytes", 3), ("cond", ("arr", 2, COND)), ("count_op", 2), ("count_idx", 2),
+    ("tlv_enable", 1), ("tlv_prof", 2), ("tlv_off", 8), ("rule", ("arr", RULES, RULE)),
+]
+FLAG = [("enable", 1), ("mask", 16), ("value", 16), ("size", 5)]
+FLAG_PROF = [("word_off", 6), ("flag", ("arr", FLAGS, FLAG))]
+TLV_TYPE = [("enable", 1), ("tlv_type", 8), ("frame", 1), ("md_off", 5), ("len_m1", 4),
+            ("src_off", 8)]
+TLV_PROF = [
+    ("pad1_enable", 1), ("pad1_type", 8), ("end_enable", 1), ("end_type", 8), ("type_off", 2),
+    ("type_mask", 8), ("len_off", 2), ("len_mask", 8), ("len_mult", 4), ("len_add", 8),
+    ("min_tlv", 3), ("count_limit", 5), ("types", ("arr", 16, TLV_TYPE)),
+]
+TAG = [("member", 2), ("member_check", 2), ("parity", 1)]
+FLAG_STORE = [("tag", TAG), ("entry", FLAG_PROF)]
+TLV_STORE = [("tag", TAG), ("entry", TLV_PROF)]
+RECORD = [("valid", 1), ("frame", 1), ("depth", 2), ("md_off", 5), ("len_m1", 4),
+          ("immediate", 1), ("source", 16)]
+REGION = [("valid", 1), ("prof", 2), ("offset", 8), ("length", 9), ("node_id", 6), ("depth", 2)]
+SLOT = [
+    ("valid", 1), ("window", 8 * WINDOW_BYTES), ("win_len", 9), ("whole", 1), ("full", 1),
+    ("trunc", 1), ("gap", 1), ("mac_err", 1), ("port", 4), ("epoch", 1), ("running", 1),
+    ("exc", 5), ("cond_code", 4), ("parity_err", 1), ("stop_node", 6), ("stop_cursor", 9),
+    ("desc", DESC), ("cursor", 9), ("depth", 2), ("hdr_count", 4), ("count", ("arr", 4, 8)),
+    ("header_limit", 4), ("encap_limit", 2), ("count_limit", ("arr", 4, 8)),
+    ("records", ("arr", STAGES, ("arr", RULES, RECORD))), ("regions", ("arr", STAGES, REGION)),
+]
+TB_ENTRY = [("member", 2), ("action_bad", 1), ("node_value", 6), ("node_mask", 6),
+            ("key_value", 32), ("key_mask", 32), ("action", DESC)]
+TB_TABLE = [("lookup_bad", 1), ("entry", ("arr", TB_ENTRIES, TB_ENTRY))]
+
+
+def width(spec):
+    if isinstance(spec, int):
+        return spec
+    if isinstance(spec, tuple):
+        return spec[1] * width(spec[2])
+    return sum(width(sub) for _, sub in spec)
+
+
+def pack(spec, value):
+    if isinstance(spec, int):
+        return value & ((1 << spec) - 1)
+    if isinstance(spec, tuple):
+        element = width(spec[2])
+        acc = 0
+        for i in reversed(range(spec[1])):
+            acc = (acc << element) | pack(spec[2], value[i])
+        return acc
+    acc = 0
+    for name, sub in spec:
+        acc = (acc << width(sub)) | pack(sub, value[name])
+    return acc
+
+
+def zero(spec):
+    if isinstance(spec, int):
+        return 0
+    if isinstance(spec, tuple):
+        return [zero(spec[2]) for _ in range(spec[1])]
+    return {name: zero(sub) for name, sub in spec}
+
+
+def randomized(spec, rng):
+    if isinstance(spec, int):
+        return rng.getrandbits(spec)
+    if isinstance(spec, tuple):
+        return [randomized(spec[2], rng) for _ in range(spec[1])]
+    return {name: randomized(sub, rng) for name, sub in spec}
+
+
+def parity(spec, value):
+    return bin(pack(spec, value)).count("1") & 1
+
+
+assert width(DESC) == 308
+assert width(FLAG_PROF) == 310
+assert width(TLV_PROF) == 490
+
+
+# node semantics
+
+def window_byte(slot, offset):
+    if offset >= WINDOW_BYTES:
+        return 0
+    return (slot["window"] >> (8 * offset)) & 0xFF
+
+
+def big_endian(slot, offset, count):
+    value = 0
+    for i in range(count):
+        value = (value << 8) | window_byte(slot, offset + i)
+    return value
+
+
+def length_function(slot, desc):
+    cursor = slot["cursor"]
+    count = desc["len_bytes"]
+    if count == 0:
+        count = 1
+    if count > 4:
+        count = 4
+    value = 0
+    for i in range(count):
+        value |= window_byte(slot, cursor + desc["len_off"] + i) << (8 * i)
+    mask = desc["len_mask"]
+    shift = 0
+    if mask:
+        while not (mask >> shift) & 1:
+            shift += 1
+    value = (value & mask) >> shift
+    if desc["len_swap"]:
+        value = int.from_bytes(value.to_bytes(count, "little"), "big")
+    return value * desc["len_mult"] + desc["len_add"]
+
+
+def flag_fields(slot, desc, profile):
+    word = big_endian(slot, slot["cursor"] + profile["word_off"], 2)
+    present = []
+    for flag in profile["flag"]:
+        present.append(bool(flag["enable"]) and (word & flag["mask"]) == flag["value"])
+    offsets = []
+    total = 0
+    for i, flag in enumerate(profile["flag"]):
+        offsets.append(total)
+        if present[i]:
+            total += flag["size"]
+    return present, offsets, total
+
+
+def lookup(table, epoch, node, key):
+    for index, entry in enumerate(table["entry"]):
+        if not (entry["member"] >> epoch) & 1:
+            continue
+        if (node ^ entry["node_value"]) & entry["node_mask"]:
+            continue
+        if (key ^ entry["key_value"]) & entry["key_mask"]:
+            continue
+        return index
+    return None
+
+
+def process(slot, flag_profiles, tlv_profiles, table, stage):
+    out = copy.deepcopy(slot)
+    if not (slot["valid"] and slot["running"]):
+        return out
+
+    desc = slot["desc"]
+    cursor = slot["cursor"]
+    limit = slot["win_len"]
+    bound_code = LENGTH if slot["whole"] else TRUNCATED
+    out["records"][stage] = zero(("arr", RULES, RECORD))
+    out["regions"][stage] = zero(REGION)
+
+    def stop(code, cond_code=0):
+        out["running"] = 0
+        out["exc"] = code
+        out["cond_code"] = cond_code
+        out["stop_node"] = desc["node_id"]
+        out["stop_cursor"] = cursor
+        if code == PARITY:
+            out["parity_err"] = 1
+        return out
+
+    named = []
+    if desc["flag_enable"]:
+        named.append((FLAG_PROF, flag_profiles[desc["flag_prof"]]))
+    if desc["tlv_enable"]:
+        named.append((TLV_PROF, tlv_profiles[desc["tlv_prof"]]))
+
+    # parity, then configuration
+    for spec, store in named:
+        tag = store["tag"]
+        if parity(spec, store["entry"]) != tag["parity"] or tag["member"] != tag["member_check"]:
+            return stop(PARITY)
+    for spec, store in named:
+        if not (store["tag"]["member"] >> slot["epoch"]) & 1:
+            return stop(CONFIG)
+
+    # minimum bound
+    if cursor + desc["min_len"] > limit:
+        return stop(bound_code)
+
+    # length function
+    if desc["len_enable"]:
+        base = length_function(slot, desc)
+        if base < desc["min_len"]:
+            return stop(LENGTH)
+    else:
+        base = desc["min_len"]
+
+    # flag fields
+    present, offsets, total = [False] * FLAGS, [0] * FLAGS, 0
+    if desc["flag_enable"]:
+        present, offsets, total = flag_fields(slot, desc, flag_profiles[desc["flag_prof"]]["entry"])
+    header_len = base + total
+
+    # header bound
+    if cursor + header_len > limit:
+        return stop(bound_code)
+
+    # conditions
+    for cond in desc["cond"]:
+        if not cond["enable"]:
+            continue
+        value = big_endian(slot, cursor + cond["offset"], 2)
+        if ((value & cond["mask"]) == cond["value"]) == bool(cond["negate"]):
+            return stop(CONDITION, cond["code"])
+
+    # counters
+    count = list(slot["count"])
+    index = desc["count_idx"]
+    if desc["count_op"] == COUNT_INCREMENT:
+        count[index] = min(count[index] + 1, 255)
+        if count[index] > slot["count_limit"][index]:
+            return stop(COUNTER_LIMIT)
+    elif desc["count_op"] == COUNT_DECREMENT:
+        count[index] = max(count[index] - 1, 0)
+    elif desc["count_op"] == COUNT_CLEAR:
+        count[index] = 0
+
+    # encapsulation
+    depth = slot["depth"]
+    if desc["encap"]:
+        depth += 1
+        allowed = 2 if slot["encap_limit"] == 3 else slot["encap_limit"]
+        if depth > allowed or depth >= 3:
+            return stop(ENCAP_LIMIT)
+
+    # the node passed
+    out["hdr_count"] = (slot["hdr_count"] + 1) & 0xF
+    out["depth"] = depth
+    out["count"] = count
+
+    for r, rule in enumerate(desc["rule"]):
+        source = rule["source"]
+        if not rule["enable"] or source == SRC_NONE:
+            continue
+        if source == SRC_FLAG and not present[rule["arg"] & 7]:
+            continue
+        record = {"valid": 1, "frame": rule["frame"], "depth": depth, "md_off": rule["md_off"],
+                  "len_m1": rule["len_m1"], "immediate": int(source not in (SRC_HEADER, SRC_FLAG))}
+        if source == SRC_HEADER:
+            record["source"] = cursor + (rule["arg"] & 0xFF)
+        elif source == SRC_FLAG:
+            record["source"] = cursor + base + offsets[rule["arg"] & 7]
+        elif source == SRC_OFFSET:
+            record["source"] = cursor
+        elif source == SRC_LENGTH:
+            record["source"] = header_len
+        elif source == SRC_NODE:
+            record["source"] = desc["node_id"]
+        elif source == SRC_COUNTER:
+            record["source"] = count[rule["arg"] & 3]
+        else:
+            record["source"] = rule["arg"]
+        out["records"][stage][r] = record
+
+    if desc["tlv_enable"] and desc["tlv_off"] < header_len:
+        out["regions"][stage] = {
+            "valid": 1, "prof": desc["tlv_prof"], "offset": cursor + desc["tlv_off"],
+            "length": header_len - desc["tlv_off"], "node_id": desc["node_id"], "depth": depth}
+
+    if desc["leaf"]:
+        return stop(NONE)
+
+    # transition
+    key_bytes = min(desc["next_bytes"], 4)
+    key = big_endian(slot, cursor + desc["next_off"], key_bytes)
+    if table["lookup_bad"]:
+        return stop(PARITY)
+    hit = lookup(table, slot["epoch"], desc["node_id"], key)
+    if hit is None:
+        return stop(NO_TRANSITION)
+    header_limit = slot["header_limit"]
+    if header_limit == 0 or header_limit > STAGES:
+        header_limit = STAGES
+    if out["hdr_count"] >= header_limit or stage == STAGES - 1:
+        return stop(HEADER_LIMIT)
+    if table["entry"][hit]["action_bad"]:
+        return stop(PARITY)
+    out["desc"] = copy.deepcopy(table["entry"][hit]["action"])
+    if not desc["overlay"]:
+        out["cursor"] = cursor + header_len
+    return out
+
+
+# stimulus
+
+class Builder:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.vectors = []
+
+    def window(self, data, fill=True):
+        rng = self.rng
+        body = list(data)
+        if fill:
+            body += [rng.getrandbits(8) for _ in range(WINDOW_BYTES - len(body))]
+        body = (body + [0] * WINDOW_BYTES)[:WINDOW_BYTES]
+        return sum(b << (8 * i) for i, b in enumerate(body))
+
+    def store(self, spec, entry, member=3, check=None, bad=False):
+        tag = {"member": member, "member_check": member if check is None else check,
+               "parity": parity(spec, entry) ^ int(bad)}
+        return {"tag": tag, "entry": entry}
+
+    def gre_profile(self):
+        profile = zero(FLAG_PROF)
+        for i, mask in enumerate((0x8000, 0x2000, 0x1000)):
+            profile["flag"][i] = {"enable": 1, "mask": mask, "value": mask, "size": 4}
+        return profile
+
+    def profiles(self):
+        rng = self.rng
+        flags = [self.store(FLAG_PROF, self.gre_profile())]
+        for _ in range(FLAG_PROFILES - 1):
+            profile = randomized(FLAG_PROF, rng)
+            profile["word_off"] = rng.randrange(0, 8)
+            flags.append(self.store(FLAG_PROF, profile))
+        tlvs = [self.store(TLV_PROF, randomized(TLV_PROF, rng)) for _ in range(TLV_PROFILES)]
+        return flags, tlvs
+
+    def desc(self, **fields):
+        value = zero(DESC)
+        value["len_bytes"] = 1
+        value.update(fields)
+        return value
+
+    def rule(self, source, arg=0, md_off=0, len_m1=1, frame=0):
+        return {"enable": 1, "frame": frame, "md_off": md_off, "len_m1": len_m1,
+                "source": source, "arg": arg}
+
+    def table(self, entries=(), lookup_bad=0):
+        rng = self.rng
+        table = zero(TB_TABLE)
+        table["lookup_bad"] = lookup_bad
+        for i in range(TB_ENTRIES):
+            entry = randomized(TB_ENTRY, rng)
+            entry["member"] = 0
+            entry["action_bad"] = 0
+            table["entry"][i] = entry
+        for i, fields in enumerate(entries):
+            entry = table["entry"][i]
+            entry.update({"member": 3, "node_mask": 0x3F, "key_mask": 0xFFFFFFFF})
+            entry.update(fields)
+        return table
+
+    def slot(self, data=b"", cursor=0, desc=None, **fields):
+        rng = self.rng
+        slot = randomized(SLOT, rng)
+        slot.update({"valid": 1, "running": 1, "exc": NONE, "cond_code": 0, "parity_err": 0,
+                     "win_len": 256, "whole": 0, "full": 1, "cursor": cursor, "depth": 0,
+                     "hdr_count": rng.randrange(0, 3), "header_limit": 0, "encap_limit": 3,
+                     "count_limit": [255] * 4, "epoch": rng.getrandbits(1)})
+        slot.update(fields)
+        slot["window"] = self.window(data)
+        if slot["whole"]:
+            mask = (1 << (8 * slot["win_len"])) - 1
+            slot["window"] &= mask
+        slot["desc"] = desc if desc is not None else self.desc()
+        return slot
+
+    def add(self, name, slot, table=None, flags=None, tlvs=None):
+        default_flags, default_tlvs = self.profiles()
+        self.vectors.append({
+            "name": name, "slot": slot, "table": table if table is not None else self.table(),
+            "flags": flags if flags is not None else default_flags,
+            "tlvs": tlvs if tlvs is not None else default_tlvs})
+
+
+def header_at(cursor, header, prefix_fill=0x5A):
+    return bytes([prefix_fill] * cursor) + bytes(header)
+
+
+def length_sweep(b):
+    rng = b.rng
+    masks = {
+        1: [0xFF, 0x0F, 0xF0, 0x3F, 0x80, 0x00],
+        2: [0xFFFF, 0x0FF0, 0xFF00, 0x0380, 0x8000],
+        3: [0xFFFFFF, 0x00FFF0, 0xF00000, 0x0F0F00],
+        4: [0xFFFFFFFF, 0x0000FF00, 0xFF000000, 0x00FFFF00, 0x40000000],
+    }
+    for count, mask_list in masks.items():
+        for mask in mask_list:
+            for swap in (0, 1):
+                for mult in range(16):
+                    cursor = rng.randrange(0, 48)
+                    field = [rng.getrandbits(8) for _ in range(4)]
+                    if rng.random() < 0.5:
+                        field = [rng.randrange(0, 4)] + [0] * 3
+                    off = rng.randrange(0, 64)
+                    data = bytearray(rng.getrandbits(8) for _ in range(cursor + 68))
+                    data[cursor + off:cursor + off + 4] = bytes(field)
+                    desc = b.desc(node_id=rng.randrange(64), leaf=1, len_enable=1, len_off=off,
+                                  len_bytes=count, len_mask=mask, len_swap=swap, len_mult=mult,
+                                  len_add=rng.choice([0, 1, 8, 100, 255]),
+                                  min_len=rng.randrange(0, 9))
+                    desc["rule"][0] = b.rule(SRC_LENGTH, md_off=4)
+                    b.add(f"len b{count} m{mask:x} s{swap} x{mult}", b.slot(data, cursor, desc))
+    for count in (0, 5, 6, 7):
+        for _ in range(8):
+            cursor = rng.randrange(0, 48)
+            data = bytes(rng.getrandbits(8) for _ in range(cursor + 68))
+            desc = b.desc(leaf=1, len_enable=1, len_off=rng.randrange(64), len_bytes=count,
+                          len_mask=rng.getrandbits(32) & 0x0000003F, len_swap=rng.getrandbits(1),
+                          len_mult=rng.randrange(16), len_add=rng.getrandbits(8))
+            desc["rule"][0] = b.rule(SRC_LENGTH)
+            b.add(f"len bytes {count}", b.slot(data, cursor, desc))
+
+
+def protocols(b):
+    rng = b.rng
+    tcp = b.desc(node_id=6, leaf=1, min_len=20, len_enable=1, len_off=12, len_bytes=1,
+                 len_mask=0xF0, len_mult=4)
+    tcp["rule"][0] = b.rule(SRC_HEADER, arg=0, md_off=12, len_m1=3)
+    tcp["rule"][1] = b.rule(SRC_LENGTH, md_off=16)
+    for ihl in (5, 6, 15, 4):
+        ipv4 = b.desc(node_id=4, min_len=20, len_enable=1, len_off=0, len_bytes=1, len_mask=0x0F,
+                      len_mult=4, next_off=9, next_bytes=1)
+        ipv4["rule"][0] = b.rule(SRC_OFFSET, md_off=0)
+        ipv4["rule"][1] = b.rule(SRC_HEADER, arg=12, md_off=4, len_m1=7)
+        ipv4["rule"][2] = b.rule(SRC_LENGTH, md_off=20)
+        header = [0x40 | ihl, 0, 0, 60] + [0] * 5 + [6] + [0] * 50
+        table = b.table([{"node_value": 4, "key_value": 6, "action": tcp}])
+        b.add(f"ipv4 ihl {ihl}", b.slot(header_at(14, header), 14, ipv4), table)
+    for doff in (5, 8, 15):
+        header = [0] * 12 + [doff << 4] + [0] * 60
+        b.add(f"tcp doff {doff}", b.slot(header_at(34, header), 34, copy.deepcopy(tcp)))
+    for ext_len in (0, 1, 2, 30):
+        ext = b.desc(node_id=43, min_len=8, len_enable=1, len_off=1, len_bytes=1, len_mask=0xFF,
+                     len_mult=8, len_add=8, next_off=0, next_bytes=1, tlv_enable=1, tlv_prof=1,
+                     tlv_off=2)
+        header = [17, ext_len] + [1, 0] * 40
+        table = b.table([{"node_value": 43, "key_value": 17, "action": tcp}])
+        b.add(f"ipv6 ext len {ext_len}", b.slot(header_at(54, header), 54, ext), table)
+    for opt_len in (0, 1, 5, 63):
+        geneve = b.desc(node_id=20, min_len=8, len_enable=1, len_off=0, len_bytes=1,
+                        len_mask=0x3F, len_mult=4, len_add=8, next_off=2, next_bytes=2,
+                        tlv_enable=1, tlv_prof=2, tlv_off=8, encap=1)
+        geneve["rule"][0] = b.rule(SRC_HEADER, arg=4, md_off=0, len_m1=2, frame=1)
+        header = [opt_len] + [0, 0x65, 0x58] + [rng.getrandbits(8) for _ in range(300)]
+        table = b.table([{"node_value": 20, "key_value": 0x6558, "action": b.desc(node_id=1)}])
+        b.add(f"geneve opt {opt_len}", b.slot(header_at(42, header), 42, geneve), table)
+
+
+def gre(b):
+    for combo in range(8):
+        c, k, s = (combo >> 2) & 1, (combo >> 1) & 1, combo & 1
+        word = (c << 15) | (k << 13) | (s << 12)
+        desc = b.desc(node_id=47, min_len=4, flag_enable=1, flag_prof=0, next_off=2,
+                      next_bytes=2, encap=1)
+        desc["rule"][0] = b.rule(SRC_FLAG, arg=1, md_off=8, len_m1=3, frame=1)
+        desc["rule"][1] = b.rule(SRC_FLAG, arg=2, md_off=12, len_m1=3, frame=1)
+        desc["rule"][2] = b.rule(SRC_FLAG, arg=0, md_off=16, len_m1=1)
+        desc["rule"][3] = b.rule(SRC_LENGTH, md_off=18)
+        header = [word >> 8, word & 0xFF, 0x08, 0x00] + list(range(1, 13))
+        table = b.table([{"node_value": 47, "key_value": 0x0800, "action": b.desc(node_id=4)}])
+        b.add(f"gre c{c} k{k} s{s}", b.slot(header_at(34, header), 34, desc, depth=0), table)
+
+
+def bounds(b):
+    rng = b.rng
+    fixed = b.desc(node_id=9, leaf=1, min_len=20)
+    fixed["rule"][0] = b.rule(SRC_OFFSET)
+    b.add("end at 256", b.slot(b"", 236, copy.deepcopy(fixed)))
+    b.add("end at 257 full window", b.slot(b"", 237, copy.deepcopy(fixed)))
+    b.add("end at 257 head gap", b.slot(b"", 109, copy.deepcopy(fixed), win_len=128, gap=1))
+    b.add("end past whole packet", b.slot(b"", 81, copy.deepcopy(fixed), win_len=100, whole=1,
+                                          full=0))
+    b.add("end at whole packet", b.slot(b"", 80, copy.deepcopy(fixed), win_len=100, whole=1,
+                                        full=0))
+    b.add("whole 256 past", b.slot(b"", 237, copy.deepcopy(fixed), win_len=256, whole=1, full=0))
+    b.add("cursor at 256", b.slot(b"", 256, b.desc(node_id=9, leaf=1, min_len=0)))
+    ipv4 = b.desc(node_id=4, leaf=1, min_len=20, len_enable=1, len_off=0, len_bytes=1,
+                  len_mask=0x0F, len_mult=4)
+    for start in range(245, 256):
+        b.add(f"ipv4 at {start}", b.slot(bytes([0x45] * 256), start, copy.deepcopy(ipv4)))
+    short = b.desc(node_id=4, leaf=1, min_len=8, len_enable=1, len_off=0, len_bytes=1,
+                   len_mask=0x0F, len_mult=4)
+    b.add("length field past window", b.slot(bytes([0x4F] * 256), 250, short))
+    b.add("ipv4 ihl 15 at 200", b.slot(header_at(200, [0x4F]), 200, copy.deepcopy(ipv4)))
+    b.add("ipv4 ihl 15 at 196", b.slot(header_at(196, [0x4F]), 196, copy.deepcopy(ipv4)))
+    b.add("ipv4 below min whole", b.slot(header_at(14, [0x44]), 14, copy.deepcopy(ipv4),
+                                         win_len=60, whole=1, full=0))
+    b.add("ipv4 below min window", b.slot(header_at(14, [0x43]), 14, copy.deepcopy(ipv4)))
+    for _ in range(20):
+        cursor = rng.randrange(150, 257)
+        win_len = rng.randrange(cursor // 2, 257)
+        whole = int(win_len < 256 and rng.random() < 0.5)
+        desc = b.desc(node_id=5, leaf=1, min_len=rng.randrange(0, 40), len_enable=1, len_off=0,
+                      len_bytes=1, len_mask=0x0F, len_mult=4)
+        b.add("random bound", b.slot(bytes(rng.getrandbits(8) for _ in range(256)), cursor,
+                                     desc, win_len=win_len, whole=whole))
+
+
+def conditions(b):
+    cases = [
+        ("condition pass", 0, 0x1234, 0xFFFF, 0x1234, 0, 0),
+        ("condition fail", 0, 0x1234, 0xFFFF, 0x1235, 0, 0),
+        ("condition negate pass", 0, 0x1234, 0xFF00, 0x1100, 1, 0),
+        ("condition negate fail", 0, 0x1234, 0xFF00, 0x1200, 1, 0),
+        ("condition 1 fail", 1, 0xABCD, 0x0F0F, 0x0B0C, 0, 0),
+        ("condition 1 pass", 1, 0xABCD, 0x0F0F, 0x0B0D, 0, 0),
+        ("condition both fail", 2, 0x0001, 0x0001, 0x0000, 0, 0),
+    ]
+    for name, which, field, mask, value, negate, _ in cases:
+        desc = b.desc(node_id=11, leaf=1, min_len=16)
+        desc["rule"][0] = b.rule(SRC_NODE)
+        for k in range(2):
+            if which == k or which == 2:
+                desc["cond"][k] = {"enable": 1, "negate": negate, "offset": 6 + 2 * k,
+                                   "mask": mask, "value": value, "code": 5 + 4 * k}
+        data = [0] * 6 + [field >> 8, field & 0xFF] * 2 + [0] * 8
+        b.add(name, b.slot(header_at(30, data), 30, desc))
+
+
+def counters(b):
+    cases = [
+        ("count increment", COUNT_INCREMENT, 1, 7, 255),
+        ("count increment at limit", COUNT_INCREMENT, 2, 3, 4),
+        ("count increment past limit", COUNT_INCREMENT, 2, 4, 4),
+        ("count increment saturates", COUNT_INCREMENT, 3, 255, 255),
+        ("count decrement", COUNT_DECREMENT, 0, 9, 0),
+        ("count decrement at zero", COUNT_DECREMENT, 1, 0, 0),
+        ("count clear", COUNT_CLEAR, 3, 200, 0),
+        ("count none", COUNT_NONE, 2, 200, 0),
+    ]
+    for name, op, index, start, limit in cases:
+        desc = b.desc(node_id=12, leaf=1, min_len=4, count_op=op, count_idx=index)
+        desc["rule"][0] = b.rule(SRC_COUNTER, arg=index, md_off=2)
+        desc["rule"][1] = b.rule(SRC_COUNTER, arg=(index + 1) & 3, md_off=3, len_m1=0)
+        counts = [b.rng.getrandbits(8) for _ in range(4)]
+        counts[index] = start
+        limits = [255] * 4
+        limits[index] = limit
+        b.add(name, b.slot(b"", 20, desc, count=counts, count_limit=limits))
+
+
+def walk(b):
+    rng = b.rng
+    nxt = b.desc(node_id=33, min_len=12, leaf=1)
+    for name, overlay, entries, lookup_bad, extra in [
+        ("hit", 0, [{"node_value": 8, "key_value": 0x88A8}], 0, {}),
+        ("hit second entry", 0, [{"node_value": 8, "key_value": 0x1111},
+                                 {"node_value": 8, "key_value": 0x88A8}], 0, {}),
+        ("hit masked key", 0, [{"node_value": 9, "node_mask": 0, "key_value": 0x8800,
+                                "key_mask": 0xFF00}], 0, {}),
+        ("hit other epoch only", 0, [{"node_value": 8, "key_value": 0x88A8, "member": 0}], 0, {}),
+        ("overlay hit", 1, [{"node_value": 8, "key_value": 0x88A8}], 0, {}),
+        ("miss", 0, [{"node_value": 8, "key_value": 0x0800}], 0, {}),
+        ("lookup parity", 0, [{"node_value": 8, "key_value": 0x88A8}], 1, {}),
+        ("action parity", 0, [{"node_value": 8, "key_value": 0x88A8, "action_bad": 1}], 0, {}),
+        ("header limit 3", 0, [{"node_value": 8, "key_value": 0x88A8}], 0,
+         {"header_limit": 3, "hdr_count": 2}),
+        ("header limit 4 below", 0, [{"node_value": 8, "key_value": 0x88A8}], 0,
+         {"header_limit": 4, "hdr_count": 2}),
+        ("header limit 13 means 12", 0, [{"node_value": 8, "key_value": 0x88A8}], 0,
+         {"header_limit": 13, "hdr_count": 10}),
+        ("header limit 0 reached", 0, [{"node_value": 8, "key_value": 0x88A8}], 0,
+         {"header_limit": 0, "hdr_count": 11}),
+        ("header limit 1", 0, [{"node_value": 8, "key_value": 0x88A8}], 0,
+         {"header_limit": 1, "hdr_count": 0}),
+        ("miss at limit", 0, [{"node_value": 8, "key_value": 0x0800}], 0,
+         {"header_limit": 1, "hdr_count": 0}),
+    ]:
+        desc = b.desc(node_id=8, min_len=4, overlay=overlay, next_off=2, next_bytes=2)
+        desc["rule"][0] = b.rule(SRC_HEADER, arg=2, len_m1=1)
+        desc["rule"][1] = b.rule(SRC_CONST, arg=0xBEEF, md_off=6)
+        for entry in entries:
+            entry.setdefault("action", copy.deepcopy(nxt))
+            entry["action"]["node_id"] = rng.randrange(64)
+        table = b.table(entries, lookup_bad)
+        slot = b.slot(header_at(12, [0x81, 0x00, 0x88, 0xA8]), 12, desc, **extra)
+        b.add(name, slot, table)
+    leaf = b.desc(node_id=8, min_len=4, leaf=1, next_off=2, next_bytes=2)
+    b.add("leaf", b.slot(header_at(12, [0x81, 0x00, 0x88, 0xA8]), 12, leaf),
+          b.table([{"node_value": 8, "key_value": 0x88A8}], lookup_bad=1))
+    for count in range(8):
+        key_desc = b.desc(node_id=2, min_len=8, next_off=1, next_bytes=count)
+        data = [0x00, 0x11, 0x22, 0x33, 0x44, 0x55]
+        key = 0
+        for i in range(min(count, 4)):
+            key = (key << 8) | data[1 + i]
+        table = b.table([{"node_value": 2, "key_value": key}])
+        b.add(f"key bytes {count}", b.slot(header_at(40, data), 40, key_desc), table)
+
+
+def encapsulation(b):
+    for depth in range(3):
+        for limit in range(4):
+            desc = b.desc(node_id=47, min_len=4, encap=1, leaf=1)
+            desc["rule"][0] = b.rule(SRC_NODE, frame=1, md_off=30)
+            b.add(f"encap depth {depth} limit {limit}",
+                  b.slot(b"", 50, desc, depth=depth, encap_limit=limit))
+    plain = b.desc(node_id=4, min_len=20, leaf=1)
+    plain["rule"][0] = b.rule(SRC_NODE, frame=1)
+    b.add("plain node depth 2", b.slot(b"", 50, plain, depth=2, encap_limit=0))
+
+
+def configuration(b):
+    rng = b.rng
+    for name, kind, membership, check, bad in [
+        ("flag profile not member", "flag", "other", None, False),
+        ("flag profile own epoch only", "flag", "own", None, False),
+        ("flag profile parity", "flag", "both", None, True),
+        ("flag profile member check", "flag", "both", 2, False),
+        ("tlv profile not member", "tlv", "other", None, False),
+        ("tlv profile parity", "tlv", "both", None, True),
+        ("tlv profile member check", "tlv", "both", 1, False),
+        ("unnamed bad profile", "none", "other", None, True),
+    ]:
+        flags, tlvs = b.profiles()
+        epoch = rng.getrandbits(1)
+        member = {"both": 3, "own": 1 << epoch, "other": 1 << (1 - epoch)}[membership]
+        if kind in ("flag", "none"):
+            flags[3] = b.store(FLAG_PROF, flags[3]["entry"], member, check, bad)
+        else:
+            tlvs[2] = b.store(TLV_PROF, tlvs[2]["entry"], member, check, bad)
+        desc = b.desc(node_id=30, min_len=8, leaf=1, tlv_enable=int(kind == "tlv"), tlv_prof=2,
+                      tlv_off=2, flag_enable=int(kind == "flag"), flag_prof=3)
+        desc["rule"][0] = b.rule(SRC_OFFSET)
+        b.add(name, b.slot(b"", 20, desc, epoch=epoch), flags=flags, tlvs=tlvs)
+    # parity wins over a failing bound
+    flags, tlvs = b.profiles()
+    flags[1] = b.store(FLAG_PROF, flags[1]["entry"], bad=True)
+    desc = b.desc(node_id=31, min_len=200, leaf=1, flag_enable=1, flag_prof=1)
+    b.add("parity before bound", b.slot(b"", 200, desc), flags=flags, tlvs=tlvs)
+
+
+def pass_through(b):
+    desc = b.desc(node_id=3, min_len=4, leaf=1)
+    desc["rule"][0] = b.rule(SRC_OFFSET)
+    b.add("invalid slot", b.slot(b"", 10, copy.deepcopy(desc), valid=0))
+    b.add("stopped slot", b.slot(b"", 10, copy.deepcopy(desc), running=0, exc=NO_TRANSITION))
+    b.add("invalid stopped slot", b.slot(b"", 10, copy.deepcopy(desc), running=0, valid=0))
+
+
+def random_nodes(b, count):
+    rng = b.rng
+    for n in range(count):
+        desc = randomized(DESC, rng)
+        desc["min_len"] = rng.choice([0, 4, 8, 14, 20, rng.getrandbits(8)])
+        desc["len_enable"] = rng.getrandbits(1)
+        desc["len_mask"] = rng.choice([0xF, 0xF0, 0xFF, 0x3F, 0xFFFF, rng.getrandbits(32)])
+        desc["len_mult"] = rng.choice([1, 4, 8, rng.getrandbits(4)])
+        desc["leaf"] = int(rng.random() < 0.2)
+        for cond in desc["cond"]:
+            cond["enable"] = int(rng.random() < 0.3)
+            cond["mask"] &= rng.choice([0, 0x000F, 0xFFFF])
+        desc["count_op"] = rng.randrange(4)
+        desc["encap"] = int(rng.random() < 0.3)
+        desc["flag_enable"] = int(rng.random() < 0.4)
+        desc["tlv_enable"] = int(rng.random() < 0.4)
+        desc["tlv_off"] = rng.randrange(0, 40)
+        for rule in desc["rule"]:
+            if rule["source"] in (SRC_FLAG,) and rng.random() < 0.5:
+                rule["arg"] = rng.randrange(0, 4)
+        cursor = rng.randrange(0, 257)
+        data = bytes(rng.choice([0, 1, 2, 4, 0x45, rng.getrandbits(8)]) for _ in range(256))
+        slot = b.slot(data, cursor, desc, hdr_count=rng.randrange(0, 12),
+                      header_limit=rng.getrandbits(4), encap_limit=rng.getrandbits(2),
+                      depth=rng.randrange(3), count=[rng.getrandbits(8) for _ in range(4)],
+                      count_limit=[rng.getrandbits(8) for _ in range(4)],
+                      win_len=rng.choice([256, rng.randrange(0, 257)]))
+        slot["whole"] = int(slot["win_len"] < 256 and rng.random() < 0.7)
+        if slot["whole"]:
+            slot["window"] &= (1 << (8 * slot["win_len"])) - 1
+        entries = []
+        for _ in range(rng.randrange(0, TB_ENTRIES + 1)):
+            entries.append({"node_value": desc["node_id"], "node_mask": rng.choice([0, 0x3F]),
+                            "key_value": rng.getrandbits(32),
+                            "key_mask": rng.choice([0, 0xFF, 0xFFFFFFFF]),
+                            "member": rng.randrange(4), "action_bad": int(rng.random() < 0.1)})
+        table = b.table(entries, lookup_bad=int(rng.random() < 0.05))
+        flags, tlvs = b.profiles()
+        if rng.random() < 0.1:
+            flags[desc["flag_prof"]] = b.store(FLAG_PROF, flags[desc["flag_prof"]]["entry"],
+                                               member=rng.randrange(4))
+        if rng.random() < 0.1:
+            tlvs[desc["tlv_prof"]] = b.store(TLV_PROF, tlvs[desc["tlv_prof"]]["entry"],
+                                             bad=True)
+        b.add(f"random {n}", slot, table, flags, tlvs)
+
+
+def hex_line(spec, value):
+    digits = (width(spec) + 3) // 4
+    return format(pack(spec, value), f"0{digits}x")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--random", type=int, default=1500)
+    args = parser.parse_args()
+
+    b = Builder(args.seed)
+    length_sweep(b)
+    protocols(b)
+    gre(b)
+    bounds(b)
+    conditions(b)
+    counters(b)
+    walk(b)
+    encapsulation(b)
+    configuration(b)
+    pass_through(b)
+    random_nodes(b, args.random)
+
+    os.makedirs(args.out, exist_ok=True)
+    files = {name: open(os.path.join(args.out, name + ".hex"), "w")
+             for name in ("slot_in", "expect_a", "expect_b", "flags", "tlvs", "table")}
+    flags_spec = ("arr", FLAG_PROFILES, FLAG_STORE)
+    tlvs_spec = ("arr", TLV_PROFILES, TLV_STORE)
+    tally = {}
+    with open(os.path.join(args.out, "names.txt"), "w") as names:
+        for index, vector in enumerate(b.vectors):
+            slot = vector["slot"]
+            files["slot_in"].write(hex_line(SLOT, slot) + "\n")
+            for key, stage in (("expect_a", STAGE_A), ("expect_b", STAGE_B)):
+                out = process(slot, vector["flags"], vector["tlvs"], vector["table"], stage)
+                files[key].write(hex_line(SLOT, out) + "\n")
+                if key == "expect_a":
+                    code = out["exc"] if not out["running"] else -1
+                    tally[code] = tally.get(code, 0) + 1
+            files["flags"].write(hex_line(flags_spec, vector["flags"]) + "\n")
+            files["tlvs"].write(hex_line(tlvs_spec, vector["tlvs"]) + "\n")
+            files["table"].write(hex_line(TB_TABLE, vector["table"]) + "\n")
+            names.write(f"{index} {vector['name']}\n")
+    for handle in files.values():
+        handle.close()
+    with open(os.path.join(args.out, "count.txt"), "w") as handle:
+        handle.write(f"{len(b.vectors)} {width(SLOT)} {width(TB_TABLE)}\n")
+    print(f"{len(b.vectors)} vectors, outcomes {sorted(tally.items())}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,384 @@
+module rpe_parse_stage
+  import rpe_pkg::*;
+#(
+    parameter int STAGE = 0
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            advance,
+    input  slot_t                           slot_in,
+    output slot_t                           slot_out,
+    output match_req_t                      match_req,
+    input  match_rsp_t                      match_rsp,
+    input  flag_store_t [FLAG_PROFILES-1:0] flag_prof,
+    input  tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof
+);
+
+  // Fixed-offset fields reach up to 4 bytes from offset 63, so the view
+  // carries 3 bytes beyond the nominal 64.
+  localparam int SPAN = VIEW_BYTES + 3;
+  localparam int FIELD_W = 9;
+  localparam int PRODUCT_W = FIELD_W + 4;
+  localparam int LENGTH_W = 13;
+  localparam int END_W = 14;
+
+  // stage cycle 1
+  logic        [SPAN-1:0][7:0] view_c1;
+  logic        [     4:0]      mask_shift_c1;
+  flag_store_t                 flag_sel_c1;
+  tlv_store_t                  tlv_sel_c1;
+  logic                        flag_bad_c1;
+  logic                        tlv_bad_c1;
+  logic                        prof_parity_c1;
+  logic                        prof_config_c1;
+
+  slot_t                       slot_1;
+  logic                        process_1;
+  logic        [SPAN-1:0][7:0] view_1;
+  logic        [     4:0]      mask_shift_1;
+  flag_prof_t                  flag_profile_1;
+  logic                        prof_parity_1;
+  logic                        prof_config_1;
+
+  rpe_hdr_view #(
+      .SPAN(SPAN)
+  ) u_hdr_view (
+      .window(slot_in.window),
+      .cursor(slot_in.cursor),
+      .view  (view_c1)
+  );
+
+  always_comb begin
+    mask_shift_c1 = 5'd0;
+    for (int i = 31; i >= 0; i--) begin
+      if (slot_in.desc.len_mask[i]) begin
+        mask_shift_c1 = 5'(i);
+      end
+    end
+  end
+
+  assign flag_sel_c1 = flag_prof[slot_in.desc.flag_prof];
+  assign tlv_sel_c1 = tlv_prof[slot_in.desc.tlv_prof];
+  assign flag_bad_c1 = ((^flag_sel_c1.entry) != flag_sel_c1.tag.parity) ||
+      (flag_sel_c1.tag.member != flag_sel_c1.tag.member_check);
+  assign tlv_bad_c1 = ((^tlv_sel_c1.entry) != tlv_sel_c1.tag.parity) ||
+      (tlv_sel_c1.tag.member != tlv_sel_c1.tag.member_check);
+  assign prof_parity_c1 = (slot_in.desc.flag_enable && flag_bad_c1) ||
+      (slot_in.desc.tlv_enable && tlv_bad_c1);
+  assign prof_config_c1 = (slot_in.desc.flag_enable && !flag_sel_c1.tag.member[slot_in.epoch]) ||
+      (slot_in.desc.tlv_enable && !tlv_sel_c1.tag.member[slot_in.epoch]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_1.valid   <= 1'b0;
+      slot_1.running <= 1'b0;
+      process_1      <= 1'b0;
+    end else if (advance) begin
+      slot_1    <= slot_in;
+      process_1 <= slot_in.valid && slot_in.running;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      view_1         <= view_c1;
+      mask_shift_1   <= mask_shift_c1;
+      flag_profile_1 <= flag_sel_c1.entry;
+      prof_parity_1  <= prof_parity_c1;
+      prof_config_1  <= prof_config_c1;
+    end
+  end
+
+  // stage cycle 2
+  logic  [            3:0][PRODUCT_W-1:0] partial_c2;
+  logic                                   saturate_c2;
+  logic  [      FLAGS-1:0]                flag_present_c2;
+  logic  [            7:0]                flag_total_c2;
+  logic  [      FLAGS-1:0][          7:0] flag_offset_c2;
+  logic  [      RULES-1:0][          7:0] rule_offset_c2;
+  logic  [      RULES-1:0]                rule_present_c2;
+  logic  [            2:0]                key_bytes_c2;
+  logic  [            3:0][          7:0] key_field_c2;
+  logic  [      KEY_W-1:0]                key_c2;
+  logic                                   min_fail_c2;
+  logic                                   cond_fail_c2;
+  logic  [            3:0]                cond_code_c2;
+  logic  [   COUNTERS-1:0][COUNTER_W-1:0] count_next_c2;
+  logic                                   count_fail_c2;
+  logic  [    DEPTH_W-1:0]                depth_next_c2;
+  logic                                   encap_fail_c2;
+  logic                                   limit_reached_c2;
+
+  slot_t                                  slot_2;
+  logic                                   process_2;
+  logic  [            3:0][PRODUCT_W-1:0] partial_2;
+  logic                                   saturate_2;
+  logic  [            7:0]                flag_total_2;
+  logic  [      RULES-1:0][          7:0] rule_offset_2;
+  logic  [      RULES-1:0]                rule_present_2;
+  logic                                   prof_parity_2;
+  logic                                   prof_config_2;
+  logic                                   min_fail_2;
+  logic                                   cond_fail_2;
+  logic  [            3:0]                cond_code_2;
+  logic  [   COUNTERS-1:0][COUNTER_W-1:0] count_next_2;
+  logic                                   count_fail_2;
+  logic  [    DEPTH_W-1:0]                depth_next_2;
+  logic                                   encap_fail_2;
+  logic                                   limit_reached_2;
+  logic                                   hit_2;
+  logic  [ENTRY_IDX_W-1:0]                index_2;
+  logic                                   lookup_parity_2;
+
+  rpe_len_fn #(
+      .SPAN     (SPAN),
+      .FIELD_W  (FIELD_W),
+      .PRODUCT_W(PRODUCT_W)
+  ) u_len_fn (
+      .view      (view_1),
+      .len_off   (slot_1.desc.len_off),
+      .len_bytes (slot_1.desc.len_bytes),
+      .len_mask  (slot_1.desc.len_mask),
+      .mask_shift(mask_shift_1),
+      .len_swap  (slot_1.desc.len_swap),
+      .len_mult  (slot_1.desc.len_mult),
+      .partial   (partial_c2),
+      .saturate  (saturate_c2)
+  );
+
+  rpe_flag_fields #(
+      .SPAN(SPAN)
+  ) u_flag_fields (
+      .view   (view_1),
+      .enable (slot_1.desc.flag_enable),
+      .profile(flag_profile_1),
+      .present(flag_present_c2),
+      .total  (flag_total_c2),
+      .offset (flag_offset_c2)
+  );
+
+  always_comb begin
+    for (int r = 0; r < RULES; r++) begin
+      rule_offset_c2[r]  = flag_offset_c2[slot_1.desc.rule[r].arg[2:0]];
+      rule_present_c2[r] = flag_present_c2[slot_1.desc.rule[r].arg[2:0]];
+    end
+  end
+
+  rpe_node_ops #(
+      .SPAN (SPAN),
+      .STAGE(STAGE)
+  ) u_node_ops (
+      .view         (view_1),
+      .min_len      (slot_1.desc.min_len),
+      .cond         (slot_1.desc.cond),
+      .count_op     (slot_1.desc.count_op),
+      .count_idx    (slot_1.desc.count_idx),
+      .encap        (slot_1.desc.encap),
+      .cursor       (slot_1.cursor),
+      .win_len      (slot_1.win_len),
+      .depth        (slot_1.depth),
+      .encap_limit  (slot_1.encap_limit),
+      .hdr_count    (slot_1.hdr_count),
+      .header_limit (slot_1.header_limit),
+      .count        (slot_1.count),
+      .count_limit  (slot_1.count_limit),
+      .min_fail     (min_fail_c2),
+      .cond_fail    (cond_fail_c2),
+      .cond_code    (cond_code_c2),
+      .count_next   (count_next_c2),
+      .count_fail   (count_fail_c2),
+      .depth_next   (depth_next_c2),
+      .encap_fail   (encap_fail_c2),
+      .limit_reached(limit_reached_c2)
+  );
+
+  // next-protocol key, big-endian, right-aligned
+  assign key_bytes_c2 = (slot_1.desc.next_bytes > 3'd4) ? 3'd4 : slot_1.desc.next_bytes;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      key_field_c2[i] = view_1[int'(slot_1.desc.next_off)+i];
+    end
+    unique case (key_bytes_c2)
+      3'd0: key_c2 = '0;
+      3'd1: key_c2 = {24'h0, key_field_c2[0]};
+      3'd2: key_c2 = {16'h0, key_field_c2[0], key_field_c2[1]};
+      3'd3: key_c2 = {8'h0, key_field_c2[0], key_field_c2[1], key_field_c2[2]};
+      default: key_c2 = {key_field_c2[0], key_field_c2[1], key_field_c2[2], key_field_c2[3]};
+    endcase
+  end
+
+  assign match_req.valid     = process_1 && !slot_1.desc.leaf;
+  assign match_req.epoch     = slot_1.epoch;
+  assign match_req.node      = slot_1.desc.node_id;
+  assign match_req.key       = key_c2;
+  assign match_req.act_index = index_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_2.valid   <= 1'b0;
+      slot_2.running <= 1'b0;
+      process_2      <= 1'b0;
+    end else if (advance) begin
+      slot_2    <= slot_1;
+      process_2 <= process_1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      partial_2       <= partial_c2;
+      saturate_2      <= saturate_c2;
+      flag_total_2    <= flag_total_c2;
+      rule_offset_2   <= rule_offset_c2;
+      rule_present_2  <= rule_present_c2;
+      prof_parity_2   <= prof_parity_1;
+      prof_config_2   <= prof_config_1;
+      min_fail_2      <= min_fail_c2;
+      cond_fail_2     <= cond_fail_c2;
+      cond_code_2     <= cond_code_c2;
+      count_next_2    <= count_next_c2;
+      count_fail_2    <= count_fail_c2;
+      depth_next_2    <= depth_next_c2;
+      encap_fail_2    <= encap_fail_c2;
+      limit_reached_2 <= limit_reached_c2;
+      hit_2           <= match_rsp.hit;
+      index_2         <= match_rsp.index;
+      lookup_parity_2 <= match_req.valid && match_rsp.parity_err;
+    end
+  end
+
+  // stage cycle 3
+  logic    [LENGTH_W-1:0] header_base_c3;
+  logic    [LENGTH_W-1:0] header_len_c3;
+  logic    [   END_W-1:0] node_end_c3;
+  logic                   passed_c3;
+  logic                   proceed_c3;
+  exc_e                   exc_c3;
+  logic    [         3:0] cond_code_c3;
+  logic                   parity_c3;
+  record_t [   RULES-1:0] records_c3;
+  region_t                region_c3;
+  slot_t                  slot_c3;
+
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   out_processed;
+  logic                   out_passed;
+  logic    [   END_W-1:0] out_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rpe_node_checks #(
+      .PRODUCT_W(PRODUCT_W),
+      .LENGTH_W (LENGTH_W),
+      .END_W    (END_W)
+  ) u_node_checks (
+      .partial      (partial_2),
+      .saturate     (saturate_2),
+      .len_enable   (slot_2.desc.len_enable),
+      .min_len      (slot_2.desc.min_len),
+      .len_add      (slot_2.desc.len_add),
+      .leaf         (slot_2.desc.leaf),
+      .flag_total   (flag_total_2),
+      .cursor       (slot_2.cursor),
+      .win_len      (slot_2.win_len),
+      .whole        (slot_2.whole),
+      .prof_parity  (prof_parity_2),
+      .prof_config  (prof_config_2),
+      .min_fail     (min_fail_2),
+      .cond_fail    (cond_fail_2),
+      .cond_code_in (cond_code_2),
+      .count_fail   (count_fail_2),
+      .encap_fail   (encap_fail_2),
+      .lookup_parity(lookup_parity_2),
+      .hit          (hit_2),
+      .limit_reached(limit_reached_2),
+      .action_parity(match_rsp.action_parity_err),
+      .header_base  (header_base_c3),
+      .header_len   (header_len_c3),
+      .node_end     (node_end_c3),
+      .passed       (passed_c3),
+      .proceed      (proceed_c3),
+      .exc          (exc_c3),
+      .cond_code    (cond_code_c3),
+      .parity       (parity_c3)
+  );
+
+  rpe_rule_records #(
+      .LENGTH_W(LENGTH_W)
+  ) u_rule_records (
+      .rule        (slot_2.desc.rule),
+      .passed      (passed_c3),
+      .cursor      (slot_2.cursor),
+      .header_base (header_base_c3),
+      .header_len  (header_len_c3),
+      .node_id     (slot_2.desc.node_id),
+      .count       (count_next_2),
+      .depth       (depth_next_2),
+      .flag_offset (rule_offset_2),
+      .flag_present(rule_present_2),
+      .record      (records_c3)
+  );
+
+  // tlv region, empty regions are not registered
+  always_comb begin
+    region_c3 = '0;
+    if (passed_c3 && slot_2.desc.tlv_enable &&
+        (LENGTH_W'(slot_2.desc.tlv_off) < header_len_c3)) begin
+      region_c3.valid   = 1'b1;
+      region_c3.prof    = slot_2.desc.tlv_prof;
+      region_c3.offset  = 8'(slot_2.cursor + CURSOR_W'(slot_2.desc.tlv_off));
+      region_c3.length  = 9'(header_len_c3 - LENGTH_W'(slot_2.desc.tlv_off));
+      region_c3.node_id = slot_2.desc.node_id;
+      region_c3.depth   = depth_next_2;
+    end
+  end
+
+  always_comb begin
+    slot_c3 = slot_2;
+    if (process_2) begin
+      slot_c3.records[STAGE] = records_c3;
+      slot_c3.regions[STAGE] = region_c3;
+      if (passed_c3) begin
+        slot_c3.hdr_count = slot_2.hdr_count + 1'b1;
+        slot_c3.depth     = depth_next_2;
+        slot_c3.count     = count_next_2;
+      end
+      if (proceed_c3) begin
+        slot_c3.desc = match_rsp.action;
+        if (!slot_2.desc.overlay) begin
+          slot_c3.cursor = CURSOR_W'(node_end_c3);
+        end
+      end else begin
+        slot_c3.running     = 1'b0;
+        slot_c3.exc         = exc_c3;
+        slot_c3.cond_code   = cond_code_c3;
+        slot_c3.stop_node   = slot_2.desc.node_id;
+        slot_c3.stop_cursor = slot_2.cursor;
+        if (parity_c3) begin
+          slot_c3.parity_err = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_out.valid   <= 1'b0;
+      slot_out.running <= 1'b0;
+      out_processed    <= 1'b0;
+      out_passed       <= 1'b0;
+    end else if (advance) begin
+      slot_out      <= slot_c3;
+      out_processed <= process_2;
+      out_passed    <= process_2 && passed_c3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_end <= node_end_c3;
+    end
+  end
+
+endmodule

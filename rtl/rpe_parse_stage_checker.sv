@@ -1,0 +1,134 @@
+module rpe_parse_stage_checker
+  import rpe_pkg::*;
+#(
+    parameter int STAGE = 0,
+    parameter int END_W = 14
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              advance,
+    input slot_t             slot_in,
+    input slot_t             slot_out,
+    input logic              match_valid,
+    input logic              out_processed,
+    input logic              out_passed,
+    input logic  [END_W-1:0] out_end
+);
+
+  // shadow of the incoming slot, three advances deep
+  slot_t [2:0] shadow;
+  logic  [2:0] shadow_process;
+  logic  [2:0] shadow_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_process <= '0;
+      shadow_live    <= '0;
+    end else if (advance) begin
+      shadow_process <= {shadow_process[1:0], slot_in.valid && slot_in.running};
+      shadow_live    <= {shadow_live[1:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && advance) begin
+      shadow <= {shadow[1:0], slot_in};
+    end
+  end
+
+  logic own_records_valid;
+  logic other_state_kept;
+
+  always_comb begin
+    own_records_valid = 1'b0;
+    for (int r = 0; r < RULES; r++) begin
+      own_records_valid |= slot_out.records[STAGE][r].valid;
+    end
+    other_state_kept = (slot_out.window == shadow[2].window) &&
+        (slot_out.win_len == shadow[2].win_len) && (slot_out.whole == shadow[2].whole) &&
+        (slot_out.epoch == shadow[2].epoch) && (slot_out.valid == shadow[2].valid);
+    for (int k = 0; k < STAGES; k++) begin
+      if (k != STAGE) begin
+        other_state_kept &= (slot_out.records[k] == shadow[2].records[k]) &&
+            (slot_out.regions[k] == shadow[2].regions[k]);
+      end
+    end
+  end
+
+  // slots without a walk pass unchanged
+  a_pass_through :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_live[2] && !shadow_process[2] |-> slot_out == shadow[2]);
+
+  a_processed_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_processed == shadow_process[2]);
+
+  a_other_state_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_live[2] |-> other_state_kept);
+
+  a_running_without_exception :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_out.valid && slot_out.running |-> slot_out.exc == EXC_NONE);
+
+  a_failed_node_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && !out_passed |->
+      !own_records_valid && !slot_out.regions[STAGE].valid && !slot_out.running);
+
+  a_passed_node_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_passed |-> out_end <= END_W'(slot_out.win_len));
+
+  a_cursor_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && slot_out.running |-> slot_out.cursor <= slot_out.win_len);
+
+  a_truncation_only_without_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && slot_out.exc == EXC_TRUNCATED |-> !slot_out.whole);
+
+  a_header_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed |-> slot_out.hdr_count == shadow[2].hdr_count + HDR_COUNT_W'(out_passed));
+
+  a_stop_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && !slot_out.running |->
+      slot_out.stop_node == shadow[2].desc.node_id && slot_out.stop_cursor == shadow[2].cursor);
+
+  a_parity_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && slot_out.exc == EXC_PARITY |-> slot_out.parity_err);
+
+  a_leaf_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && !slot_out.running && slot_out.exc == EXC_NONE |->
+      out_passed && shadow[2].desc.leaf);
+
+  if (STAGE == STAGES - 1) begin : g_last
+    a_last_stage_stops :
+    assert property (@(posedge clk) disable iff (!rst_n) out_processed |-> !slot_out.running);
+  end
+
+  a_request_only_for_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      match_valid |-> shadow_process[0] && !shadow[0].desc.leaf);
+
+  a_reset_empties :
+  assert property (@(posedge clk) !rst_n |=> !slot_out.valid);
+
+endmodule
+
+bind rpe_parse_stage rpe_parse_stage_checker #(
+    .STAGE(STAGE)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .advance      (advance),
+    .slot_in      (slot_in),
+    .slot_out     (slot_out),
+    .match_valid  (match_req.valid),
+    .out_processed(out_processed),
+    .out_passed   (out_passed),
+    .out_end      (out_end)
+);
