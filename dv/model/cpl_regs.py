@@ -1,0 +1,299 @@
+import argparse
+import sys
+
+sys.dont_write_bytecode = True
+
+from cpl import SOURCES, COUNT_OPS, STAGES, load_graph
+
+REG_COMMIT = 0x014
+REG_TBL_CMD = 0x020
+REG_TBL_TAG = 0x024
+REG_TBL_DATA = 0x040
+STAGING_WORDS = 16
+
+CMD_READ = 1
+CMD_WRITE = 2
+CMD_SET_IDLE = 4
+CMD_CLEAR_IDLE = 5
+
+TBL_MATCH = 0
+TBL_ROOT = 1
+TBL_FLAG = 2
+TBL_TLV = 3
+
+TABLE_SIZE = {TBL_MATCH: 32, TBL_ROOT: 8, TBL_FLAG: 8, TBL_TLV: 4}
+
+
+class Image:
+    def __init__(self, width):
+        self.width = width
+        self.value = 0
+
+    def put(self, msb, lsb, value):
+        bits = msb - lsb + 1
+        if not 0 <= value < (1 << bits):
+            raise ValueError(f"value {value} does not fit in [{msb}:{lsb}]")
+        if msb >= self.width:
+            raise ValueError(f"bit {msb} outside a {self.width}-bit image")
+        self.value |= value << lsb
+        return self
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def condition_image(cond):
+    if cond is None:
+        return 0
+    return (1 << 43 | int(cond.negate) << 42 | cond.field_off << 36 | cond.mask << 20 | cond.value << 4 | cond.code)
+
+
+def rule_image(rule):
+    source = SOURCES.index(rule.source)
+    return (1 << 29 | int(rule.frame) << 28 | rule.md_off << 23 | (rule.length - 1) << 19 | source << 16 | rule.arg)
+
+
+def descriptor(node, flag_index, tlv_index):
+    image = Image(308)
+    image.put(307, 302, node.node_id)
+    image.put(301, 301, int(node.leaf))
+    image.put(300, 300, int(node.overlay))
+    image.put(299, 299, int(node.encap))
+    image.put(298, 291, node.min_len)
+    func = node.length
+    if func is not None:
+        image.put(290, 290, 1)
+        image.put(289, 284, func.field_off)
+        image.put(283, 281, func.field_len)
+        image.put(280, 249, func.mask)
+        image.put(248, 248, int(func.swap))
+        image.put(247, 244, func.multiplier)
+        image.put(243, 236, func.add)
+    if node.flags is not None:
+        image.put(235, 235, 1)
+        image.put(234, 232, flag_index[node.flags])
+    if not node.leaf:
+        image.put(231, 226, node.next_off)
+        image.put(225, 223, node.next_bytes)
+    conds = node.conditions + [None] * (2 - len(node.conditions))
+    image.put(178, 135, condition_image(conds[0]))
+    image.put(222, 179, condition_image(conds[1]))
+    image.put(134, 133, COUNT_OPS.index(node.count_op))
+    image.put(132, 131, node.count_idx)
+    if node.tlvs is not None:
+        image.put(130, 130, 1)
+        image.put(129, 128, tlv_index[node.tlvs])
+        image.put(127, 120, node.tlv_off)
+    for index, rule in enumerate(node.rules):
+        image.put(30 * index + 29, 30 * index, rule_image(rule))
+    return image.value
+
+
+def match_image(source_id, entry, action):
+    image = Image(384)
+    image.put(383, 378, source_id)
+    image.put(377, 372, 0x3F)
+    image.put(371, 340, entry.key & entry.mask)
+    image.put(339, 308, entry.mask)
+    image.put(307, 0, action)
+    return image.value
+
+
+def root_image(parser, action):
+    image = Image(362)
+    image.put(361, 346, parser.ports)
+    image.put(345, 342, parser.header_limit)
+    image.put(341, 340, parser.encap_limit)
+    for index, limit in enumerate(parser.count_limits):
+        image.put(8 * index + 315, 8 * index + 308, limit)
+    image.put(307, 0, action)
+    return image.value
+
+
+def flag_image(prof):
+    image = Image(310)
+    image.put(309, 304, prof.word_off)
+    for index, flag in enumerate(prof.flags):
+        image.put(38 * index + 37, 38 * index + 37, 1)
+        image.put(38 * index + 36, 38 * index + 21, flag.mask)
+        image.put(38 * index + 20, 38 * index + 5, flag.value)
+        image.put(38 * index + 4, 38 * index, flag.size)
+    return image.value
+
+
+def tlv_image(prof):
+    image = Image(490)
+    if prof.pad1 is not None:
+        image.put(489, 489, 1)
+        image.put(488, 481, prof.pad1)
+    if prof.end is not None:
+        image.put(480, 480, 1)
+        image.put(479, 472, prof.end)
+    image.put(471, 470, prof.type_off)
+    image.put(469, 462, prof.type_mask)
+    image.put(461, 460, prof.len_off)
+    image.put(459, 452, prof.len_mask)
+    image.put(451, 448, prof.len_mult)
+    image.put(447, 440, prof.len_add)
+    image.put(439, 437, prof.min_tlv)
+    image.put(436, 432, prof.count_limit)
+    for index, entry in enumerate(prof.types):
+        value = (1 << 26 | entry.tlv_type << 18 | int(entry.frame) << 17 | entry.md_off << 12
+                 | (entry.length - 1) << 8 | entry.src_off)
+        image.put(27 * index + 26, 27 * index, value)
+    return image.value
+
+
+def table_command(command, table, stage, index):
+    return command << 28 | table << 24 | stage << 16 | index
+
+
+class Entry:
+    def __init__(self):
+        self.image = 0
+        self.member = [0, 0]
+
+
+class Loader:
+    """Shadow of the table contents, membership and staging registers, as the driver keeps it."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.active = 0
+        self.staging = [0] * STAGING_WORDS
+        self.entries = {}
+        for table, size in TABLE_SIZE.items():
+            stages = STAGES if table == TBL_MATCH else 1
+            for stage in range(stages):
+                for index in range(size):
+                    self.entries[(table, stage, index)] = Entry()
+        self.ops = []
+
+    @property
+    def idle(self):
+        return 1 - self.active
+
+    def write_reg(self, addr, data, resp=0):
+        self.ops.append(f"W {addr:03x} {data:x} {resp}")
+
+    def stage_image(self, image):
+        for word in range(STAGING_WORDS):
+            value = (image >> (32 * word)) & 0xFFFFFFFF
+            if self.staging[word] != value:
+                self.write_reg(REG_TBL_DATA + 4 * word, value)
+                self.staging[word] = value
+
+    def command(self, command, table, stage, index):
+        self.write_reg(REG_TBL_CMD, table_command(command, table, stage, index))
+
+    def free_indices(self, table, stage):
+        size = TABLE_SIZE[table]
+        return [i for i in range(size) if not self.entries[(table, stage, i)].member[self.active]]
+
+    def compile(self, graph):
+        """Lists each table's images in priority order, with profile slots allocated first."""
+        plan = {}
+        flag_index, tlv_index = {}, {}
+        for table, profiles, index_map, image_of in (
+                (TBL_FLAG, graph.flag_profiles(), flag_index, flag_image),
+                (TBL_TLV, graph.tlv_profiles(), tlv_index, tlv_image)):
+            free = self.free_indices(table, 0)
+            if len(profiles) > len(free):
+                raise ValueError(f"{graph.name}: table {table} needs {len(profiles)} free entries")
+            rows = []
+            for prof, slot in zip(profiles, free):
+                index_map[prof] = slot
+                rows.append((slot, None if prof.unloaded else image_of(prof)))
+            plan[(table, 0)] = rows
+
+        def desc(node):
+            return descriptor(node, flag_index, tlv_index)
+
+        images = []
+        for parser in graph.parsers:
+            images.append(root_image(parser, desc(graph.nodes[parser.root])))
+        plan[(TBL_ROOT, 0)] = self.place(TBL_ROOT, 0, images, graph.name)
+
+        for stage, names in enumerate(graph.stage_sets()):
+            images = []
+            for name in names:
+                node = graph.nodes[name]
+                for entry in graph.entries(node):
+                    images.append(match_image(node.node_id, entry, desc(graph.nodes[entry.node])))
+            plan[(TBL_MATCH, stage)] = self.place(TBL_MATCH, stage, images, f"{graph.name} stage {stage}")
+        return plan
+
+    def place(self, table, stage, images, what):
+        free = self.free_indices(table, stage)
+        if len(images) > len(free):
+            raise ValueError(f"{what}: {len(images)} entries, {len(free)} free")
+        return list(zip(free, images))
+
+    def load(self, graph):
+        """Fills the idle epoch with graph. Returns the register writes."""
+        self.ops = []
+        plan = self.compile(graph)
+        idle = self.idle
+        wanted = set()
+        for (table, stage), rows in plan.items():
+            for index, image in rows:
+                if image is not None:
+                    wanted.add((table, stage, index))
+
+        # stale idle members first
+        for key, entry in self.entries.items():
+            if entry.member[idle] and key not in wanted:
+                self.command(CMD_CLEAR_IDLE, *key)
+                entry.member[idle] = 0
+
+        for (table, stage), rows in sorted(plan.items()):
+            for index, image in rows:
+                if image is None:
+                    continue
+                entry = self.entries[(table, stage, index)]
+                self.stage_image(image)
+                self.command(CMD_WRITE, table, stage, index)
+                self.command(CMD_SET_IDLE, table, stage, index)
+                entry.image = image
+                entry.member[idle] = 1
+        return self.ops
+
+    def commit(self):
+        self.ops = []
+        self.write_reg(REG_COMMIT, 1)
+        self.active = self.idle
+        return self.ops
+
+    def readback(self, table, stage, index):
+        """READ of one entry and checks of its staging image and tag."""
+        self.ops = []
+        entry = self.entries[(table, stage, index)]
+        self.command(CMD_READ, table, stage, index)
+        for word in range(STAGING_WORDS):
+            value = (entry.image >> (32 * word)) & 0xFFFFFFFF
+            self.ops.append(f"R {REG_TBL_DATA + 4 * word:03x} {value:x} ffffffff 0")
+            self.staging[word] = value
+        member = entry.member[0] | entry.member[1] << 1
+        tag = member | member << 2 | parity(entry.image) << 4
+        self.ops.append(f"R {REG_TBL_TAG:03x} {tag:x} 1f 0")
+        return self.ops
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("graphs", nargs="+")
+    args = parser.parse_args()
+    loader = Loader()
+    for path in args.graphs:
+        graph = load_graph(path)
+        print(f"# {graph.name}")
+        print("\n".join(loader.load(graph)))
+        print("\n".join(loader.commit()))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

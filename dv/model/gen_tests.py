@@ -1,0 +1,820 @@
+#!/usr/bin/env python3
+import argparse
+import logging
+import random
+import sys
+
+sys.dont_write_bytecode = True
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+logging.getLogger("scapy").setLevel(logging.ERROR)
+
+from scapy.all import (Dot1AD, Dot1Q, Ether, GRE, ICMP, IP, IPv6, IPv6ExtHdrDestOpt,  # noqa: E402
+                       IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Pad1, Raw, TCP, UDP, ARP,
+                       RouterAlert, HBHOptUnknown)
+from scapy.contrib.geneve import GENEVE, GeneveOptions  # noqa: E402
+from scapy.layers.vxlan import VXLAN  # noqa: E402
+
+import cpl  # noqa: E402
+import rpe_model  # noqa: E402
+from cpl_regs import Loader, REG_COMMIT, REG_TBL_CMD, table_command, CMD_CLEAR_IDLE, TBL_MATCH  # noqa: E402
+
+REG_ID = 0x000
+REG_PARAMS = 0x004
+REG_EPOCH = 0x010
+ID_VALUE = 0x52504531
+PARAMS_VALUE = 51 << 24 | 32 << 16 | 12 << 12 | 8 << 8 | 64
+
+
+class Stim:
+    def __init__(self, name, seed):
+        self.name = name
+        self.lines = [f"# {name}", f"M seed {seed}"]
+        self.next_id = 0
+        self.rng = random.Random(seed)
+        self.counts = {}
+
+    def knobs(self, idle_pct=0, bp_pct=0, rate_gbps=0):
+        self.lines += [f"M idle_pct {idle_pct}", f"M bp_pct {bp_pct}", f"M rate_gbps {rate_gbps}"]
+
+    def comment(self, text):
+        self.lines.append(f"# {text}")
+
+    def ops(self, lines):
+        self.lines += lines
+
+    def read(self, addr, data, mask=0xFFFFFFFF, resp=0):
+        self.lines.append(f"R {addr:03x} {data:x} {mask:x} {resp}")
+
+    def write(self, addr, data, resp=0):
+        self.lines.append(f"W {addr:03x} {data:x} {resp}")
+
+    def wait(self, cycles):
+        self.lines.append(f"S {cycles}")
+
+    def drain(self):
+        self.lines.append("D")
+
+    def reset(self, cycles):
+        self.lines.append(f"Z {cycles}")
+
+    def packet(self, data, expect, port=0, err=0, seg="a", hold=0):
+        """expect: list of (graph or None, epoch), one E line each."""
+        data = bytes(data)
+        ident = self.next_id
+        self.next_id += 1
+        self.lines.append(f"P {ident} {port:x} {err} {seg} {hold} {data.hex()}")
+        model_seg = 1 if seg in (1, "1") else 0
+        for graph, epoch in expect:
+            if graph is None:
+                result = rpe_model.run_empty(data, err, model_seg, hold, epoch)
+            else:
+                result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch)
+            self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()}")
+            self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
+        return ident
+
+    def save(self, folder):
+        path = Path(folder) / f"{self.name}.stim"
+        path.write_text("\n".join(self.lines) + "\n")
+        return path
+
+
+def setup(stim, loader, graph):
+    stim.comment(f"load {graph.name}")
+    stim.ops(loader.load(graph))
+    stim.ops(loader.commit())
+    stim.wait(8)
+    return loader.active
+
+
+# packet building
+
+def mac(rng):
+    return "02:%02x:%02x:%02x:%02x:%02x" % tuple(rng.randrange(256) for _ in range(5))
+
+
+def ipv4_addr(rng):
+    return "%d.%d.%d.%d" % (rng.randrange(1, 224), rng.randrange(256), rng.randrange(256), rng.randrange(1, 255))
+
+
+def ipv6_addr(rng):
+    return "2001:db8:" + ":".join("%x" % rng.randrange(65536) for _ in range(6))
+
+
+def payload(rng, size):
+    return Raw(bytes(rng.randrange(256) for _ in range(max(size, 0))))
+
+
+def pad_to(rng, pkt, size):
+    data = bytes(pkt)
+    if len(data) < size:
+        data += bytes(rng.randrange(256) for _ in range(size - len(data)))
+    return data
+
+
+def ether(rng, ethertype=None):
+    if ethertype is None:
+        return Ether(src=mac(rng), dst=mac(rng))
+    return Ether(src=mac(rng), dst=mac(rng), type=ethertype)
+
+
+def ipv4(rng, **kw):
+    options = kw.pop("option_words", 0)
+    layer = IP(src=ipv4_addr(rng), dst=ipv4_addr(rng), ttl=rng.randrange(1, 256), id=rng.randrange(65536), **kw)
+    if options:
+        layer.options = [b"\x01" * (4 * options - 1) + b"\x00"]
+    return layer
+
+
+def ipv6(rng, **kw):
+    return IPv6(src=ipv6_addr(rng), dst=ipv6_addr(rng), hlim=rng.randrange(1, 256), fl=rng.randrange(1 << 20), **kw)
+
+
+TCP_OPTION_SETS = [
+    [],
+    [("MSS", 1460)],
+    [("MSS", 1400), ("NOP", None), ("WScale", 7)],
+    [("NOP", None), ("NOP", None), ("Timestamp", (12345, 678))],
+    [("MSS", 9000), ("SAckOK", b""), ("Timestamp", (1, 2)), ("NOP", None), ("WScale", 14)],
+    [("SAckOK", b""), ("EOL", None)],
+    [("MSS", 536), ("NOP", None), ("NOP", None), ("SAck", (100, 200, 300, 400)), ("Timestamp", (5, 6)), ("EOL", None)],
+    [("WScale", 2), ("NOP", None), ("MSS", 1200), ("NOP", None), ("NOP", None), ("NOP", None), ("NOP", None),
+     ("Timestamp", (77, 88)), ("NOP", None), ("NOP", None), ("NOP", None), ("NOP", None), ("NOP", None),
+     ("NOP", None), ("EOL", None)],
+]
+
+
+def tcp(rng, options=None):
+    if options is None:
+        options = rng.choice(TCP_OPTION_SETS)
+    return TCP(sport=rng.randrange(1, 65536), dport=rng.randrange(1, 65536), seq=rng.randrange(1 << 32),
+               flags=rng.choice(["S", "SA", "A", "PA", "FA", "R"]), window=rng.randrange(65536), options=options)
+
+
+def udp(rng, dport=None):
+    return UDP(sport=rng.randrange(1024, 65536), dport=rng.randrange(1, 4000) if dport is None else dport)
+
+
+def gre(rng, csum, key, seq, proto=0x86DD):
+    layer = GRE(proto=proto, chksum_present=csum, key_present=key, seqnum_present=seq)
+    if key:
+        layer.key = rng.randrange(1 << 32)
+    if seq:
+        layer.sequence_number = rng.randrange(1 << 32)
+    if csum:
+        layer.chksum = rng.randrange(65536)
+    return layer
+
+
+def geneve_options(rng, count=None):
+    options = []
+    for _ in range(rng.randrange(0, 4) if count is None else count):
+        words = rng.randrange(0, 4)
+        options.append(GeneveOptions(classid=rng.randrange(65536), type=rng.choice([1, 1, 2, 0x81]), length=words,
+                                     data=bytes(rng.randrange(256) for _ in range(4 * words))))
+    return options
+
+
+def geneve(rng, proto, options=None):
+    options = geneve_options(rng) if options is None else options
+    optlen = sum(1 + o.length for o in options)
+    return GENEVE(vni=rng.randrange(1 << 24), proto=proto, optionlen=optlen, options=options)
+
+
+def ip6_options(rng):
+    choices = [
+        [],
+        [Pad1(), Pad1()],
+        [PadN(optdata=b"\x00" * 2)],
+        [RouterAlert()],
+        [HBHOptUnknown(otype=5, optdata=b"\x12\x34")],
+        [Pad1(), HBHOptUnknown(otype=5, optdata=b"\xab\xcd"), PadN(optdata=b"")],
+        [HBHOptUnknown(otype=0x1e, optdata=bytes(rng.randrange(256) for _ in range(10))), Pad1()],
+        [PadN(optdata=bytes(12))],
+    ]
+    return rng.choice(choices)
+
+
+def ext_header(rng, kind):
+    if kind == "hbh":
+        return IPv6ExtHdrHopByHop(options=ip6_options(rng))
+    if kind == "dst":
+        return IPv6ExtHdrDestOpt(options=ip6_options(rng))
+    addresses = [ipv6_addr(rng) for _ in range(rng.randrange(0, 4))]
+    return IPv6ExtHdrRouting(addresses=addresses, segleft=len(addresses))
+
+
+# tests
+
+def test_five_tuple(folder):
+    stim = Stim("five_tuple", 101)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    epoch = setup(stim, loader, graph)
+    stim.read(REG_ID, ID_VALUE)
+    stim.read(REG_PARAMS, PARAMS_VALUE)
+    stim.read(REG_EPOCH, epoch, 7)
+    stim.ops(loader.readback(1, 0, 0))
+    stim.ops(loader.readback(0, 1, 0))
+    rng = stim.rng
+    for index in range(240):
+        kind = index % 8
+        size = rng.choice([60, 64, 64, 100, 128, 200, 256, 257, 300, 700, 1500])
+        if kind < 3:
+            pkt = ether(rng) / ipv4(rng, option_words=rng.choice([0, 0, 1, 10])) / tcp(rng, [])
+        elif kind < 6:
+            pkt = ether(rng) / ipv4(rng) / udp(rng)
+        elif kind == 6:
+            pkt = ether(rng) / ipv4(rng) / ICMP()
+        else:
+            pkt = ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng))
+        seg = rng.choice(["a", "a", "a", 0, 1])
+        stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], port=rng.randrange(16), seg=seg)
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_gre_ipv6_tcp(folder):
+    stim = Stim("gre_ipv6_tcp", 102)
+    stim.knobs(idle_pct=10, bp_pct=5)
+    loader = Loader()
+    graph = cpl.case("gre_ipv6_tcp")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for index in range(160):
+        flags = [rng.randrange(2) for _ in range(3)]
+        kind = index % 5
+        if kind < 3:
+            pkt = ether(rng) / ipv4(rng) / gre(rng, *flags) / ipv6(rng) / tcp(rng)
+        elif kind == 3:
+            pkt = ether(rng) / ipv4(rng) / gre(rng, *flags, proto=0x800) / ipv4(rng) / udp(rng)
+        else:
+            pkt = ether(rng) / ipv6(rng) / tcp(rng)
+        size = len(pkt) + rng.choice([0, 6, 64, 400, 1400])
+        stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], seg=rng.choice(["a", "a", 0, 1]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_gre_flags(folder):
+    stim = Stim("gre_flags", 103)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = cpl.case("gre_ipv6_tcp")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for rep in range(6):
+        for combo in range(8):
+            csum, key, seq = combo >> 2 & 1, combo >> 1 & 1, combo & 1
+            if rep % 2 == 0:
+                inner = ipv6(rng) / tcp(rng)
+                layer = gre(rng, csum, key, seq, 0x86DD)
+            else:
+                inner = ipv4(rng) / udp(rng)
+                layer = gre(rng, csum, key, seq, 0x800)
+            pkt = ether(rng) / ipv4(rng) / layer / inner
+            stim.packet(pad_to(rng, pkt, 64), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    stim.comment("routing bit and version other than 0 fail the gre condition")
+    for flags in (0x4000, 0x0001, 0xB007):
+        raw = bytearray(bytes(ether(rng) / ipv4(rng) / gre(rng, 1, 1, 1, 0x86DD) / ipv6(rng) / tcp(rng)))
+        raw[34] |= flags >> 8
+        raw[35] |= flags & 0xFF
+        stim.packet(raw, [(graph, epoch)])
+    stim.comment("gre over gre, then ethernet over gre")
+    pkt = ether(rng) / ipv4(rng) / gre(rng, 1, 1, 1, 0x800) / ipv4(rng) / gre(rng, 0, 1, 0, 0x86DD) / ipv6(rng) / tcp(rng)
+    stim.packet(bytes(pkt), [(graph, epoch)])
+    pkt = ether(rng) / ipv4(rng) / gre(rng, 0, 1, 1, 0x6558) / ether(rng) / ipv4(rng) / tcp(rng)
+    stim.packet(bytes(pkt), [(graph, epoch)])
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_qinq(folder):
+    stim = Stim("qinq", 104)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    graph = cpl.case("qinq")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for index in range(120):
+        tags = index % 4
+        pkt = ether(rng)
+        if tags >= 2:
+            pkt = pkt / Dot1AD(vlan=rng.randrange(4096), prio=rng.randrange(8))
+        for _ in range(1 if tags == 1 else max(tags - 1, 0)):
+            pkt = pkt / Dot1Q(vlan=rng.randrange(4096), prio=rng.randrange(8))
+        if rng.randrange(3):
+            pkt = pkt / ipv4(rng) / (tcp(rng, []) if rng.randrange(2) else udp(rng))
+        else:
+            pkt = pkt / ipv6(rng) / udp(rng)
+        stim.packet(pad_to(rng, pkt, rng.choice([64, 90, 300])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_vxlan(folder):
+    stim = Stim("vxlan", 105)
+    stim.knobs(idle_pct=10, bp_pct=5)
+    loader = Loader()
+    graph = cpl.case("vxlan")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for index in range(120):
+        kind = index % 6
+        inner = ether(rng) / ipv4(rng) / (tcp(rng) if rng.randrange(2) else udp(rng))
+        outer = ether(rng) / ipv4(rng) / udp(rng, 4789)
+        if kind < 3:
+            pkt = outer / VXLAN(vni=rng.randrange(1 << 24)) / inner
+        elif kind == 3:
+            middle = ether(rng) / ipv4(rng) / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24))
+            pkt = outer / VXLAN(vni=rng.randrange(1 << 24)) / middle / inner
+        elif kind == 4:
+            pkt = outer / VXLAN(flags=0, vni=rng.randrange(1 << 24)) / inner
+        else:
+            pkt = ether(rng) / ipv4(rng) / udp(rng)
+        size = len(pkt) + rng.choice([0, 10, 300])
+        stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_geneve(folder):
+    stim = Stim("geneve", 106)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    graph = cpl.case("geneve")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for index in range(120):
+        kind = index % 4
+        outer = ether(rng) / (ipv4(rng) if kind != 3 else ipv6(rng)) / udp(rng, 6081)
+        if kind == 0 or kind == 3:
+            pkt = outer / geneve(rng, 0x6558) / ether(rng) / ipv4(rng) / tcp(rng)
+        elif kind == 1:
+            pkt = outer / geneve(rng, 0x800) / ipv4(rng) / udp(rng)
+        else:
+            pkt = outer / geneve(rng, 0x86DD, geneve_options(rng, 8)) / ipv6(rng) / tcp(rng)
+        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 32])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    stim.comment("zero-length option at the region end")
+    options = [GeneveOptions(classid=0x0102, type=1, length=1, data=b"\xde\xad\xbe\xef"),
+               GeneveOptions(classid=0x0103, type=2, length=0, data=b"")]
+    pkt = ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve(rng, 0x800, options) / ipv4(rng) / tcp(rng, [])
+    stim.packet(bytes(pkt), [(graph, epoch)])
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_ipv6_ext(folder):
+    stim = Stim("ipv6_ext", 107)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    graph = cpl.case("ipv6_ext")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    chains = [["hbh"], ["rt"], ["dst"], ["hbh", "dst"], ["hbh", "rt", "dst"], ["hbh", "dst", "rt", "dst"], []]
+    for index in range(140):
+        chain = chains[index % len(chains)]
+        pkt = ether(rng) / ipv6(rng)
+        for kind in chain:
+            pkt = pkt / ext_header(rng, kind)
+        pkt = pkt / (tcp(rng, []) if rng.randrange(2) else udp(rng))
+        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 20, 200])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    stim.comment("pad1 and padn beside an empty option at the region end")
+    options = [Pad1(), PadN(optdata=b"\x00"), HBHOptUnknown(otype=5, optdata=b"")]
+    pkt = ether(rng) / ipv6(rng) / IPv6ExtHdrHopByHop(options=options) / udp(rng)
+    stim.packet(bytes(pkt), [(graph, epoch)])
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_tcp_options(folder):
+    stim = Stim("tcp_options", 108)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    graph = cpl.case("tcp_options")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for index in range(120):
+        options = TCP_OPTION_SETS[index % len(TCP_OPTION_SETS)]
+        network = ipv4(rng) if index % 3 else ipv6(rng)
+        pkt = ether(rng) / network / tcp(rng, options)
+        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 6, 100])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def blob(next_type, length, tag=0):
+    body = bytearray(length)
+    body[0] = next_type
+    body[1] = tag
+    body[2:4] = length.to_bytes(2, "big")
+    for i in range(4, length):
+        body[i] = (i * 7) & 0xFF
+    return bytes(body)
+
+
+def far(length):
+    body = bytearray(16)
+    body[0:4] = b"\xfa\xfa\xfa\xfa"
+    body[12] = length
+    return bytes(body) + bytes((i * 3) & 0xFF for i in range(max(length - 16, 0)))
+
+
+def test_bounds(folder):
+    stim = Stim("bounds", 109)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("bounds")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    chain = bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02", type=0x88B5))
+    single = bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02", type=0x88B7))
+
+    def send(body, total, seg="a", head=chain):
+        data = (head + body)[:total]
+        if len(data) < total:
+            data += bytes(rng.randrange(256) for _ in range(total - len(data)))
+        for place in (seg, 1):
+            stim.packet(data, [(graph, epoch)], seg=place, port=rng.randrange(16))
+
+    for total in (1000, 256, 257, 250):
+        stim.comment(f"packet of {total} bytes")
+        # a leaf ending at 256 and one ending at 257
+        send(blob(0, 242, 9), total, head=single)
+        send(blob(0, 243, 10), total, head=single)
+        # a blob ending at 256 followed by another header, and one ending at 257
+        send(blob(4, 242, 1) + b"\x99", total)
+        send(blob(3, 242, 2) + bytes(8), total)
+        send(blob(4, 243, 3) + b"\x99", total)
+        send(blob(4, 241, 4) + b"\x99", total)
+        # far header starting at 245 to 255 with its length field past the window
+        for start in range(240, 256):
+            send(blob(2, start - 14, 5) + far(20), total)
+        # two blobs, the second cut at the window edge
+        send(blob(1, 100, 6) + blob(4, 142, 7) + b"\x42", total)
+        send(blob(1, 100, 6) + blob(4, 143, 8) + b"\x42", total)
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_runt(folder):
+    stim = Stim("runt", 110)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    good = bytes(ether(rng) / ipv4(rng) / tcp(rng, []))
+    stim.packet(pad_to(rng, good, 64), [(graph, epoch)])
+    stim.packet(good[:13], [(graph, epoch)], err=1)
+    stim.packet(pad_to(rng, good, 64), [(graph, epoch)])
+    stim.packet(good[:13], [(graph, epoch)], err=1, seg=1)
+    stim.packet(good[:1], [(graph, epoch)], err=1, seg=0)
+    stim.packet(good[:14], [(graph, epoch)], err=1)
+    stim.packet(pad_to(rng, good, 64), [(graph, epoch)], err=1)
+    stim.packet(pad_to(rng, good, 300), [(graph, epoch)], err=1)
+    stim.packet(pad_to(rng, good, 256), [(graph, epoch)], err=1, seg=1)
+    stim.packet(pad_to(rng, good, 64), [(graph, epoch)])
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_exceptions(folder):
+    stim = Stim("exceptions", 111)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("exceptions")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    expect = [(graph, epoch)]
+
+    def send(pkt, port=0, size=64, **kw):
+        stim.packet(pad_to(rng, pkt, size), expect, port=port, **kw)
+
+    stim.comment("NONE")
+    send(ether(rng) / ipv4(rng) / tcp(rng, []))
+    stim.comment("NO_ROOT")
+    send(ether(rng) / ipv4(rng) / tcp(rng, []), port=9)
+    send(ether(rng) / ipv4(rng) / tcp(rng, []), port=15)
+    stim.comment("LENGTH")
+    raw = bytearray(pad_to(rng, ether(rng) / ipv4(rng) / tcp(rng, []), 64))
+    raw[14] = 0x44
+    send(raw)
+    send(bytes(ether(rng) / ipv4(rng) / tcp(rng, []))[:44], size=0)
+    send(bytes(ether(rng) / ipv4(rng, option_words=10))[:60], size=0)
+    stim.comment("TRUNCATED")
+    pkt = (ether(rng) / ipv4(rng, option_words=10) / gre(rng, 1, 1, 1, 0x800) / ipv4(rng, option_words=10)
+           / gre(rng, 1, 1, 1, 0x800) / ipv4(rng, option_words=10) / tcp(rng, TCP_OPTION_SETS[7]))
+    send(pkt, size=600)
+    send(pkt, size=600, seg=1, hold=4)
+    stim.comment("CONDITION")
+    raw = bytearray(pad_to(rng, ether(rng) / ipv4(rng) / tcp(rng, []), 64))
+    raw[14] = 0x65
+    send(raw)
+    raw = bytearray(pad_to(rng, ether(rng) / ipv4(rng) / udp(rng), 64))
+    raw[22] = 0
+    send(raw)
+    stim.comment("COUNTER_LIMIT")
+    tags = ether(rng, 0x9100) / Dot1Q(type=0x9100) / Dot1Q(type=0x9100) / Dot1Q(type=0x800) / ipv4(rng) / udp(rng)
+    send(tags)
+    tags = ether(rng, 0x9100) / Dot1Q(type=0x9100) / Dot1Q(type=0x800) / ipv4(rng) / udp(rng)
+    send(tags)
+    stim.comment("ENCAP_LIMIT")
+    chain = ether(rng) / ipv4(rng)
+    for _ in range(3):
+        chain = chain / gre(rng, 0, 1, 0, 0x800) / ipv4(rng)
+    chain = chain / tcp(rng, [])
+    send(chain, size=200)
+    send(chain, size=200, port=5)
+    stim.comment("NO_TRANSITION")
+    send(ether(rng, 0x88CC) / payload(rng, 50))
+    send(ether(rng) / ipv4(rng) / ICMP())
+    stim.comment("HEADER_LIMIT")
+    send(ether(rng) / Dot1Q(vlan=5) / ipv4(rng) / tcp(rng, []), port=4)
+    many = ether(rng)
+    for index in range(12):
+        many = many / Dot1Q(vlan=index + 1)
+    send(many / ipv4(rng) / udp(rng), size=120)
+    few = ether(rng)
+    for index in range(10):
+        few = few / Dot1Q(vlan=index + 1)
+    send(few / ipv4(rng) / udp(rng), size=120)
+    stim.comment("CONFIG")
+    send(ether(rng, 0x88B6) / payload(rng, 40))
+    send(ether(rng) / Dot1Q(vlan=7, type=0x88B6) / payload(rng, 40))
+    stim.drain()
+    return stim.save(folder)
+
+
+def five_tuple_packet(rng, size):
+    pkt = ether(rng) / ipv4(rng) / (tcp(rng, []) if rng.randrange(2) else udp(rng))
+    return pad_to(rng, pkt, size)
+
+
+def vxlan_packet(rng, size):
+    pkt = (ether(rng) / ipv4(rng) / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv4(rng)
+           / (tcp(rng, []) if rng.randrange(2) else udp(rng)))
+    return pad_to(rng, pkt, size)
+
+
+def test_commit(folder):
+    stim = Stim("commit", 112)
+    stim.knobs()
+    loader = Loader()
+    first = cpl.case("five_tuple")
+    second = cpl.case("vxlan")
+    rng = stim.rng
+    epoch_first = setup(stim, loader, first)
+
+    def traffic(count, sizes):
+        for _ in range(count):
+            size = rng.choice(sizes)
+            data = vxlan_packet(rng, size) if rng.randrange(3) == 0 else five_tuple_packet(rng, size)
+            yield data
+
+    stim.comment("first graph only")
+    for data in traffic(40, [64, 100, 300]):
+        stim.packet(data, [(first, epoch_first)])
+    stim.comment("second graph loaded into the idle epoch under traffic")
+    for data in traffic(150, [64, 128, 200]):
+        stim.packet(data, [(first, epoch_first)])
+    epoch_second = 1 - epoch_first
+    stim.ops(loader.load(second))
+    stim.drain()
+    stim.wait(10)
+
+    graphs = {epoch_first: first, epoch_second: second}
+    for round_index in range(10):
+        stim.comment(f"commit round {round_index}")
+        stim.knobs(idle_pct=[0, 0, 10, 0, 30][round_index % 5], bp_pct=[0, 5, 0, 0, 10][round_index % 5])
+        for data in traffic(90, [64, 64, 64, 100, 128]):
+            stim.packet(data, [(graphs[0], 0), (graphs[1], 1)], port=rng.randrange(16))
+        for _ in range(2 + round_index):
+            stim.read(REG_ID, ID_VALUE)
+        stim.ops(loader.commit())
+        if round_index == 0:
+            stim.write(REG_COMMIT, 1, 2)
+            stim.write(REG_TBL_CMD, table_command(CMD_CLEAR_IDLE, TBL_MATCH, 11, 31), 2)
+        stim.drain()
+        stim.wait(10)
+        stim.read(REG_EPOCH, loader.active, 3)
+    stim.knobs()
+    stim.comment("after the last commit")
+    for data in traffic(30, [64, 300]):
+        stim.packet(data, [(graphs[loader.active], loader.active)])
+    stim.drain()
+    return stim.save(folder)
+
+
+def random_packet(rng, budget=3, depth=0):
+    """Random stack over the combined graph, returned as a scapy packet."""
+    pkt = ether(rng)
+    for _ in range(rng.choice([0, 0, 0, 1, 2])):
+        pkt = pkt / (Dot1Q(vlan=rng.randrange(4096)) if rng.randrange(2) else Dot1AD(vlan=rng.randrange(4096)))
+    return pkt / network_layers(rng, budget, depth)
+
+
+def network_layers(rng, budget, depth):
+    if rng.randrange(2):
+        net = ipv4(rng, option_words=rng.choice([0, 0, 0, 1, 3, 10]))
+    else:
+        net = ipv6(rng)
+        for _ in range(rng.choice([0, 0, 1, 2])):
+            net = net / ext_header(rng, rng.choice(["hbh", "rt", "dst"]))
+    choice = rng.randrange(10)
+    if budget <= 0 or choice < 4:
+        return net / tcp(rng)
+    if choice < 6:
+        return net / udp(rng)
+    if choice == 6:
+        return net / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / random_packet(rng, budget - 1, depth + 1)
+    if choice == 7:
+        inner = random_packet(rng, budget - 1, depth + 1)
+        return net / udp(rng, 6081) / geneve(rng, 0x6558, geneve_options(rng, rng.randrange(3))) / inner
+    if choice == 8:
+        flags = [rng.randrange(2) for _ in range(3)]
+        inner = network_layers(rng, budget - 1, depth + 1)
+        proto = 0x800 if isinstance(inner, IP) else 0x86DD
+        return net / gre(rng, *flags, proto=proto) / inner
+    return net / ICMP()
+
+
+def random_size(rng, header):
+    size = header + rng.choice([0, 0, 8, 30, 100, 300, 1000])
+    if rng.randrange(20) == 0:
+        size = rng.randrange(14, max(header, 15))
+    return max(size, 1)
+
+
+def test_random(folder):
+    stim = Stim("random", 113)
+    stim.knobs(idle_pct=40, bp_pct=10)
+    loader = Loader()
+    graph = cpl.case("random")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for _ in range(3000):
+        pkt = random_packet(rng)
+        data = bytes(pkt)
+        size = random_size(rng, len(data))
+        data = pad_to(rng, data[:size], size)
+        seg = rng.choice(["a", "a", 0, 1])
+        port = rng.randrange(16)
+        err = 1 if rng.randrange(50) == 0 else 0
+        stim.packet(data, [(graph, epoch)], port=port, err=err, seg=seg)
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_throughput(folder):
+    stim = Stim("throughput", 114)
+    stim.knobs(idle_pct=0, bp_pct=0)
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    templates = [bytearray(five_tuple_packet(rng, 64)) for _ in range(16)]
+    for index in range(20000):
+        data = templates[index % 16]
+        data[26:30] = rng.getrandbits(32).to_bytes(4, "big")
+        data[34:38] = rng.getrandbits(32).to_bytes(4, "big")
+        stim.packet(bytes(data), [(graph, epoch)], port=index & 15)
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_linerate(folder):
+    stim = Stim("linerate", 115)
+    stim.knobs(rate_gbps=400)
+    loader = Loader()
+    graph = cpl.case("random")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    filler = bytes(rng.randrange(256) for _ in range(9216))
+    for index in range(2500):
+        pick = rng.randrange(100)
+        if pick < 45:
+            size = 64
+        elif pick < 80:
+            size = rng.randrange(65, 1519)
+        elif pick < 95:
+            size = rng.randrange(1519, 4000)
+        else:
+            size = rng.randrange(4000, 9217)
+        if index == 7:
+            size = 9216
+        data = bytes(random_packet(rng, budget=0))
+        if len(data) > size:
+            data = bytes(ether(rng) / ipv4(rng) / udp(rng))
+        data = (data + filler)[:size]
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(12))
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_hold(folder):
+    stim = Stim("hold", 116)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("random")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    deep = (ether(rng) / ipv4(rng, option_words=10) / gre(rng, 1, 1, 1, 0x86DD) / ipv6(rng)
+            / tcp(rng, TCP_OPTION_SETS[7]))
+    for hold in range(0, 11):
+        stim.packet(pad_to(rng, random_packet(rng, 1), 200), [(graph, epoch)], seg=1, hold=hold)
+        stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1, hold=hold)
+    stim.packet(pad_to(rng, deep, 600), [(graph, epoch)], seg=1, hold=6)
+    stim.comment("start beat released by the hold wait")
+    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1, hold=30)
+    stim.packet(pad_to(rng, random_packet(rng, 1), 120), [(graph, epoch)], seg=0)
+    stim.packet(pad_to(rng, deep, 600), [(graph, epoch)], seg=0, hold=30)
+    stim.packet(pad_to(rng, random_packet(rng, 1), 120), [(graph, epoch)], seg=0)
+    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1)
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_reset(folder):
+    stim = Stim("reset", 117)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for _ in range(30):
+        stim.packet(five_tuple_packet(rng, rng.choice([64, 300])), [(graph, epoch)])
+    stim.drain()
+    stim.comment("reset under traffic, register read first")
+    for _ in range(200):
+        stim.packet(five_tuple_packet(rng, rng.choice([64, 500])), [(graph, epoch)])
+    for _ in range(6):
+        stim.read(REG_ID, ID_VALUE)
+    stim.reset(5)
+    stim.read(REG_ID, ID_VALUE)
+    stim.read(REG_EPOCH, 0, 7)
+    loader.reset()
+    for _ in range(4):
+        stim.packet(five_tuple_packet(rng, 64), [(None, 0)])
+    stim.drain()
+    epoch = setup(stim, loader, graph)
+    for _ in range(40):
+        stim.packet(five_tuple_packet(rng, rng.choice([64, 300])), [(graph, epoch)])
+    stim.comment("reset under traffic, packet first")
+    for _ in range(100):
+        stim.packet(five_tuple_packet(rng, 200), [(graph, epoch)])
+    for _ in range(4):
+        stim.read(REG_ID, ID_VALUE)
+    stim.reset(3)
+    loader.reset()
+    for _ in range(3):
+        stim.packet(five_tuple_packet(rng, 64), [(None, 0)])
+    stim.read(REG_ID, ID_VALUE)
+    stim.drain()
+    epoch = setup(stim, loader, graph)
+    for _ in range(40):
+        stim.packet(five_tuple_packet(rng, rng.choice([64, 128, 700])), [(graph, epoch)])
+    stim.drain()
+    return stim.save(folder)
+
+
+TESTS = {
+    "five_tuple": test_five_tuple,
+    "gre_ipv6_tcp": test_gre_ipv6_tcp,
+    "gre_flags": test_gre_flags,
+    "qinq": test_qinq,
+    "vxlan": test_vxlan,
+    "geneve": test_geneve,
+    "ipv6_ext": test_ipv6_ext,
+    "tcp_options": test_tcp_options,
+    "bounds": test_bounds,
+    "runt": test_runt,
+    "exceptions": test_exceptions,
+    "commit": test_commit,
+    "random": test_random,
+    "throughput": test_throughput,
+    "linerate": test_linerate,
+    "hold": test_hold,
+    "reset": test_reset,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default="build/tests")
+    parser.add_argument("--test", action="append", choices=sorted(TESTS))
+    parser.add_argument("--summary", action="store_true")
+    args = parser.parse_args()
+    Path(args.out).mkdir(parents=True, exist_ok=True)
+    for name in args.test or TESTS:
+        path = TESTS[name](args.out)
+        if args.summary:
+            print(path)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

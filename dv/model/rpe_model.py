@@ -1,0 +1,365 @@
+from dataclasses import dataclass, field
+
+from cpl import STAGES
+
+WINDOW_BYTES = 256
+SEG_BYTES = 128
+MD_BYTES = 128
+AREA_BYTES = 32
+MAX_DEPTH = 2
+HOLD_WAIT = 16
+TLV_REGION_BYTES = 64
+TLV_ENGINES = 2
+
+NONE = 0
+NO_ROOT = 1
+PARITY = 2
+CONFIG = 3
+LENGTH = 4
+TRUNCATED = 5
+CONDITION = 6
+COUNTER_LIMIT = 7
+ENCAP_LIMIT = 8
+NO_TRANSITION = 9
+HEADER_LIMIT = 10
+TLV_LENGTH = 11
+TLV_LIMIT = 12
+
+EXCEPTION_NAMES = {
+    NONE: "NONE", NO_ROOT: "NO_ROOT", PARITY: "PARITY", CONFIG: "CONFIG", LENGTH: "LENGTH",
+    TRUNCATED: "TRUNCATED", CONDITION: "CONDITION", COUNTER_LIMIT: "COUNTER_LIMIT",
+    ENCAP_LIMIT: "ENCAP_LIMIT", NO_TRANSITION: "NO_TRANSITION", HEADER_LIMIT: "HEADER_LIMIT",
+    TLV_LENGTH: "TLV_LENGTH", TLV_LIMIT: "TLV_LIMIT",
+}
+
+
+@dataclass
+class Head:
+    window: bytes
+    win_len: int
+    whole: bool
+    full: bool
+    trunc: bool
+    gap: bool
+    mac_err: bool
+    out_len: int
+
+
+def capture(data, err=0, seg=0, hold=0):
+    # a start beat left alone longer than HOLD_WAIT ends the packet at that beat
+    first_beat = SEG_BYTES if seg == 1 else WINDOW_BYTES
+    cut = len(data) > first_beat and hold > HOLD_WAIT
+    out_len = first_beat if cut else len(data)
+    gap = cut and seg == 1
+    win_size = SEG_BYTES if gap else WINDOW_BYTES
+    win_len = min(out_len, win_size)
+    ends_inside = out_len <= win_size
+    window = bytes(data[:win_len]) + bytes(WINDOW_BYTES - win_len)
+    return Head(
+        window=window,
+        win_len=win_len,
+        whole=ends_inside and not cut,
+        full=not ends_inside,
+        trunc=cut,
+        gap=gap,
+        mac_err=bool(err) and ends_inside and not cut,
+        out_len=out_len,
+    )
+
+
+@dataclass
+class Step:
+    node: str
+    node_id: int
+    stage: int
+    cursor: int
+    length: int = 0
+    depth: int = 0
+    passed: bool = False
+
+
+@dataclass
+class Result:
+    md: bytes
+    status: int
+    out_len: int
+    trunc: bool
+    exception: int
+    trace: list = field(default_factory=list)
+
+    def status_hex(self):
+        return self.status.to_bytes(40, "little").hex()
+
+    def md_hex(self):
+        return self.md.hex()
+
+
+def length_function(window, cursor, func):
+    nbytes = func.field_len
+    start = cursor + func.field_off
+    value = int.from_bytes(read(window, start, nbytes), "little")
+    value &= func.mask
+    if func.mask:
+        value >>= (func.mask & -func.mask).bit_length() - 1
+    if func.swap:
+        value = int.from_bytes((value & ((1 << (8 * nbytes)) - 1)).to_bytes(nbytes, "little"), "big")
+    return value * func.multiplier + func.add
+
+
+def read(window, start, count):
+    out = bytearray(count)
+    for i in range(count):
+        if 0 <= start + i < WINDOW_BYTES:
+            out[i] = window[start + i]
+    return bytes(out)
+
+
+def big_endian(window, start, count):
+    return int.from_bytes(read(window, start, count), "big") if count else 0
+
+
+class Walk:
+    def __init__(self, graph, head, port, tlv_engines=False):
+        self.graph = graph
+        self.head = head
+        self.port = port
+        self.tlv_engines = tlv_engines
+        self.md = bytearray(MD_BYTES)
+        self.exception = NONE
+        self.cond_code = 0
+        self.stop_node = 0
+        self.stop_cursor = 0
+        self.headers = 0
+        self.depth = 0
+        self.counters = [0] * 4
+        self.regions = {}
+        self.parsed_regions = 0
+        self.trace = []
+
+    def write(self, frame, md_off, data):
+        base = AREA_BYTES * (self.depth + 1) if frame else 0
+        for i, byte in enumerate(data):
+            if md_off + i < AREA_BYTES:
+                self.md[base + md_off + i] = byte
+
+    def root(self):
+        for parser in self.graph.parsers:
+            if parser.ports >> self.port & 1:
+                return parser
+        return None
+
+    def fail_bound(self):
+        return LENGTH if self.head.whole else TRUNCATED
+
+    def run(self):
+        parser = self.root()
+        if parser is None:
+            self.exception = NO_ROOT
+            return
+        limit = parser.header_limit if 1 <= parser.header_limit <= STAGES else STAGES
+        encap_limit = min(parser.encap_limit, MAX_DEPTH)
+        window = self.head.window
+        bound = self.head.win_len
+        node = self.graph.nodes[parser.root]
+        cursor = 0
+
+        for stage in range(STAGES):
+            step = Step(node.name, node.node_id, stage, cursor, depth=self.depth)
+            self.trace.append(step)
+            self.stop_node = node.node_id
+            self.stop_cursor = cursor
+
+            # profile membership
+            if (node.flags is not None and node.flags.unloaded) or (node.tlvs is not None and node.tlvs.unloaded):
+                self.exception = CONFIG
+                return
+
+            # minimum bound, then length function
+            if cursor + node.min_len > bound:
+                self.exception = self.fail_bound()
+                return
+            base = node.min_len
+            if node.length is not None:
+                base = length_function(window, cursor, node.length)
+                if base < node.min_len:
+                    self.exception = LENGTH
+                    return
+
+            # flag fields
+            length = base
+            flag_offsets = {}
+            if node.flags is not None:
+                word = big_endian(window, cursor + node.flags.word_off, 2)
+                for index, flag in enumerate(node.flags.flags):
+                    if word & flag.mask == flag.value:
+                        flag_offsets[index] = length
+                        length += flag.size
+            step.length = length
+
+            if cursor + length > bound:
+                self.exception = self.fail_bound()
+                return
+
+            # conditions
+            for cond in node.conditions:
+                value = big_endian(window, cursor + cond.field_off, 2)
+                if ((value & cond.mask) == cond.value) == cond.negate:
+                    self.exception = CONDITION
+                    self.cond_code = cond.code
+                    return
+
+            # counter
+            index = node.count_idx
+            if node.count_op == "increment":
+                self.counters[index] = min(self.counters[index] + 1, 255)
+                if self.counters[index] > parser.count_limits[index]:
+                    self.exception = COUNTER_LIMIT
+                    return
+            elif node.count_op == "decrement":
+                self.counters[index] = max(self.counters[index] - 1, 0)
+            elif node.count_op == "clear":
+                self.counters[index] = 0
+
+            # encapsulation
+            if node.encap:
+                if self.depth + 1 > encap_limit:
+                    self.exception = ENCAP_LIMIT
+                    return
+                self.depth += 1
+                step.depth = self.depth
+
+            self.headers += 1
+            step.passed = True
+
+            # records
+            for rule in node.rules:
+                data = self.rule_bytes(rule, node, cursor, length, flag_offsets, window)
+                if data is not None:
+                    self.write(rule.frame, rule.md_off, data)
+
+            # tlv region
+            if node.tlvs is not None:
+                start = cursor + node.tlv_off
+                end = cursor + length
+                if end > start:
+                    if self.tlv_region(stage, node, start, end - start, window):
+                        return
+
+            if node.leaf:
+                return
+
+            key = big_endian(window, cursor + node.next_off, node.next_bytes)
+            target = None
+            for entry in self.graph.entries(node):
+                if (key ^ entry.key) & entry.mask == 0:
+                    target = entry.node
+                    break
+            if target is None:
+                self.exception = NO_TRANSITION
+                return
+            if self.headers >= limit:
+                self.exception = HEADER_LIMIT
+                return
+            if not node.overlay:
+                cursor += length
+            node = self.graph.nodes[target]
+
+        raise AssertionError("walk ran past the last stage")
+
+    def rule_bytes(self, rule, node, cursor, length, flag_offsets, window):
+        if rule.source == "header":
+            return read(window, cursor + (rule.arg & 0xFF), rule.length)
+        if rule.source == "flag":
+            index = rule.arg & 7
+            if index not in flag_offsets:
+                return None
+            return read(window, cursor + flag_offsets[index], rule.length)
+        value = {
+            "offset": cursor,
+            "length": length,
+            "node": node.node_id,
+            "counter": self.counters[rule.arg & 3],
+            "constant": rule.arg,
+        }[rule.source] & 0xFFFF
+        return (value.to_bytes(2, "little") + bytes(14))[: rule.length]
+
+    def tlv_region(self, stage, node, start, size, window):
+        parse = (self.tlv_engines and self.parsed_regions < TLV_ENGINES and size <= TLV_REGION_BYTES)
+        if not parse:
+            self.regions[stage] = (start, size)
+            return False
+        self.parsed_regions += 1
+        code = self.tlv_walk(node.tlvs, start, size, window)
+        if code != NONE:
+            self.exception = code
+            return True
+        return False
+
+    def tlv_walk(self, prof, start, size, window):
+        region = read(window, start, size)
+        position = 0
+        count = 0
+        header = max(prof.type_off, prof.len_off) + 1
+        while position < size:
+            byte = region[position]
+            if prof.pad1 is not None and byte == prof.pad1:
+                count += 1
+                if count > prof.count_limit:
+                    return TLV_LIMIT
+                position += 1
+                continue
+            if prof.end is not None and byte == prof.end:
+                return NONE
+            if position + header > size:
+                return TLV_LENGTH
+            tlv_len = (region[position + prof.len_off] & prof.len_mask) * prof.len_mult + prof.len_add
+            if tlv_len < prof.min_tlv or position + tlv_len > size:
+                return TLV_LENGTH
+            count += 1
+            if count > prof.count_limit:
+                return TLV_LIMIT
+            tlv_type = region[position + prof.type_off] & prof.type_mask
+            for entry in prof.types:
+                if entry.tlv_type == tlv_type:
+                    self.write(entry.frame, entry.md_off, read(window, start + position + entry.src_off, entry.length))
+                    break
+            position += tlv_len
+        return NONE
+
+    def status(self, epoch):
+        head = self.head
+        word = self.exception
+        word |= self.stop_node << 5
+        word |= self.headers << 11
+        word |= self.depth << 15
+        word |= (epoch & 1) << 17
+        word |= self.cond_code << 18
+        word |= int(head.trunc) << 22
+        word |= int(head.mac_err) << 23
+        word |= int(head.gap) << 24
+        word |= int(head.full) << 25
+        word |= int(bool(self.regions)) << 27
+        word |= self.stop_cursor << 28
+        word |= head.win_len << 37
+        for slot, (offset, size) in self.regions.items():
+            word |= 1 << (64 + slot)
+            word |= (offset | size << 8) << (80 + 20 * slot)
+        return word
+
+
+def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, tlv_engines=False):
+    head = capture(data, err, seg, hold)
+    walk = Walk(graph, head, port, tlv_engines)
+    walk.run()
+    md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
+    return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.trunc,
+                  exception=walk.exception, trace=walk.trace)
+
+
+def run_empty(data, err=0, seg=0, hold=0, epoch=0):
+    # no graph loaded in this epoch, so every packet misses the root table
+    head = capture(data, err, seg, hold)
+    walk = Walk(None, head, 0)
+    walk.exception = NO_ROOT
+    return Result(md=bytes(MD_BYTES), status=walk.status(epoch), out_len=head.out_len,
+                  trunc=head.trunc, exception=NO_ROOT)
