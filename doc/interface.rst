@@ -327,9 +327,12 @@ packet is held whole and ``TRUNCATED`` otherwise.
 A node that passes increments the header count, makes its records and
 registers its TLV region. A leaf then ends the walk with ``NONE``.
 Otherwise the next-protocol key is looked up in the stage's transition
-table. A miss ends the walk with ``NO_TRANSITION`` and keeps the node's
-records. A hit when the header count has reached the header limit ends the
-walk with ``HEADER_LIMIT``. Otherwise the walk goes on at the matched
+table. A parity error in a member entry of that table ends the walk with
+``PARITY``. A miss ends the walk with ``NO_TRANSITION``. A hit when the
+header count has reached the header limit ends the walk with
+``HEADER_LIMIT``, and a parity error in the matched action then ends it
+with ``PARITY``. Each of these keeps the node's records, because the node
+itself has passed. Otherwise the walk goes on at the matched
 node, with the cursor advanced by the header length unless the node is an
 overlay node, which leaves the cursor where it was.
 
@@ -837,7 +840,8 @@ ignored for tables 1 to 3. The idle epoch is the one that is not active.
      - ``CLEAR_IDLE``
      - clears both copies of the entry's idle-epoch membership bit
 
-An entry changes in one cycle, so a walk sees it whole. A command responds
+An entry changes in one cycle, so a walk sees it whole. ``WRITE`` and
+``WRITE_BAD`` leave the staging registers unchanged. A command responds
 with ``SLVERR`` and changes nothing when its code, table, stage or index is
 out of range, when it is ``WRITE`` or ``WRITE_BAD`` on an entry that is a
 member of the active epoch, or when it is any command but ``READ`` while the
