@@ -1,0 +1,160 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it, and reviewed again later from the requirements and the plan alone. The
+table keeps every case that held for the plan, its fix, and the test or run
+that covers it. A test named here is a top-level test of ``make test``
+unless another target is given. Runs that have not been made yet are marked
+as not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A packet longer than 128 bytes starts in segment 1 and its next beat
+       arrives two cycles later, as is normal at 400 Gb/s on the 786 Gb/s
+       bus. The window closed with 128 bytes, so a TCP header at bytes 104
+       to 136 was marked truncated and the result depended on arrival
+       timing.
+     - high
+     - The FIFO read side keeps such a start beat until the next beat of the
+       packet is present and then reads both in consecutive unstalled
+       cycles. A bounded wait falls back to the head gap flag.
+     - ``hold``
+   * - 2
+     - A commit landed between a packet's root lookup and its epoch stamp,
+       so the root came from one epoch and the rest of the walk from the
+       other.
+     - high
+     - The epoch is stamped at window close and the root is looked up one
+       cycle later with the stamped epoch.
+     - ``commit_offsets``, ``commit``
+   * - 3
+     - On an idle link the old epoch's in-flight count was already zero one
+       cycle after a commit, so the drain ended at once and a write two
+       cycles later changed an entry still used by a packet admitted in the
+       old epoch.
+     - high
+     - The drain ends only once the flip has reached admission (c+4) and the
+       old epoch's count is zero. Table writes and commits get ``SLVERR``
+       until then.
+     - ``drain``; formal epoch property not run yet
+   * - 4
+     - A header ends at byte 256 of a long packet and TCP follows. The view
+       at cursor 256 is zero, so the length function gave 0 and the node
+       failed with the length code instead of truncation.
+     - high
+     - The cursor plus the minimum length is checked before any length field
+       is read, then the length function, then its minimum, then the full
+       bound.
+     - ``bounds``, parse stage unit test; formal window property not run
+       yet
+   * - 5
+     - A TCP option with length 0 leaves the pointer in place, so pointer
+       doubling stops where a serial walk never ends. Lengths of 1, and a
+       length byte past the region end, were accepted.
+     - high
+     - Each TLV profile has a minimum TLV length. A shorter TLV, one whose
+       header does not fit, or one that passes the region end is a TLV
+       length error, so pointers always move forward.
+     - not run yet, the TLV engine is not built
+   * - 6
+     - After reset the payload delay line's SRAM words are unwritten or
+       stale, and their framing bits left as beats for a delay line's
+       length.
+     - high
+     - The per-segment framing travels in reset flip-flops beside the SRAM
+       data.
+     - ``reset``; netlist simulation from X not run yet
+   * - 7
+     - The skid FIFO must write and read every cycle at independent
+       addresses and must set an end on an entry already written, which
+       one-port macros without a write mask cannot do.
+     - medium
+     - 1R1W macros for the data and flip-flops for the per-segment framing.
+     - ``overflow``
+   * - 8
+     - Stage cycle 2 chained a 64:1 field load, mask, trailing-zero count,
+       shift, swap and a 4-bit multiply with a full carry-propagate add,
+       about one whole cycle.
+     - medium
+     - The shift count moves to cycle 1, the product stays in carry-save
+       form, and the added length joins the cursor add in cycle 3. The
+       length may saturate above the window size.
+     - ``make synth`` not run yet
+   * - 9
+     - The reduced layout build kept every full width and stayed near half a
+       million cells, and the action estimate was low by 30 to 100 bits.
+     - high
+     - Width parameters for the sizes that drive area, synthesis unit by unit
+       at full size, and one layout configuration under 40,000 cells.
+     - ``make synth`` and ``make pnr`` not run yet
+   * - 10
+     - GRE with checksum, key and sequence puts the key at bytes 8 to 11. A
+       fixed-offset rule read the checksum word, and copied other bytes into
+       the key field when K was absent.
+     - medium
+     - A rule can name a flag field by index, reads it at its computed
+       offset, and writes nothing when the flag is absent.
+     - ``gre_flags``, parse stage unit test
+   * - 11
+     - A receiver that waits for ``tvalid`` before raising ``tready`` froze
+       the pipeline after reset or any idle gap, because the registered
+       ``tready`` was the advance enable. Nothing could reach the output and
+       the FIFO filled.
+     - high
+     - The advance enable is the registered value of
+       ``m_axis_tready || !m_axis_tvalid``, so only a refused valid beat
+       freezes the pipeline.
+     - every top-level test in ``bp_mode 1``
+   * - 12
+     - Consecutive packets that start in segment 1 with idle cycles between
+       beats asked for one beat to be released (to complete the earlier
+       window) and held (because the later packet continues) at once.
+     - high
+     - Capture reads segment 0 of the next beat when the start beat leaves,
+       popping it when it may leave and only looking at it when it must
+       wait.
+     - ``hold``, ingress unit test
+   * - 13
+     - A packet whose last beat had already left the FIFO without an end
+       could not be closed when the next start arrived, so it left without
+       an end and could merge with the next packet.
+     - high
+     - The newest FIFO entry of a packet without an end is held until
+       another beat is written behind it. After ``HOLD_WAIT`` cycles the
+       packet is ended there, truncated, and its remainder dropped.
+     - ``hold``, ingress unit test
+   * - 14
+     - An upset that cleared an entry's membership bit removed the entry
+       from the parity check, so another entry matched and the packet left
+       with wrong metadata and no error.
+     - high
+     - Membership is stored twice and a mismatch counts as a parity error,
+       and every member root entry is checked, not only the selected one.
+     - not run yet, parity checking is not complete
+   * - 15
+     - Only the first unparsed TLV region was reported, so a packet with
+       four regions lost the TCP options to software.
+     - medium
+     - The status word has an offset, length and valid bit for the region of
+       every stage.
+     - ``ipv6_ext``, ``geneve``, ``tcp_options``
+   * - 16
+     - The plan gave no starting encapsulation depth, so the RTL and the
+       model could disagree on which GRE of a chain ends the walk and on
+       which headers write frame 0.
+     - medium
+     - The depth starts at 0 and the outermost headers use frame 0, as in
+       the reference's metadata example. The node that would make the depth
+       3 ends the walk with the limit code, so in Ethernet, IPv4 and three
+       GRE-in-IPv4 layers the third GRE ends it.
+     - ``exceptions``, parse stage unit test

@@ -1,0 +1,165 @@
+==========================
+Rosalind-PPE verification
+==========================
+
+The top-level testbench (``dv/tb``) streams packets into ``rpe_top`` under
+Verilator and compares every metadata block and status word with the
+Python reference model (``dv/model``). The model reads CPL JSON graphs and
+walks them as the reference flow chart does. A test-side script turns each
+graph into register writes. Stimulus and expected values reach the
+testbench through one file per test, described below.
+
+Stimulus files
+==============
+
+The generator writes one file per top-level test, build/tests/<test>.stim, one command per line, fields separated by single spaces, numbers in hexadecimal without 0x unless noted. The testbench executes the commands in order; register commands block until their response, packet commands only queue the packet for the receive driver (which streams concurrently), so a register write that follows packet commands is issued while those packets are in flight.
+- `#` ... : comment.
+- `M <knob> <decimal value>`: driver knobs, effective from now on: `seed` (reseed the testbench's random source), `idle_pct` (percent chance of an idle cycle before each receive beat), `bp_pct` (percent of cycles with m_axis_tready low), `rate_gbps` (0 = no pacing; otherwise pace the receive side with a token bucket at that line rate: each cycle earns rate_gbps*1e9/384e6/8 bytes, each segment sent costs its bytes and each packet start costs 20 more bytes of preamble and gap).
+- `M bp_mode <0|1>`: transmit ready mode of the testbench. 0 (default) draws m_axis_tready low in bp_pct percent of cycles regardless of m_axis_tvalid; 1 raises m_axis_tready only in cycles in which m_axis_tvalid is high, again refusing bp_pct percent of them.
+- `W <addr> <data> <resp>`: AXI4-Lite write; resp is 0 (OKAY), 2 (SLVERR) or x (not checked).
+- `R <addr> <data> <mask> <resp>`: AXI4-Lite read; checks (rdata & mask) == data and the response.
+- `P <id> <port> <err> <seg> <hold> <hexbytes>`: queue a packet, id in decimal. port 0..f; err 1 sets the MAC error on its end; seg is 0 or 1 to force the start segment (segment 0 of that beat left idle when 1) or a for the next free segment (the driver packs packets back to back, a packet starting in the segment after the previous one's end); hold is a decimal count of idle cycles the driver inserts right after this packet's first beat (0 normally; used for head-gap and missing-next-beat cases). hexbytes are the packet bytes, byte 0 first.
+- `E <id> <out_len> <trunc> <md> <status>`: expected output of packet id: its length in bytes on the transmit port (decimal), whether its end carries m_axis_ttrunc (0/1), the 128-byte metadata block as 256 hex digits (byte 0 first) and the 320-bit status word as 80 hex digits, byte 0 (bits 7:0) first. A packet may have two E lines that differ only in the status epoch bit and in content, one per epoch; the testbench then picks the line whose epoch equals the epoch it predicts for that packet from the cycle each commit took effect (c) and the packet's admission cycle (new epoch when admitted at c+4 or later). A packet with no E line is expected to be dropped.
+- `S <decimal n>`: wait until every queued packet has been sent, then n more cycles.
+- `D`: wait until every expected packet has left the transmit port (the cycle watchdog fails the test if that takes over 200,000 cycles).
+- `Z <decimal n>`: hold rst_n low for n cycles now, in the middle of whatever traffic is running. Queued and in-flight packets are discarded and their expectations dropped (none of them may appear on the transmit port afterwards); the command after Z is issued in the first cycle after reset.
+
+Top-level testbench
+===================
+
+The testbench (``dv/tb``) is plain SystemVerilog and runs under Verilator
+with timing. ``tb_top`` instantiates ``rpe_top`` with its bound checkers,
+a receive driver, a transmit monitor that also acts as the scoreboard, and
+an AXI4-Lite master. Every input of the block changes on the falling clock
+edge and every output is sampled on the rising edge. One build serves every
+test, and ``+test=<name>`` selects ``build/tests/<name>.stim``.
+
+.. code-block:: sh
+
+   dv/tb/run_top.sh build            # once, into build/tb/obj
+   dv/tb/run_top.sh five_tuple [seed]
+
+The build uses ``--x-assign unique --x-initial unique --assert`` and the
+RTL file lists ``rtl/rpe.f`` and ``rtl/rpe_checkers.f``. A run passes
+``+verilator+rand+reset+2`` and a fixed ``+verilator+seed``, writes
+``build/tb/logs/<name>.log``, and fails unless its last line is
+``TEST <name> PASS``. A failing run exits with status 1 and names its first
+error on that line. ``+finish`` ends a passing run through ``$finish``
+instead of a direct exit, which a coverage build needs to write its data.
+
+Receive driver
+--------------
+
+The driver packs queued packets into beats as the stimulus asks. It starts
+a packet in the next free segment unless the ``P`` command forces one, and
+after a packet's start beat it inserts the ``hold`` idle cycles. Before
+each beat it draws one idle cycle with probability ``idle_pct``. With
+``rate_gbps`` set, a token bucket paces the beats, capped at a little over
+two beats of credit. Idle segments, the data of idle beats, the bytes past
+a packet's end, and every sideband field that is not meaningful carry
+random values. The bytes past an end are kept and compared on the transmit
+side. A refused receive beat is held on the bus. ``s_axis_tready`` must be
+high in every cycle out of reset except the first one after a reset.
+
+Transmit monitor and scoreboard
+-------------------------------
+
+The monitor drives ``m_axis_tready`` low in ``bp_pct`` percent of cycles,
+independent of ``m_axis_tvalid`` (``bp_mode 0``), or only raises it in a
+cycle in which ``m_axis_tvalid`` is already high (``bp_mode 1``). It
+checks that a refused beat stays valid and unchanged, that every valid
+beat holds a segment of a packet, that segments without a start carry zero
+metadata and status, and that ``m_axis_ttrunc`` only appears on an end.
+
+Packets are reassembled from start to end and matched in arrival order
+with the packets sent that have an ``E`` line. For each packet the
+monitor compares the port, the start segment, the length, the data, the
+bytes past the end, ``m_axis_ttrunc`` (its count must then be 128), the
+MAC error on the end, and the metadata block and status word of the ``E``
+line for the predicted epoch.
+
+Latency and epochs
+------------------
+
+The monitor counts the cycles in which ``dut.advance`` is high. Each pulse
+of ``dut.admit[s]`` is queued per segment. When a start beat in segment s
+is first presented, it takes the oldest admission of that segment, which
+pairs admissions with packets without any knowledge of drops. The latency
+is the number of unstalled cycles after the admission cycle up to and
+including that presentation, and every packet must show exactly 51. Each
+run prints ``latency min <n> max <n> cycles``.
+
+A commit is recorded in cycle c, the cycle in which the later of its
+address and data handshakes completes, and removed again if it is not
+answered with ``OKAY``. A packet admitted in cycle a is predicted to carry
+the epoch flipped once for every commit with c + 4 <= a.
+
+Commands and reset
+------------------
+
+Register commands choose at random (on the fixed seed) whether address and
+data go together or in either order with gaps, and whether the response
+ready waits. ``Z`` drives ``rst_n`` low for the given number of cycles,
+discards queued and expected packets, and issues the next command in the
+first cycle with ``rst_n`` high. A register command at that point must
+complete its handshakes within that cycle or the next. From the second
+cycle of a reset on, ``s_axis_tready``, ``m_axis_tvalid``, every
+AXI4-Lite ready and valid output and ``irq`` must be low, because outputs
+of a synchronous reset follow one edge after it is sampled.
+
+At the end of every test the testbench waits for all expected packets, runs
+300 more cycles, and fails on any admission that never left. A watchdog
+fails the run after 200,000 cycles without a handshake or a completed
+command, or after 20,000,000 cycles in all.
+
+Rate tests
+----------
+
+``throughput`` prints ``throughput <n> packets in <cycles> cycles = <r>
+Mpps at 384 MHz`` over the cycles from the first to the last accepted
+receive beat, and the rate from the first beat in to the last beat out.
+``linerate`` prints the offered rate, counting 20 bytes of preamble and
+gap per packet. Both fail on any packet dropped or truncated, including a
+nonzero ``RX_DROPPED`` or ``RX_TRUNCATED``.
+
+Directed tests
+--------------
+
+Three tests run a generator file first and then a timing procedure that
+the stimulus format cannot express. Their traffic consists of copies of
+packets from that file, with their own ``E`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - test
+     - stimulus read
+     - procedure
+   * - ``commit_offsets``
+     - ``commit_offsets``, else ``commit``
+     - Back-to-back traffic of packets that have an ``E`` line for both
+       epochs, with a commit landing at a different point in each of 24
+       trials, 20 of them with ``m_axis_tready`` held low for one to three
+       cycles around the commit. Every admission at c to c+5 must be seen
+       with and without a stall in the three unstalled cycles before it,
+       and every packet must carry the predicted epoch.
+   * - ``drain``
+     - ``drain``, else ``commit``
+     - After a commit on an idle link and under traffic, a membership
+       command on root entry 7 that changes nothing, a second commit, or a
+       read of ``EPOCH`` lands at each cycle c+1 to c+5. Writes must get
+       ``SLVERR`` up to c+3, and also at c+4 and c+5 under traffic, and
+       ``OKAY`` after that on an idle link. ``EPOCH`` must show the new
+       epoch and the drain bit likewise. Under traffic the drain must end
+       within 3 + 51 + 12 cycles of c. Offsets c+2 to c+5 must be reached.
+   * - ``overflow``
+     - ``overflow``, else ``random``, else ``five_tuple``
+     - Back-to-back traffic of at least eight distinct packets while
+       ``m_axis_tready`` is held low for 70 to 73 cycles. Packets missing
+       from the output are counted as dropped, and a packet ending early
+       with ``m_axis_ttrunc`` as cut. Both counts must equal the growth of
+       ``RX_DROPPED`` and ``RX_TRUNCATED``. A cut packet must hold a prefix
+       of its data, and its status must show the truncated flag and its
+       window length when the cut lies in its window. Every other packet
+       must match its ``E`` line.

@@ -1,0 +1,234 @@
+package rpe_tb_pkg;
+
+  localparam int SEG_BYTES = 128;
+  localparam int MD_BITS = 1024;
+  localparam int STATUS_BITS = 320;
+  localparam int LATENCY = 51;
+  localparam int LATENCY_LIMIT = 56;
+  localparam int COMMIT_DELAY = 4;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam longint CYCLE_CAP = 20000000;
+
+  // register map
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_EPOCH = 12'h010;
+  localparam logic [11:0] REG_COMMIT = 12'h014;
+  localparam logic [11:0] REG_TBL_CMD = 12'h020;
+  localparam logic [11:0] REG_TBL_TAG = 12'h024;
+  localparam logic [11:0] REG_RX_DROPPED = 12'h0a0;
+  localparam logic [11:0] REG_RX_TRUNCATED = 12'h0a4;
+
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+
+  // status word fields
+  localparam int ST_EPOCH = 17;
+  localparam int ST_TRUNC = 22;
+  localparam int ST_FULL = 25;
+  localparam int ST_WIN_LEN = 37;
+
+  class tb_random;
+    bit [63:0] state;
+
+    function new(longint unsigned seed);
+      reseed(seed);
+    endfunction
+
+    function void reseed(longint unsigned seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == 0) state = 64'h1;
+      repeat (4) void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[47:16];
+    endfunction
+
+    function int unsigned below(int unsigned n);
+      if (n == 0) return 0;
+      return next() % n;
+    endfunction
+
+    function bit percent(int pct);
+      return below(100) < pct;
+    endfunction
+  endclass
+
+  class tb_expect;
+    int out_len;
+    bit trunc;
+    logic [MD_BITS-1:0] md;
+    logic [STATUS_BITS-1:0] status;
+  endclass
+
+  class tb_packet;
+    int id;
+    int port;
+    bit err;
+    int seg;
+    int hold;
+    byte unsigned data[];
+    tb_expect variant[2];
+
+    // filled in by the driver
+    int start_seg;
+    longint start_cycle;
+    byte unsigned tail[];
+
+    function bit has_expect();
+      return variant[0] != null || variant[1] != null;
+    endfunction
+
+    function tb_packet copy();
+      tb_packet other = new();
+      other.id = id;
+      other.port = port;
+      other.err = err;
+      other.seg = seg;
+      other.hold = hold;
+      other.data = data;
+      other.variant = variant;
+      return other;
+    endfunction
+  endclass
+
+  // random streams
+  tb_random rng_rx = new(1);
+  tb_random rng_tx = new(2);
+  tb_random rng_axil = new(3);
+  tb_random rng_test = new(4);
+
+  function automatic void reseed_all(longint unsigned seed);
+    rng_rx.reseed(seed * 4 + 1);
+    rng_tx.reseed(seed * 4 + 2);
+    rng_axil.reseed(seed * 4 + 3);
+    rng_test.reseed(seed * 4 + 4);
+  endfunction
+
+  // knobs
+  int idle_pct = 0;
+  int bp_pct = 0;
+  int bp_mode = 0;
+  int rate_gbps = 0;
+
+  // cycle count, advanced at every rising edge
+  longint cycle = 0;
+  longint last_progress = 0;
+
+  // queues between the command thread, the driver and the monitor
+  tb_packet rx_queue[$];
+  tb_packet expected[$];
+  int unsigned dropped_expected = 0;
+
+  // commits in effect, by the cycle both write handshakes completed
+  longint commit_cycles[$];
+
+  // directed test controls
+  bit force_tready_low = 0;
+  bit tolerate_drops = 0;
+  int skipped_packets = 0;
+  int cut_packets = 0;
+  bit commit_cov[6][2];
+  bit cov_enable = 0;
+
+  // results
+  int errors = 0;
+  string first_error = "";
+  int latency_min = 0;
+  int latency_max = 0;
+  int latency_count = 0;
+  int packets_out = 0;
+  int packets_in = 0;
+  int truncated_out = 0;
+  longint bytes_offered = 0;
+  longint first_in_cycle = -1;
+  longint last_in_cycle = -1;
+  longint first_out_cycle = -1;
+  longint last_out_cycle = -1;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors == 1) first_error = message;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void note_progress();
+    last_progress = cycle;
+  endfunction
+
+  function automatic int predict_epoch(longint admit_cycle);
+    int epoch = 0;
+    foreach (commit_cycles[i]) if (commit_cycles[i] + COMMIT_DELAY <= admit_cycle) epoch ^= 1;
+    return epoch;
+  endfunction
+
+  function automatic void commit_add(longint c);
+    commit_cycles.push_back(c);
+  endfunction
+
+  function automatic void commit_remove(longint c);
+    foreach (commit_cycles[i]) begin
+      if (commit_cycles[i] == c) begin
+        commit_cycles.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // parsing helpers
+  function automatic void split(string line, ref string fields[$]);
+    int start = -1;
+    fields.delete();
+    for (int i = 0; i <= line.len(); i++) begin
+      byte c = (i < line.len()) ? line[i] : 8'h20;
+      bit blank = (c == 8'h20) || (c == 8'h09) || (c == 8'h0a) || (c == 8'h0d);
+      if (blank) begin
+        if (start >= 0) fields.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = i;
+      end
+    end
+  endfunction
+
+  function automatic int hex_digit(byte c);
+    if (c >= "0" && c <= "9") return c - "0";
+    if (c >= "a" && c <= "f") return c - "a" + 10;
+    if (c >= "A" && c <= "F") return c - "A" + 10;
+    return -1;
+  endfunction
+
+  function automatic bit is_hex(string text);
+    if (text.len() == 0) return 0;
+    for (int i = 0; i < text.len(); i++) if (hex_digit(text[i]) < 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit is_decimal(string text);
+    if (text.len() == 0) return 0;
+    for (int i = 0; i < text.len(); i++) if (text[i] < "0" || text[i] > "9") return 0;
+    return 1;
+  endfunction
+
+  // byte 0 first, as in the stimulus file
+  function automatic bit hex_bytes(string text, ref byte unsigned bytes[]);
+    if (text.len() % 2 != 0 || !is_hex(text)) return 0;
+    bytes = new[text.len() / 2];
+    for (int i = 0; i < bytes.size(); i++)
+      bytes[i] = byte'(hex_digit(text[2*i]) * 16 + hex_digit(text[2*i+1]));
+    return 1;
+  endfunction
+
+  function automatic bit hex_vector(string text, int bits, ref logic [MD_BITS-1:0] value);
+    byte unsigned bytes[];
+    value = '0;
+    if (text.len() != bits / 4) return 0;
+    if (!hex_bytes(text, bytes)) return 0;
+    foreach (bytes[i]) value[8*i+:8] = bytes[i];
+    return 1;
+  endfunction
+
+endpackage

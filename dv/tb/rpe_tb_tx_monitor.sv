@@ -1,0 +1,342 @@
+module rpe_tb_tx_monitor
+  import rpe_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic          m_axis_tvalid,
+    output logic          m_axis_tready,
+    input  logic [2047:0] m_axis_tdata,
+    input  logic [   1:0] m_axis_tsop,
+    input  logic [   1:0] m_axis_teop,
+    input  logic [  15:0] m_axis_tcount,
+    input  logic [   1:0] m_axis_terr,
+    input  logic [   7:0] m_axis_tport,
+    input  logic [   1:0] m_axis_ttrunc,
+    input  logic [2047:0] m_axis_tmeta,
+    input  logic [ 639:0] m_axis_tstatus,
+
+    input logic       advance,
+    input logic [1:0] admit
+);
+
+  localparam int BEAT_FIELDS = 2048 + 2 + 2 + 16 + 2 + 8 + 2 + 2048 + 640;
+
+  class tb_admission;
+    longint cycle;
+    longint unstalled;
+    bit frozen;
+  endclass
+
+  tb_admission admissions_0[$];
+  tb_admission admissions_1[$];
+  tb_admission presented[2];
+
+  longint unstalled;
+  logic [15:0] advance_history;
+  logic refused;
+  logic [BEAT_FIELDS-1:0] saved_beat;
+  int latency_errors;
+
+  // packet being reassembled
+  bit open;
+  tb_packet open_packet;
+  tb_expect open_variant;
+  int open_epoch;
+  int open_expected_epoch;
+  logic [MD_BITS-1:0] open_md;
+  logic [STATUS_BITS-1:0] open_status;
+  byte unsigned got[$];
+
+  wire [BEAT_FIELDS-1:0] beat_fields = {
+    m_axis_tdata,
+    m_axis_tsop,
+    m_axis_teop,
+    m_axis_tcount,
+    m_axis_terr,
+    m_axis_tport,
+    m_axis_ttrunc,
+    m_axis_tmeta,
+    m_axis_tstatus
+  };
+
+  function automatic bit busy();
+    return open || expected.size() != 0;
+  endfunction
+
+  function automatic int pending_admissions();
+    return admissions_0.size() + admissions_1.size();
+  endfunction
+
+  function automatic void clear();
+    admissions_0.delete();
+    admissions_1.delete();
+    presented[0] = null;
+    presented[1] = null;
+    open = 0;
+    open_packet = null;
+    got.delete();
+  endfunction
+
+  function automatic byte unsigned segment_byte(int s, int i);
+    return m_axis_tdata[8*(SEG_BYTES*s+i)+:8];
+  endfunction
+
+  function automatic bit starts_like(tb_packet packet, int s);
+    int n = (packet.data.size() < SEG_BYTES) ? packet.data.size() : SEG_BYTES;
+    if (packet.start_seg != s || packet.port != int'(m_axis_tport[4*s+:4])) return 0;
+    for (int i = 0; i < n; i++) if (packet.data[i] != segment_byte(s, i)) return 0;
+    return 1;
+  endfunction
+
+  function automatic void record_latency(tb_admission admission);
+    int latency = int'(unstalled - admission.unstalled);
+    if (latency_count == 0 || latency < latency_min) latency_min = latency;
+    if (latency_count == 0 || latency > latency_max) latency_max = latency;
+    latency_count++;
+    if (latency != LATENCY && latency_errors < 5) begin
+      latency_errors++;
+      fail($sformatf("latency %0d unstalled cycles for the packet admitted in cycle %0d",
+                     latency, admission.cycle));
+    end
+  endfunction
+
+  function automatic void note_admission(int s);
+    tb_admission admission = new();
+    int unstalled_seen = 0;
+    admission.cycle = cycle;
+    admission.unstalled = unstalled;
+    admission.frozen = 0;
+
+    // a stall shortly before the close means the freeze fell between start beat and close
+    for (int k = 1; k < 16; k++) begin
+      if (!advance_history[k-1]) begin
+        admission.frozen = 1;
+        break;
+      end
+      unstalled_seen++;
+      if (unstalled_seen >= 3) break;
+    end
+    if (s == 0) admissions_0.push_back(admission);
+    else admissions_1.push_back(admission);
+  endfunction
+
+  function automatic void cover_commit(longint admit_cycle, bit frozen);
+    longint latest = -1;
+    foreach (commit_cycles[i]) if (commit_cycles[i] <= admit_cycle) latest = commit_cycles[i];
+    if (!cov_enable || latest < 0) return;
+    if (admit_cycle - latest <= 5) commit_cov[admit_cycle-latest][frozen] = 1;
+  endfunction
+
+  function automatic void start_packet(int s);
+    tb_admission admission = presented[s];
+    longint admit_cycle = (admission != null) ? admission.cycle : cycle;
+    int match = -1;
+
+    open = 1;
+    open_packet = null;
+    open_variant = null;
+    got.delete();
+    open_md = m_axis_tmeta[MD_BITS*s+:MD_BITS];
+    open_status = m_axis_tstatus[STATUS_BITS*s+:STATUS_BITS];
+    open_expected_epoch = predict_epoch(admit_cycle);
+    if (admission != null) cover_commit(admit_cycle, admission.frozen);
+
+    if (expected.size() == 0) begin
+      fail($sformatf("unexpected packet starting in segment %0d", s));
+      return;
+    end
+    if (!tolerate_drops) begin
+      match = 0;
+    end else begin
+      for (int i = 0; i < expected.size() && i < 64; i++) begin
+        if (starts_like(expected[i], s)) begin
+          match = i;
+          break;
+        end
+      end
+      if (match < 0) begin
+        fail($sformatf("packet starting in segment %0d matches no packet sent", s));
+        return;
+      end
+      skipped_packets += match;
+    end
+    repeat (match) void'(expected.pop_front());
+    open_packet = expected.pop_front();
+
+    if (open_packet.start_seg != s)
+      fail($sformatf("packet %0d starts in segment %0d, sent in segment %0d", open_packet.id, s,
+                     open_packet.start_seg));
+    if (int'(m_axis_tport[4*s+:4]) != open_packet.port)
+      fail($sformatf("packet %0d port %0h, sent %0h", open_packet.id, m_axis_tport[4*s+:4],
+                     open_packet.port));
+    open_epoch = open_expected_epoch;
+    open_variant = open_packet.variant[open_epoch];
+    if (open_variant == null) begin
+      open_epoch = 1 - open_epoch;
+      open_variant = open_packet.variant[open_epoch];
+    end
+  endfunction
+
+  function automatic void finish_packet(int s);
+    tb_packet packet = open_packet;
+    tb_expect variant = open_variant;
+    int out_len = got.size();
+    bit trunc_seen = m_axis_ttrunc[s];
+    int count = int'(m_axis_tcount[8*s+:8]);
+    bit cut;
+    int expected_len;
+    int end_used;
+
+    open = 0;
+    packets_out++;
+    last_out_cycle = cycle;
+    if (trunc_seen) truncated_out++;
+    if (packet == null) return;
+
+    cut = tolerate_drops && trunc_seen && !variant.trunc && out_len < variant.out_len;
+    if (cut) cut_packets++;
+    expected_len = cut ? out_len : variant.out_len;
+
+    // framing
+    if (out_len != expected_len)
+      fail($sformatf("packet %0d left with %0d bytes, expected %0d", packet.id, out_len,
+                     expected_len));
+    if (trunc_seen != (cut || variant.trunc))
+      fail($sformatf("packet %0d ttrunc %0d, expected %0d", packet.id, trunc_seen,
+                     cut || variant.trunc));
+    if (trunc_seen && count != SEG_BYTES)
+      fail($sformatf("packet %0d truncated end with count %0d", packet.id, count));
+    if (m_axis_terr[s] != (packet.err && !trunc_seen && out_len == packet.data.size()))
+      fail($sformatf("packet %0d MAC error %0d on its end", packet.id, m_axis_terr[s]));
+
+    // data
+    for (int i = 0; i < out_len && i < packet.data.size(); i++) begin
+      if (got[i] != packet.data[i]) begin
+        fail($sformatf("packet %0d byte %0d is %02h, sent %02h", packet.id, i, got[i],
+                       packet.data[i]));
+        break;
+      end
+    end
+    end_used = out_len - SEG_BYTES * ((out_len - 1) / SEG_BYTES);
+    if (!trunc_seen && out_len == packet.data.size()) begin
+      for (int i = 0; i < packet.tail.size(); i++) begin
+        if (segment_byte(s, end_used + i) != packet.tail[i]) begin
+          fail($sformatf("packet %0d byte %0d past its end not passed as received", packet.id,
+                         end_used + i));
+          break;
+        end
+      end
+    end
+
+    // metadata and status
+    if (cut && out_len <= 256) begin
+      if (!open_status[ST_TRUNC] || open_status[ST_FULL] ||
+          int'(open_status[ST_WIN_LEN+:9]) != out_len)
+        fail($sformatf("packet %0d cut at %0d bytes: status truncated %0d full %0d window %0d",
+                       packet.id, out_len, open_status[ST_TRUNC], open_status[ST_FULL],
+                       open_status[ST_WIN_LEN+:9]));
+    end else begin
+      if (open_status !== variant.status)
+        fail($sformatf({"packet %0d status %h, expected %h (exception %0d, expected %0d; ",
+                        "epoch %0d, predicted %0d)"}, packet.id, open_status, variant.status,
+                       open_status[4:0], variant.status[4:0], open_status[ST_EPOCH],
+                       open_expected_epoch));
+      if (open_md !== variant.md)
+        fail($sformatf("packet %0d metadata %h, expected %h", packet.id, open_md, variant.md));
+    end
+  endfunction
+
+  function automatic void take_beat();
+    bit used = 0;
+    for (int s = 0; s < 2; s++) begin
+      logic [MD_BITS-1:0] md = m_axis_tmeta[MD_BITS*s+:MD_BITS];
+      logic [STATUS_BITS-1:0] status = m_axis_tstatus[STATUS_BITS*s+:STATUS_BITS];
+      if (!m_axis_tsop[s] && (md != '0 || status != '0))
+        fail($sformatf("metadata or status on segment %0d without a start", s));
+      if (m_axis_ttrunc[s] && !m_axis_teop[s])
+        fail($sformatf("ttrunc on segment %0d without an end", s));
+      if (m_axis_tsop[s]) begin
+        if (open) begin
+          fail($sformatf("start in segment %0d while a packet is open", s));
+          if (open_packet != null) expected.push_front(open_packet);
+          open = 0;
+        end
+        start_packet(s);
+      end
+      if (open) begin
+        int n = SEG_BYTES;
+        used = 1;
+        if (m_axis_teop[s]) begin
+          n = int'(m_axis_tcount[8*s+:8]);
+          if (n == 0 || n > SEG_BYTES) n = SEG_BYTES;
+        end
+        for (int i = 0; i < n; i++) got.push_back(segment_byte(s, i));
+        if (m_axis_teop[s]) finish_packet(s);
+      end else if (m_axis_teop[s]) begin
+        fail($sformatf("end in segment %0d without a start", s));
+      end
+    end
+    if (!used) fail("transmit beat with no segment of a packet");
+  endfunction
+
+  // sample
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear();
+      refused <= 1'b0;
+      advance_history = '0;
+    end else begin
+      if (advance) unstalled++;
+      for (int s = 0; s < 2; s++) begin
+        if (admit[s]) begin
+          if (!advance) fail($sformatf("admit[%0d] in a stalled cycle", s));
+          note_admission(s);
+        end
+      end
+      advance_history = {advance_history[14:0], advance};
+
+      if (refused) begin
+        if (!m_axis_tvalid) fail("m_axis_tvalid fell while the beat was refused");
+        else if (beat_fields != saved_beat) fail("transmit beat changed while refused");
+      end
+
+      if (m_axis_tvalid && !refused) begin
+        for (int s = 0; s < 2; s++) begin
+          presented[s] = null;
+          if (m_axis_tsop[s]) begin
+            if (s == 0 && admissions_0.size() != 0) presented[s] = admissions_0.pop_front();
+            else if (s == 1 && admissions_1.size() != 0) presented[s] = admissions_1.pop_front();
+            if (presented[s] == null) fail($sformatf("start in segment %0d without admission", s));
+            else record_latency(presented[s]);
+          end
+        end
+      end
+
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (first_out_cycle < 0) first_out_cycle = cycle;
+        take_beat();
+        note_progress();
+      end
+      refused <= m_axis_tvalid && !m_axis_tready;
+      saved_beat <= beat_fields;
+    end
+  end
+
+  // drive
+  always @(negedge clk) begin
+    if (force_tready_low) m_axis_tready = 1'b0;
+    else if (bp_mode == 1) m_axis_tready = m_axis_tvalid && !rng_tx.percent(bp_pct);
+    else m_axis_tready = !rng_tx.percent(bp_pct);
+  end
+
+  initial begin
+    m_axis_tready = 1'b0;
+    unstalled = 0;
+    refused = 1'b0;
+    advance_history = '0;
+    latency_errors = 0;
+    clear();
+  end
+
+endmodule

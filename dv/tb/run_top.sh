@@ -1,0 +1,57 @@
+#!/bin/sh
+# Build the top-level testbench once with "run_top.sh build", then run a test
+# with "run_top.sh <test> [seed]". RTL_F overrides the RTL file list.
+set -e
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${TB_BUILD:-$root/build/tb}
+stim_dir=${STIM_DIR:-$root/build/tests}
+seed=${2:-1}
+
+rtl_list() {
+  if [ -n "$RTL_F" ]; then
+    cat "$RTL_F"
+  elif [ -f "$root/rtl/rpe.f" ]; then
+    for list in "$root/rtl/rpe.f" "$root/rtl/rpe_checkers.f"; do
+      [ -f "$list" ] && sed -e '/^[[:space:]]*#/d' -e '/^[[:space:]]*$/d' -e "s|^rtl/|$root/rtl/|" "$list"
+    done
+  else
+    echo "$root/rtl/rpe_pkg.sv"
+    ls "$root"/rtl/*_if.sv
+    ls "$root"/rtl/*.sv | grep -v -e '/rpe_pkg\.sv$' -e '_if\.sv$'
+  fi
+}
+
+if [ "$1" = build ]; then
+  mkdir -p "$build"
+  rtl_list > "$build/rtl.f"
+  sed -e "s|^dv/|$root/dv/|" "$root/dv/tb/tb.f" > "$build/tb.f"
+  verilator --binary -j 4 --top-module tb_top \
+    --x-assign unique --x-initial unique --assert \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+    -CFLAGS -O1 \
+    -Mdir "$build/obj" -o tb_top \
+    -f "$build/rtl.f" -f "$build/tb.f" > "$build/build.log" 2>&1 || {
+    tail -40 "$build/build.log"
+    exit 1
+  }
+  echo "built $build/obj/tb_top"
+  exit 0
+fi
+
+if [ -z "$1" ]; then
+  echo "usage: $0 build | $0 <test> [seed]" >&2
+  exit 2
+fi
+
+test=$1
+mkdir -p "$build/logs"
+log="$build/logs/$test.log"
+status=0
+"$build/obj/tb_top" +test="$test" +stimdir="$stim_dir" +seed="$seed" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+quiet > "$log" 2>&1 || status=$?
+last=$(tail -n 1 "$log")
+echo "$last"
+if [ "$status" -ne 0 ] || [ "$last" != "TEST $test PASS" ]; then
+  exit 1
+fi

@@ -1,0 +1,755 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import rpe_tb_pkg::*;
+
+  import "DPI-C" function void rpe_tb_exit(input int code);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic          s_axis_tvalid;
+  logic          s_axis_tready;
+  logic [2047:0] s_axis_tdata;
+  logic [   1:0] s_axis_tsop;
+  logic [   1:0] s_axis_teop;
+  logic [  15:0] s_axis_tcount;
+  logic [   1:0] s_axis_terr;
+  logic [   7:0] s_axis_tport;
+
+  logic          m_axis_tvalid;
+  logic          m_axis_tready;
+  logic [2047:0] m_axis_tdata;
+  logic [   1:0] m_axis_tsop;
+  logic [   1:0] m_axis_teop;
+  logic [  15:0] m_axis_tcount;
+  logic [   1:0] m_axis_terr;
+  logic [   7:0] m_axis_tport;
+  logic [   1:0] m_axis_ttrunc;
+  logic [2047:0] m_axis_tmeta;
+  logic [ 639:0] m_axis_tstatus;
+
+  logic        s_axil_awvalid;
+  logic        s_axil_awready;
+  logic [11:0] s_axil_awaddr;
+  logic        s_axil_wvalid;
+  logic        s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [ 3:0] s_axil_wstrb;
+  logic        s_axil_bvalid;
+  logic        s_axil_bready;
+  logic [ 1:0] s_axil_bresp;
+  logic        s_axil_arvalid;
+  logic        s_axil_arready;
+  logic [11:0] s_axil_araddr;
+  logic        s_axil_rvalid;
+  logic        s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [ 1:0] s_axil_rresp;
+  logic        irq;
+
+  always #1.302 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  rpe_top dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tsop   (s_axis_tsop),
+      .s_axis_teop   (s_axis_teop),
+      .s_axis_tcount (s_axis_tcount),
+      .s_axis_terr   (s_axis_terr),
+      .s_axis_tport  (s_axis_tport),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tsop   (m_axis_tsop),
+      .m_axis_teop   (m_axis_teop),
+      .m_axis_tcount (m_axis_tcount),
+      .m_axis_terr   (m_axis_terr),
+      .m_axis_tport  (m_axis_tport),
+      .m_axis_ttrunc (m_axis_ttrunc),
+      .m_axis_tmeta  (m_axis_tmeta),
+      .m_axis_tstatus(m_axis_tstatus),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+
+  rpe_tb_rx_driver u_driver (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tsop  (s_axis_tsop),
+      .s_axis_teop  (s_axis_teop),
+      .s_axis_tcount(s_axis_tcount),
+      .s_axis_terr  (s_axis_terr),
+      .s_axis_tport (s_axis_tport)
+  );
+
+  rpe_tb_tx_monitor u_monitor (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tsop   (m_axis_tsop),
+      .m_axis_teop   (m_axis_teop),
+      .m_axis_tcount (m_axis_tcount),
+      .m_axis_terr   (m_axis_terr),
+      .m_axis_tport  (m_axis_tport),
+      .m_axis_ttrunc (m_axis_ttrunc),
+      .m_axis_tmeta  (m_axis_tmeta),
+      .m_axis_tstatus(m_axis_tstatus),
+      .advance       (dut.advance),
+      .admit         (dut.admit)
+  );
+
+  rpe_tb_axil_master u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp)
+  );
+
+  string test_name;
+  string stim_dir;
+  string stim_path;
+  string lines[$];
+  int line_numbers[$];
+  tb_expect expects[int][2];
+  tb_packet packets[$];
+
+  longint effect;
+
+  // reset tracking
+  int reset_cycles;
+  int run_cycles;
+  longint reset_end_cycle = -1;
+
+  // reset and ready checks, from the second cycle of each reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (reset_cycles > 0) begin
+        if (s_axis_tready) fail("s_axis_tready high in reset");
+        if (m_axis_tvalid) fail("m_axis_tvalid high in reset");
+        if (s_axil_awready || s_axil_wready || s_axil_arready)
+          fail("register port ready high in reset");
+        if (s_axil_bvalid || s_axil_rvalid) fail("register response valid in reset");
+        if (irq) fail("irq high in reset");
+      end
+      reset_cycles <= reset_cycles + 1;
+      run_cycles <= 0;
+    end else begin
+      if (run_cycles > 0 && !s_axis_tready) fail("s_axis_tready low out of reset");
+      reset_cycles <= 0;
+      run_cycles <= run_cycles + 1;
+    end
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle - last_progress > WATCHDOG_CYCLES)
+      finish($sformatf("watchdog, no progress for %0d cycles", WATCHDOG_CYCLES));
+    if (cycle > CYCLE_CAP) finish($sformatf("watchdog, cycle cap %0d reached", CYCLE_CAP));
+  end
+
+  function automatic void finish(string reason);
+    if (reason != "") fail(reason);
+    if (errors == 0) begin
+      $display("TEST %s PASS", test_name);
+      // +finish leaves through $finish, so that a coverage build writes its data
+      if ($test$plusargs("finish")) $finish(0);
+      else rpe_tb_exit(0);
+    end else begin
+      $display("TEST %s FAIL %s", test_name, first_error);
+      rpe_tb_exit(1);
+    end
+  endfunction
+
+  // stimulus file
+  function automatic bit open_stim(string names[$]);
+    int fd;
+    foreach (names[i]) begin
+      stim_path = {stim_dir, "/", names[i], ".stim"};
+      fd = $fopen(stim_path, "r");
+      if (fd != 0) begin
+        string line;
+        int number = 0;
+        while ($fgets(line, fd) > 0) begin
+          number++;
+          lines.push_back(line);
+          line_numbers.push_back(number);
+        end
+        $fclose(fd);
+        $display("stimulus %s, %0d lines", stim_path, lines.size());
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit parse_expects();
+    string fields[$];
+    foreach (lines[i]) begin
+      split(lines[i], fields);
+      if (fields.size() == 0 || fields[0] != "E") continue;
+      if (fields.size() != 6 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+          (fields[3] != "0" && fields[3] != "1")) begin
+        fail($sformatf("parse error, %s line %0d", stim_path, line_numbers[i]));
+        return 0;
+      end else begin
+        tb_expect item = new();
+        logic [MD_BITS-1:0] value;
+        int id = fields[1].atoi();
+        item.out_len = fields[2].atoi();
+        item.trunc = fields[3] == "1";
+        if (!hex_vector(fields[4], MD_BITS, value)) begin
+          fail($sformatf("parse error in metadata, %s line %0d", stim_path, line_numbers[i]));
+          return 0;
+        end
+        item.md = value;
+        if (!hex_vector(fields[5], STATUS_BITS, value)) begin
+          fail($sformatf("parse error in status, %s line %0d", stim_path, line_numbers[i]));
+          return 0;
+        end
+        item.status = value[STATUS_BITS-1:0];
+        expects[id][item.status[ST_EPOCH]] = item;
+      end
+    end
+    return 1;
+  endfunction
+
+  // register access
+  task automatic reg_write(logic [11:0] address, logic [31:0] data, int expect_resp,
+                           output longint effect_cycle);
+    logic [1:0] resp;
+    u_axil.write(address, data, resp, effect_cycle);
+    if (expect_resp >= 0 && resp != 2'(expect_resp))
+      fail($sformatf("write %03h <= %08h responded %0d, expected %0d", address, data, resp,
+                     expect_resp));
+  endtask
+
+  task automatic reg_read(logic [11:0] address, output logic [31:0] data, input int expect_resp);
+    logic [1:0] resp;
+    longint accept_cycle;
+    u_axil.read(address, data, resp, accept_cycle);
+    if (expect_resp >= 0 && resp != 2'(expect_resp))
+      fail($sformatf("read %03h responded %0d, expected %0d", address, resp, expect_resp));
+  endtask
+
+  // waits
+  task automatic wait_sent();
+    while (u_driver.busy()) @(posedge clk);
+  endtask
+
+  task automatic wait_done();
+    wait_sent();
+    while (u_monitor.busy()) @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) begin
+      @(posedge clk);
+      note_progress();
+    end
+  endtask
+
+  task automatic wait_epoch_idle();
+    logic [31:0] epoch;
+    for (int i = 0; i < 5000; i++) begin
+      reg_read(REG_EPOCH, epoch, RESP_OKAY);
+      if (epoch[2:1] == 2'b00) return;
+    end
+    fail("EPOCH stayed busy");
+  endtask
+
+  task automatic do_reset(int count);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    rx_queue.delete();
+    expected.delete();
+    commit_cycles.delete();
+    repeat (count) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_end_cycle = cycle + 1;
+    note_progress();
+  endtask
+
+  // commands
+  task automatic run_line(int index, output bit ok);
+    string fields[$];
+    string where = $sformatf("%s line %0d", stim_path, line_numbers[index]);
+    bit after_reset = (cycle + 1 == reset_end_cycle);
+    ok = 1;
+    split(lines[index], fields);
+    if (fields.size() == 0 || fields[0][0] == "#") return;
+
+    case (fields[0])
+      "M": begin
+        int value;
+        if (fields.size() != 3 || !is_decimal(fields[2])) begin
+          ok = 0;
+          return;
+        end
+        value = fields[2].atoi();
+        case (fields[1])
+          "seed": reseed_all(longint'(value));
+          "idle_pct": idle_pct = value;
+          "bp_pct": bp_pct = value;
+          "bp_mode": bp_mode = value;
+          "rate_gbps": rate_gbps = value;
+          default: ok = 0;
+        endcase
+      end
+
+      "W": begin
+        longint effect_cycle;
+        int expect_resp;
+        if (fields.size() != 4 || !is_hex(fields[1]) || !is_hex(fields[2]) ||
+            (fields[3] != "x" && !is_hex(fields[3]))) begin
+          ok = 0;
+          return;
+        end
+        expect_resp = (fields[3] == "x") ? -1 : fields[3].atohex();
+        u_axil.fast = after_reset;
+        reg_write(12'(fields[1].atohex()), 32'(fields[2].atohex()), expect_resp, effect_cycle);
+        u_axil.fast = 0;
+        if (after_reset && effect_cycle > reset_end_cycle + 1)
+          fail($sformatf("write after reset accepted in cycle %0d, reset ended in cycle %0d",
+                         effect_cycle, reset_end_cycle));
+      end
+
+      "R": begin
+        logic [31:0] data;
+        logic [31:0] value;
+        logic [31:0] mask;
+        logic [ 1:0] resp;
+        longint accept_cycle;
+        if (fields.size() != 5 || !is_hex(fields[1]) || !is_hex(fields[2]) ||
+            !is_hex(fields[3]) || (fields[4] != "x" && !is_hex(fields[4]))) begin
+          ok = 0;
+          return;
+        end
+        value = 32'(fields[2].atohex());
+        mask = 32'(fields[3].atohex());
+        u_axil.fast = after_reset;
+        u_axil.read(12'(fields[1].atohex()), data, resp, accept_cycle);
+        u_axil.fast = 0;
+        if (after_reset && accept_cycle > reset_end_cycle + 1)
+          fail($sformatf("read after reset accepted in cycle %0d, reset ended in cycle %0d",
+                         accept_cycle, reset_end_cycle));
+        if ((data & mask) != value)
+          fail($sformatf("read %s gave %08h, expected %08h under mask %08h (%s)", fields[1], data,
+                         value, mask, where));
+        if (fields[4] != "x" && resp != 2'(fields[4].atohex()))
+          fail($sformatf("read %s responded %0d, expected %s (%s)", fields[1], resp, fields[4],
+                         where));
+      end
+
+      "P": begin
+        tb_packet packet = new();
+        if (fields.size() != 7 || !is_decimal(fields[1]) || !is_hex(fields[2]) ||
+            !is_decimal(fields[3]) || !is_decimal(fields[5])) begin
+          ok = 0;
+          return;
+        end
+        packet.id = fields[1].atoi();
+        packet.port = fields[2].atohex();
+        packet.err = fields[3] == "1";
+        case (fields[4])
+          "0": packet.seg = 0;
+          "1": packet.seg = 1;
+          "a": packet.seg = -1;
+          default: ok = 0;
+        endcase
+        packet.hold = fields[5].atoi();
+        if (!ok || !hex_bytes(fields[6], packet.data) || packet.data.size() == 0) begin
+          ok = 0;
+          return;
+        end
+        if (expects.exists(packet.id)) packet.variant = expects[packet.id];
+        packets.push_back(packet);
+        rx_queue.push_back(packet);
+      end
+
+      "E": ;
+
+      "S": begin
+        if (fields.size() != 2 || !is_decimal(fields[1])) begin
+          ok = 0;
+          return;
+        end
+        wait_sent();
+        wait_cycles(fields[1].atoi());
+      end
+
+      "D": wait_done();
+
+      "Z": begin
+        if (fields.size() != 2 || !is_decimal(fields[1])) begin
+          ok = 0;
+          return;
+        end
+        if (fields[1].atoi() > 0) do_reset(fields[1].atoi());
+      end
+
+      default: ok = 0;
+    endcase
+  endtask
+
+  task automatic run_stim();
+    for (int i = 0; i < lines.size(); i++) begin
+      bit ok;
+      run_line(i, ok);
+      if (!ok) begin
+        finish($sformatf("parse error, %s line %0d", stim_path, line_numbers[i]));
+      end
+      note_progress();
+    end
+  endtask
+
+  // directed tests
+  function automatic bit usable(tb_packet packet, int epoch);
+    tb_expect item = packet.variant[epoch];
+    if (item == null || item.trunc || item.out_len != packet.data.size()) return 0;
+    if (item.status[24] || packet.hold != 0) return 0;
+    return 1;
+  endfunction
+
+  // queue copies of the pool until they fill the given number of beats
+  function automatic void copy_pool(ref tb_packet pool[$], input int beats, input int first);
+    int segments = 0;
+    for (int i = 0; segments < 2 * beats; i++) begin
+      tb_packet packet = pool[(first+i)%pool.size()].copy();
+      packet.seg = -1;
+      packet.hold = 0;
+      segments += (packet.data.size() + SEG_BYTES - 1) / SEG_BYTES;
+      rx_queue.push_back(packet);
+    end
+  endfunction
+
+  function automatic int active_epoch();
+    return predict_epoch(cycle + 1000);
+  endfunction
+
+  task automatic directed_commit_offsets();
+    tb_packet pool[$];
+    longint effect_cycle;
+    foreach (packets[i]) if (usable(packets[i], 0) && usable(packets[i], 1)) pool.push_back(packets[i]);
+    if (pool.size() == 0) begin
+      fail("no packet of the stimulus has an expectation for both epochs");
+      return;
+    end
+    idle_pct = 0;
+    bp_pct = 0;
+    bp_mode = 0;
+    rate_gbps = 0;
+    cov_enable = 1;
+    for (int trial = 0; trial < 24; trial++) begin
+      wait_done();
+      wait_epoch_idle();
+      copy_pool(pool, 200, trial * 7);
+      wait_cycles(90);
+      u_axil.fast = 1;
+      if (trial < 4) begin
+        wait_cycles(trial);
+        reg_write(REG_COMMIT, 1, RESP_OKAY, effect_cycle);
+      end else begin
+        fork
+          begin
+            wait_cycles(trial - 4);
+            force_tready_low = 1;
+            wait_cycles(1 + trial % 3);
+            force_tready_low = 0;
+          end
+          begin
+            wait_cycles(6);
+            reg_write(REG_COMMIT, 1, RESP_OKAY, effect_cycle);
+          end
+        join
+      end
+      u_axil.fast = 0;
+    end
+    wait_done();
+    cov_enable = 0;
+    for (int k = 0; k < 6; k++)
+      for (int frozen = 0; frozen < 2; frozen++)
+        if (!commit_cov[k][frozen])
+          fail($sformatf("no admission at commit offset %0d with freeze %0d", k, frozen));
+    $display("commit offsets covered, admissions at c to c+5 with and without a freeze");
+  endtask
+
+  task automatic directed_drain();
+    tb_packet pool[$];
+    logic [31:0] tag;
+    logic [31:0] data;
+    bit covered[3][2][6];
+    foreach (packets[i]) if (usable(packets[i], 0) && usable(packets[i], 1)) pool.push_back(packets[i]);
+    if (pool.size() == 0) begin
+      fail("no packet of the stimulus has an expectation for both epochs");
+      return;
+    end
+    idle_pct = 0;
+    bp_pct = 0;
+    bp_mode = 0;
+    rate_gbps = 0;
+    wait_done();
+    wait_epoch_idle();
+
+    // root entry 7 tag, to pick a membership command that changes nothing
+    reg_write(REG_TBL_CMD, 32'h1100_0007, RESP_OKAY, effect);
+    reg_read(REG_TBL_TAG, tag, RESP_OKAY);
+
+    for (int traffic = 0; traffic < 2; traffic++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int k = 1; k <= 5; k++) begin
+          longint c;
+          longint x;
+          logic [1:0] first_resp;
+          logic [1:0] second_resp;
+          int old_epoch;
+          logic [31:0] command;
+          logic [31:0] second_data;
+          logic [11:0] second_address;
+          bit busy_expected;
+
+          wait_done();
+          wait_epoch_idle();
+          if (traffic) begin
+            copy_pool(pool, 200, k * 5 + kind);
+            wait_cycles(90);
+          end
+          old_epoch = active_epoch();
+          command = {tag[old_epoch] ? 4'd4 : 4'd5, 4'd1, 16'd0, 8'd7};
+          second_address = (kind == 0) ? REG_TBL_CMD : (kind == 1) ? REG_COMMIT : REG_EPOCH;
+          second_data = (kind == 0) ? command : 32'd1;
+
+          u_axil.fast = 1;
+          u_axil.write_request(REG_COMMIT, 1, c);
+          fork
+            begin
+              u_axil.write_response(REG_COMMIT, 1, c, first_resp);
+            end
+            begin
+              repeat (k - 1) @(posedge clk);
+              if (kind == 2) begin
+                u_axil.read_request(REG_EPOCH, x);
+                u_axil.read_response(data, second_resp);
+              end else begin
+                u_axil.write_request(second_address, second_data, x);
+                u_axil.write_response(second_address, second_data, x, second_resp);
+              end
+            end
+          join
+          u_axil.fast = 0;
+
+          if (first_resp != RESP_OKAY) fail($sformatf("commit before offset %0d refused", k));
+          busy_expected = (x - c <= 3) || traffic;
+          if (x - c >= 1 && x - c <= 5) covered[kind][traffic][x-c] = 1;
+          if (x - c > 5) continue;
+          if (kind == 2) begin
+            if (data[1] != busy_expected || data[0] != !old_epoch[0])
+              fail($sformatf("EPOCH %0h at commit offset %0d, expected drain %0d epoch %0d", data,
+                             x - c, busy_expected, !old_epoch[0]));
+          end else if (second_resp != (busy_expected ? RESP_SLVERR : RESP_OKAY)) begin
+            fail($sformatf("%s at commit offset %0d (%s link) responded %0d",
+                           kind == 0 ? "table command" : "commit", x - c,
+                           traffic ? "busy" : "idle", second_resp));
+          end
+          if (traffic) begin
+            reg_read(REG_EPOCH, data, RESP_OKAY);
+            if (!data[1]) fail($sformatf("drain ended early after a commit under traffic"));
+            while (data[1]) reg_read(REG_EPOCH, data, RESP_OKAY);
+            if (cycle - c > 3 + LATENCY + 12)
+              fail($sformatf("drain lasted %0d cycles without stalls", cycle - c));
+          end
+        end
+      end
+    end
+    wait_done();
+    for (int kind = 0; kind < 3; kind++)
+      for (int traffic = 0; traffic < 2; traffic++) begin
+        string offsets = "";
+        for (int k = 1; k <= 5; k++) if (covered[kind][traffic][k]) offsets = {offsets, $sformatf(" %0d", k)};
+        $display("drain %s %s link, offsets reached:%s",
+                 kind == 0 ? "table command" : kind == 1 ? "commit" : "EPOCH read",
+                 traffic ? "busy" : "idle", offsets);
+        for (int k = 2; k <= 5; k++)
+          if (!covered[kind][traffic][k])
+            fail($sformatf("drain access at commit offset %0d never reached", k));
+      end
+  endtask
+
+  task automatic directed_overflow();
+    tb_packet pool[$];
+    logic [31:0] dropped_before;
+    logic [31:0] truncated_before;
+    logic [31:0] dropped_after;
+    logic [31:0] truncated_after;
+    int epoch = active_epoch();
+    int long_packets = 0;
+
+    foreach (packets[i]) begin
+      bit distinct = usable(packets[i], epoch);
+      foreach (pool[j]) begin
+        if (!distinct) break;
+        if (pool[j].port == packets[i].port && pool[j].data.size() == packets[i].data.size()) begin
+          bit same = 1;
+          for (int b = 0; b < SEG_BYTES && b < pool[j].data.size(); b++)
+            if (pool[j].data[b] != packets[i].data[b]) same = 0;
+          if (same) distinct = 0;
+        end
+      end
+      if (distinct) begin
+        pool.push_back(packets[i]);
+        if (packets[i].data.size() > 256) long_packets++;
+      end
+    end
+    if (pool.size() < 8) begin
+      fail($sformatf("overflow needs 8 distinct packets, the stimulus has %0d", pool.size()));
+      return;
+    end
+
+    idle_pct = 0;
+    bp_pct = 0;
+    bp_mode = 0;
+    rate_gbps = 0;
+    wait_done();
+    reg_read(REG_RX_DROPPED, dropped_before, RESP_OKAY);
+    reg_read(REG_RX_TRUNCATED, truncated_before, RESP_OKAY);
+    tolerate_drops = 1;
+    skipped_packets = 0;
+    cut_packets = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      wait_done();
+      copy_pool(pool, 240, trial * 3);
+      wait_cycles(60);
+      force_tready_low = 1;
+      wait_cycles(70 + trial);
+      force_tready_low = 0;
+      wait_done();
+    end
+    tolerate_drops = 0;
+    reg_read(REG_RX_DROPPED, dropped_after, RESP_OKAY);
+    reg_read(REG_RX_TRUNCATED, truncated_after, RESP_OKAY);
+    $display("overflow dropped %0d packets and cut %0d, RX_DROPPED +%0d, RX_TRUNCATED +%0d",
+             skipped_packets, cut_packets, dropped_after - dropped_before,
+             truncated_after - truncated_before);
+    if (skipped_packets == 0) fail("the skid FIFO never overflowed");
+    if (long_packets > 0 && cut_packets == 0) fail("no packet was cut by an overflow");
+    if (dropped_after - dropped_before != skipped_packets)
+      fail($sformatf("RX_DROPPED counted %0d, %0d packets were dropped",
+                     dropped_after - dropped_before, skipped_packets));
+    if (truncated_after - truncated_before != cut_packets)
+      fail($sformatf("RX_TRUNCATED counted %0d, %0d packets were cut",
+                     truncated_after - truncated_before, cut_packets));
+  endtask
+
+  // results
+  task automatic check_rate_test();
+    logic [31:0] dropped;
+    logic [31:0] truncated;
+    longint in_cycles = last_in_cycle - first_in_cycle + 1;
+    longint span = last_out_cycle - first_in_cycle + 1;
+    if (test_name == "throughput") begin
+      $display("throughput %0d packets in %0d cycles = %0.1f Mpps at 384 MHz", packets_out,
+               in_cycles, packets_out * 384.0 / in_cycles);
+      $display("first beat in to last beat out %0d cycles = %0.1f Mpps", span,
+               packets_out * 384.0 / span);
+    end else begin
+      $display("offered %0.1f Gb/s, %0d packets in %0d cycles", bytes_offered * 8 * 0.384 / in_cycles,
+               packets_in, in_cycles);
+    end
+    reg_read(REG_RX_DROPPED, dropped, RESP_OKAY);
+    reg_read(REG_RX_TRUNCATED, truncated, RESP_OKAY);
+    if (dropped != 0 || dropped_expected != 0 || packets_out != packets_in)
+      fail($sformatf("%0d packets dropped (RX_DROPPED %0d)", packets_in - packets_out, dropped));
+    if (truncated != 0 || truncated_out != 0)
+      fail($sformatf("%0d packets truncated (RX_TRUNCATED %0d)", truncated_out, truncated));
+  endtask
+
+  initial begin
+    string names[$];
+    int seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("stimdir=%s", stim_dir)) stim_dir = "build/tests";
+    if ($value$plusargs("seed=%d", seed)) reseed_all(longint'(seed));
+    reset_cycles = 0;
+    run_cycles = 0;
+
+    case (test_name)
+      "commit_offsets": names = '{"commit_offsets", "commit"};
+      "drain": names = '{"drain", "commit"};
+      "overflow": names = '{"overflow", "random", "five_tuple"};
+      default: names = '{test_name};
+    endcase
+    if (test_name == "") finish("no +test given");
+    if (!open_stim(names)) finish($sformatf("no stimulus file for %s in %s", test_name, stim_dir));
+    if (!parse_expects()) finish("");
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_end_cycle = cycle + 1;
+    run_stim();
+
+    case (test_name)
+      "commit_offsets": directed_commit_offsets();
+      "drain": directed_drain();
+      "overflow": directed_overflow();
+      default: ;
+    endcase
+
+    wait_done();
+    wait_cycles(300);
+    if (u_monitor.pending_admissions() != 0)
+      fail($sformatf("%0d admissions never left the transmit port", u_monitor.pending_admissions()));
+    if (latency_count > 0) begin
+      $display("latency min %0d max %0d cycles", latency_min, latency_max);
+      if (latency_min != latency_max) fail("latency is not fixed");
+      if (latency_max > LATENCY_LIMIT) fail("latency above 56 cycles");
+    end else begin
+      $display("latency not measured, no packet left");
+    end
+    if (test_name == "throughput" || test_name == "linerate") check_rate_test();
+    $display("packets in %0d out %0d, dropped by expectation %0d, truncated %0d", packets_in,
+             packets_out, dropped_expected, truncated_out);
+    finish("");
+  end
+
+endmodule
