@@ -1,0 +1,92 @@
+module rpe_delay_line
+  import rpe_pkg::*;
+#(
+    parameter int DELAY  = LAT_HEAD + LAT_LANE + 1,
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic advance,
+
+    input  beat_t beat_in,
+    output beat_t beat_out
+);
+
+  typedef struct packed {
+    logic                                 valid;
+    logic [SEGMENTS-1:0]                  sop;
+    logic [SEGMENTS-1:0]                  eop;
+    logic [SEGMENTS-1:0][SEG_COUNT_W-1:0] count;
+    logic [SEGMENTS-1:0]                  mac_err;
+    logic [SEGMENTS-1:0][PORT_W-1:0]      port;
+    logic [SEGMENTS-1:0]                  trunc;
+  } framing_t;
+
+  if ((1 << ADDR_W) != DEPTH || DEPTH < DELAY || DELAY < 2) begin : g_depth_check
+    $error("rpe_delay_line: depth must be a power of two of at least the delay");
+  end
+
+  // the read trails the write by DELAY - 1 entries, the registered read adds one
+  localparam logic [ADDR_W-1:0] READ_START = ADDR_W'(DEPTH - (DELAY - 1));
+
+  logic     [ADDR_W-1:0] wr_ptr;
+  logic     [ADDR_W-1:0] rd_ptr;
+  framing_t              framing_in;
+  framing_t              framing_out;
+  framing_t [ DEPTH-1:0] framing;
+  logic     [BEAT_W-1:0] data_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= READ_START;
+    end else if (advance) begin
+      wr_ptr <= wr_ptr + 1'b1;
+      rd_ptr <= rd_ptr + 1'b1;
+    end
+  end
+
+  // payload, written only for valid beats
+  rpe_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (advance && beat_in.valid),
+      .wr_addr(wr_ptr),
+      .wr_data(beat_in.data),
+      .rd_en  (advance),
+      .rd_addr(rd_ptr),
+      .rd_data(data_out)
+  );
+
+  // framing in reset flip-flops, rewritten every unstalled cycle so bubbles clear old entries
+  assign framing_in.valid   = beat_in.valid;
+  assign framing_in.sop     = beat_in.sop;
+  assign framing_in.eop     = beat_in.eop;
+  assign framing_in.count   = beat_in.count;
+  assign framing_in.mac_err = beat_in.mac_err;
+  assign framing_in.port    = beat_in.port;
+  assign framing_in.trunc   = beat_in.trunc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      framing     <= '0;
+      framing_out <= '0;
+    end else if (advance) begin
+      framing[wr_ptr] <= framing_in;
+      framing_out     <= framing[rd_ptr];
+    end
+  end
+
+  assign beat_out.valid   = framing_out.valid;
+  assign beat_out.data    = data_out;
+  assign beat_out.sop     = framing_out.sop;
+  assign beat_out.eop     = framing_out.eop;
+  assign beat_out.count   = framing_out.count;
+  assign beat_out.mac_err = framing_out.mac_err;
+  assign beat_out.port    = framing_out.port;
+  assign beat_out.trunc   = framing_out.trunc;
+
+endmodule

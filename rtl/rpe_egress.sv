@@ -1,0 +1,129 @@
+module rpe_egress
+  import rpe_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic advance,
+
+    rpe_beat_if.sink     beat_in,
+    rpe_lane_out_if.sink lane_0,
+    rpe_lane_out_if.sink lane_1,
+
+    output logic                            m_axis_tvalid,
+    input  logic                            m_axis_tready,
+    output logic [              BEAT_W-1:0] m_axis_tdata,
+    output logic [            SEGMENTS-1:0] m_axis_tsop,
+    output logic [            SEGMENTS-1:0] m_axis_teop,
+    output logic [SEGMENTS*SEG_COUNT_W-1:0] m_axis_tcount,
+    output logic [            SEGMENTS-1:0] m_axis_terr,
+    output logic [     SEGMENTS*PORT_W-1:0] m_axis_tport,
+    output logic [            SEGMENTS-1:0] m_axis_ttrunc,
+    output logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta,
+    output logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus
+);
+
+  // the delay line ends one cycle after the lanes deliver, the output buffer adds one
+  localparam int LINE_DELAY = LAT_HEAD + LAT_LANE + 1;
+
+  if (LINE_DELAY + 1 != LATENCY) begin : g_latency_check
+    $error("rpe_egress: delay line does not match the latency budget");
+  end
+
+  // advance enable
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance <= 1'b1;
+    end else begin
+      advance <= m_axis_tready || !m_axis_tvalid;
+    end
+  end
+
+  // payload delay line
+  beat_t line_out;
+
+  rpe_delay_line #(
+      .DELAY(LINE_DELAY),
+      .DEPTH(64)
+  ) u_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .advance (advance),
+      .beat_in (beat_in.beat),
+      .beat_out(line_out)
+  );
+
+  // lane outputs, one register to meet the delay line output
+  lane_out_t [SEGMENTS-1:0]               lane_out;
+  logic      [SEGMENTS-1:0]               meta_valid_q;
+  logic      [SEGMENTS-1:0][    MD_W-1:0] meta_q;
+  logic      [SEGMENTS-1:0][STATUS_W-1:0] status_q;
+  logic      [SEGMENTS-1:0][    MD_W-1:0] meta;
+  logic      [SEGMENTS-1:0][STATUS_W-1:0] status;
+
+  assign lane_out[0] = lane_0.out;
+  assign lane_out[1] = lane_1.out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      meta_valid_q <= '0;
+    end else if (advance) begin
+      for (int s = 0; s < SEGMENTS; s++) begin
+        meta_valid_q[s] <= lane_out[s].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int s = 0; s < SEGMENTS; s++) begin
+        meta_q[s]   <= lane_out[s].md;
+        status_q[s] <= lane_out[s].status;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      if (line_out.valid && line_out.sop[s] && meta_valid_q[s]) begin
+        meta[s]   = meta_q[s];
+        status[s] = status_q[s];
+      end else begin
+        meta[s]   = '0;
+        status[s] = '0;
+      end
+    end
+  end
+
+  // output buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the head's valid bit is the buffer's own out_valid
+  beat_t                              out_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [SEGMENTS-1:0][    MD_W-1:0] out_meta;
+  logic  [SEGMENTS-1:0][STATUS_W-1:0] out_status;
+
+  rpe_out_buffer u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (advance && line_out.valid),
+      .push_beat  (line_out),
+      .push_meta  (meta),
+      .push_status(status),
+      .out_valid  (m_axis_tvalid),
+      .out_ready  (m_axis_tready),
+      .out_beat   (out_beat),
+      .out_meta   (out_meta),
+      .out_status (out_status)
+  );
+
+  assign m_axis_tdata   = out_beat.data;
+  assign m_axis_tsop    = out_beat.sop;
+  assign m_axis_teop    = out_beat.eop;
+  assign m_axis_tcount  = out_beat.count;
+  assign m_axis_terr    = out_beat.mac_err;
+  assign m_axis_tport   = out_beat.port;
+  assign m_axis_ttrunc  = out_beat.trunc;
+  assign m_axis_tmeta   = out_meta;
+  assign m_axis_tstatus = out_status;
+
+endmodule
