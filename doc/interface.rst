@@ -736,8 +736,8 @@ Other images
 Registers
 =========
 
-All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` is
-ignored and every write is a full word.
+All registers are 32 bits at 4-byte aligned addresses. Address bits 1:0
+and ``wstrb`` are ignored, and every write is a full word.
 
 .. list-table::
    :header-rows: 1
@@ -865,7 +865,8 @@ c+1. The drain ends in the first cycle, at c+4 or later, in which no packet
 admitted in the old epoch is still being parsed, which is at most L cycles
 after the last such admission plus any stalled cycles. While the drain is
 busy, a commit and every table command but ``READ`` respond with
-``SLVERR``. A packet is therefore parsed with the tables of one epoch only,
+``SLVERR``. A command that takes effect in the cycle the drain ends is
+accepted. A packet is therefore parsed with the tables of one epoch only,
 and no entry that a packet in flight can use is ever changed.
 
 Parity
@@ -882,7 +883,8 @@ raises ``irq`` while ``IRQ_ENABLE`` is set.
 Reset
 =====
 
-While ``rst_n`` is low every ready and valid output of the block is low,
+From the first clock edge at which ``rst_n`` is sampled low, and for as
+long as it stays low, every ready and valid output of the block is low,
 ``irq`` is low, and no transfer is accepted. Reset clears the skid FIFO,
 every packet in flight (none of them leaves afterwards), the tables, the
 epochs, the counters and the registers. In the first cycle after

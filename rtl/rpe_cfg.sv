@@ -33,7 +33,6 @@ module rpe_cfg
     input logic [31:0] rx_stray
 );
 
-  localparam logic [11:0] REG_RX_STRAY = 12'h0a8;
   localparam int WORD_ADDR_W = 10;
 
   // word addresses, the byte lane bits are ignored
