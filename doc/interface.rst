@@ -527,8 +527,9 @@ Exception codes
      - 12
      - too many TLVs in a region
 
-A packet without a root has an all-zero metadata block, stop node 0, stop
-cursor 0, header count 0 and depth 0.
+A packet without a root, or whose root table fails the parity check, has
+an all-zero metadata block, stop node 0, stop cursor 0, header count 0 and
+depth 0.
 
 Tables
 ======
