@@ -35,8 +35,9 @@ class Stim:
         self.rng = random.Random(seed)
         self.counts = {}
 
-    def knobs(self, idle_pct=0, bp_pct=0, rate_gbps=0):
-        self.lines += [f"M idle_pct {idle_pct}", f"M bp_pct {bp_pct}", f"M rate_gbps {rate_gbps}"]
+    def knobs(self, idle_pct=0, bp_pct=0, rate_gbps=0, bp_mode=0):
+        self.lines += [f"M idle_pct {idle_pct}", f"M bp_pct {bp_pct}", f"M rate_gbps {rate_gbps}",
+                       f"M bp_mode {bp_mode}"]
 
     def comment(self, text):
         self.lines.append(f"# {text}")
@@ -210,7 +211,7 @@ def ext_header(rng, kind):
 
 def test_five_tuple(folder):
     stim = Stim("five_tuple", 101)
-    stim.knobs(idle_pct=10)
+    stim.knobs(idle_pct=10, bp_pct=20, bp_mode=1)
     loader = Loader()
     graph = cpl.case("five_tuple")
     epoch = setup(stim, loader, graph)
@@ -239,7 +240,7 @@ def test_five_tuple(folder):
 
 def test_gre_ipv6_tcp(folder):
     stim = Stim("gre_ipv6_tcp", 102)
-    stim.knobs(idle_pct=10, bp_pct=5)
+    stim.knobs(idle_pct=10, bp_pct=5, bp_mode=1)
     loader = Loader()
     graph = cpl.case("gre_ipv6_tcp")
     epoch = setup(stim, loader, graph)
