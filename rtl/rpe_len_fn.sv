@@ -11,6 +11,7 @@ module rpe_len_fn
     input  logic [    31:0]                len_mask,
     input  logic [     4:0]                mask_shift,
     input  logic                           len_swap,
+    input  logic                           enable,
     input  logic [     3:0]                len_mult,
     output logic [     3:0][PRODUCT_W-1:0] partial,
     output logic                           saturate
@@ -22,6 +23,7 @@ module rpe_len_fn
   logic [       31:0]      shifted;
   logic [       31:0]      swapped;
   logic [FIELD_W-1:0]      field;
+  logic [        3:0]      multiplier;
 
   assign bytes_used = (len_bytes == 3'd0) ? 3'd1 : (len_bytes > 3'd4) ? 3'd4 : len_bytes;
 
@@ -50,13 +52,14 @@ module rpe_len_fn
 
   // Any field value past FIELD_W bits gives a length beyond the window, so
   // only a flag is kept and the bound check fails it the same way.
-  assign field    = swapped[FIELD_W-1:0];
-  assign saturate = (|swapped[31:FIELD_W]) && (|len_mult);
+  assign multiplier = enable ? len_mult : 4'h0;
+  assign field      = swapped[FIELD_W-1:0];
+  assign saturate   = (|swapped[31:FIELD_W]) && (|multiplier);
 
   // partial products, summed in the next cycle
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      partial[k] = len_mult[k] ? (PRODUCT_W'(field) << k) : '0;
+      partial[k] = multiplier[k] ? (PRODUCT_W'(field) << k) : '0;
     end
   end
 

@@ -19,8 +19,8 @@ module rpe_parse_stage
   localparam int SPAN = VIEW_BYTES + 3;
   localparam int FIELD_W = 9;
   localparam int PRODUCT_W = FIELD_W + 4;
-  localparam int LENGTH_W = 13;
-  localparam int END_W = 14;
+  localparam int FLAG_SUM_W = 8;
+  localparam int SUM_W = PRODUCT_W + 2;
 
   // stage cycle 1
   logic        [SPAN-1:0][7:0] view_c1;
@@ -90,45 +90,58 @@ module rpe_parse_stage
   end
 
   // stage cycle 2
-  logic  [            3:0][PRODUCT_W-1:0] partial_c2;
-  logic                                   saturate_c2;
-  logic  [      FLAGS-1:0]                flag_present_c2;
-  logic  [            7:0]                flag_total_c2;
-  logic  [      FLAGS-1:0][          7:0] flag_offset_c2;
-  logic  [      RULES-1:0][          7:0] rule_offset_c2;
-  logic  [      RULES-1:0]                rule_present_c2;
-  logic  [            2:0]                key_bytes_c2;
-  logic  [            3:0][          7:0] key_field_c2;
-  logic  [      KEY_W-1:0]                key_c2;
-  logic                                   min_fail_c2;
-  logic                                   cond_fail_c2;
-  logic  [            3:0]                cond_code_c2;
-  logic  [   COUNTERS-1:0][COUNTER_W-1:0] count_next_c2;
-  logic                                   count_fail_c2;
-  logic  [    DEPTH_W-1:0]                depth_next_c2;
-  logic                                   encap_fail_c2;
-  logic                                   limit_reached_c2;
+  logic  [            3:0][ PRODUCT_W-1:0]                 partial_c2;
+  logic                                                    saturate_c2;
+  logic  [      RULES-1:0][           2:0]                 rule_flag_c2;
+  logic  [            1:0][FLAG_SUM_W-1:0]                 flag_total_c2;
+  logic  [      RULES-1:0][           1:0][FLAG_SUM_W-1:0] flag_offset_c2;
+  logic  [      RULES-1:0]                                 rule_present_c2;
+  logic  [      SUM_W-1:0]                                 base_add_c2;
+  logic  [      SUM_W-1:0]                                 start_c2;
+  logic  [      SUM_W-1:0]                                 end_bias_c2;
+  logic  [      SUM_W-1:0]                                 short_bias_c2;
+  logic  [      SUM_W-1:0]                                 region_bias_c2;
+  logic  [      SUM_W-1:0]                                 open_bias_c2;
+  logic  [            2:0]                                 key_bytes_c2;
+  logic  [            3:0][           7:0]                 key_field_c2;
+  logic  [      KEY_W-1:0]                                 key_c2;
+  logic                                                    min_fail_c2;
+  logic                                                    cond_fail_c2;
+  logic  [            3:0]                                 cond_code_c2;
+  logic  [   COUNTERS-1:0][ COUNTER_W-1:0]                 count_next_c2;
+  logic                                                    count_fail_c2;
+  logic  [    DEPTH_W-1:0]                                 depth_next_c2;
+  logic                                                    encap_fail_c2;
+  logic                                                    limit_reached_c2;
 
-  slot_t                                  slot_2;
-  logic                                   process_2;
-  logic  [            3:0][PRODUCT_W-1:0] partial_2;
-  logic                                   saturate_2;
-  logic  [            7:0]                flag_total_2;
-  logic  [      RULES-1:0][          7:0] rule_offset_2;
-  logic  [      RULES-1:0]                rule_present_2;
-  logic                                   prof_parity_2;
-  logic                                   prof_config_2;
-  logic                                   min_fail_2;
-  logic                                   cond_fail_2;
-  logic  [            3:0]                cond_code_2;
-  logic  [   COUNTERS-1:0][COUNTER_W-1:0] count_next_2;
-  logic                                   count_fail_2;
-  logic  [    DEPTH_W-1:0]                depth_next_2;
-  logic                                   encap_fail_2;
-  logic                                   limit_reached_2;
-  logic                                   hit_2;
-  logic  [ENTRY_IDX_W-1:0]                index_2;
-  logic                                   lookup_parity_2;
+  slot_t                                                   slot_2;
+  logic                                                    process_2;
+  logic  [            3:0][ PRODUCT_W-1:0]                 partial_2;
+  logic                                                    saturate_2;
+  logic  [            1:0][FLAG_SUM_W-1:0]                 flag_total_2;
+  logic  [      RULES-1:0][           1:0][FLAG_SUM_W-1:0] flag_offset_2;
+  logic  [      RULES-1:0]                                 rule_present_2;
+  logic  [      SUM_W-1:0]                                 base_add_2;
+  logic  [      SUM_W-1:0]                                 start_2;
+  logic  [      SUM_W-1:0]                                 end_bias_2;
+  logic  [      SUM_W-1:0]                                 short_bias_2;
+  logic  [      SUM_W-1:0]                                 region_bias_2;
+  logic  [      SUM_W-1:0]                                 open_bias_2;
+  logic  [            7:0]                                 region_offset_2;
+  logic                                                    prof_parity_2;
+  logic                                                    prof_config_2;
+  logic                                                    min_fail_2;
+  logic                                                    cond_fail_2;
+  logic  [            3:0]                                 cond_code_2;
+  logic  [   COUNTERS-1:0][ COUNTER_W-1:0]                 count_next_2;
+  logic                                                    count_fail_2;
+  logic  [    DEPTH_W-1:0]                                 depth_next_2;
+  logic                                                    encap_fail_2;
+  logic                                                    limit_reached_2;
+  logic                                                    hit_2;
+  logic  [ENTRY_IDX_W-1:0]                                 index_2;
+  logic                                                    lookup_parity_2;
+  logic                                                    take_action_2;
 
   rpe_len_fn #(
       .SPAN     (SPAN),
@@ -141,28 +154,39 @@ module rpe_parse_stage
       .len_mask  (slot_1.desc.len_mask),
       .mask_shift(mask_shift_1),
       .len_swap  (slot_1.desc.len_swap),
+      .enable    (slot_1.desc.len_enable),
       .len_mult  (slot_1.desc.len_mult),
       .partial   (partial_c2),
       .saturate  (saturate_c2)
   );
 
-  rpe_flag_fields #(
-      .SPAN(SPAN)
-  ) u_flag_fields (
-      .view   (view_1),
-      .enable (slot_1.desc.flag_enable),
-      .profile(flag_profile_1),
-      .present(flag_present_c2),
-      .total  (flag_total_c2),
-      .offset (flag_offset_c2)
-  );
-
   always_comb begin
     for (int r = 0; r < RULES; r++) begin
-      rule_offset_c2[r]  = flag_offset_c2[slot_1.desc.rule[r].arg[2:0]];
-      rule_present_c2[r] = flag_present_c2[slot_1.desc.rule[r].arg[2:0]];
+      rule_flag_c2[r] = slot_1.desc.rule[r].arg[2:0];
     end
   end
+
+  rpe_flag_fields #(
+      .SPAN (SPAN),
+      .SUM_W(FLAG_SUM_W)
+  ) u_flag_fields (
+      .view        (view_1),
+      .enable      (slot_1.desc.flag_enable),
+      .profile     (flag_profile_1),
+      .rule_flag   (rule_flag_c2),
+      .rule_present(rule_present_c2),
+      .total       (flag_total_c2),
+      .offset      (flag_offset_c2)
+  );
+
+  // Terms that do not depend on header bytes are folded here, so cycle 3
+  // adds each of them as one operand of its length sum.
+  assign base_add_c2 = SUM_W'(slot_1.desc.len_enable ? slot_1.desc.len_add : slot_1.desc.min_len);
+  assign start_c2 = SUM_W'(slot_1.cursor) + base_add_c2;
+  assign end_bias_c2 = start_c2 + ~SUM_W'(slot_1.win_len);
+  assign short_bias_c2 = SUM_W'(slot_1.desc.len_add) - SUM_W'(slot_1.desc.min_len);
+  assign region_bias_c2 = base_add_c2 - SUM_W'(slot_1.desc.tlv_off);
+  assign open_bias_c2 = base_add_c2 + ~SUM_W'(slot_1.desc.tlv_off);
 
   rpe_node_ops #(
       .SPAN (SPAN),
@@ -230,8 +254,15 @@ module rpe_parse_stage
       partial_2       <= partial_c2;
       saturate_2      <= saturate_c2;
       flag_total_2    <= flag_total_c2;
-      rule_offset_2   <= rule_offset_c2;
+      flag_offset_2   <= flag_offset_c2;
       rule_present_2  <= rule_present_c2;
+      base_add_2      <= base_add_c2;
+      start_2         <= start_c2;
+      end_bias_2      <= end_bias_c2;
+      short_bias_2    <= short_bias_c2;
+      region_bias_2   <= region_bias_c2;
+      open_bias_2     <= open_bias_c2;
+      region_offset_2 <= 8'(slot_1.cursor + CURSOR_W'(slot_1.desc.tlv_off));
       prof_parity_2   <= prof_parity_1;
       prof_config_2   <= prof_config_1;
       min_fail_2      <= min_fail_c2;
@@ -245,43 +276,42 @@ module rpe_parse_stage
       hit_2           <= match_rsp.hit;
       index_2         <= match_rsp.index;
       lookup_parity_2 <= match_req.valid && match_rsp.parity_err;
+      take_action_2   <= match_req.valid && match_rsp.hit;
     end
   end
 
   // stage cycle 3
-  logic    [LENGTH_W-1:0] header_base_c3;
-  logic    [LENGTH_W-1:0] header_len_c3;
-  logic    [   END_W-1:0] node_end_c3;
-  logic                   passed_c3;
-  logic                   proceed_c3;
-  exc_e                   exc_c3;
-  logic    [         3:0] cond_code_c3;
-  logic                   parity_c3;
-  record_t [   RULES-1:0] records_c3;
-  region_t                region_c3;
-  slot_t                  slot_c3;
-
-  // read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   out_processed;
-  logic                   out_passed;
-  logic    [   END_W-1:0] out_end;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [WIN_LEN_W-1:0]               header_len_c3;
+  logic    [ CURSOR_W-1:0]               node_end_c3;
+  logic    [    RULES-1:0][CURSOR_W-1:0] field_start_c3;
+  logic                                  region_open_c3;
+  logic    [WIN_LEN_W-1:0]               region_len_c3;
+  logic                                  passed_c3;
+  logic                                  proceed_c3;
+  exc_e                                  exc_c3;
+  logic    [          3:0]               cond_code_c3;
+  logic                                  parity_c3;
+  record_t [    RULES-1:0]               records_c3;
+  region_t                               region_c3;
+  slot_t                                 slot_c3;
 
   rpe_node_checks #(
-      .PRODUCT_W(PRODUCT_W),
-      .LENGTH_W (LENGTH_W),
-      .END_W    (END_W)
+      .PRODUCT_W (PRODUCT_W),
+      .FLAG_SUM_W(FLAG_SUM_W),
+      .SUM_W     (SUM_W)
   ) u_node_checks (
       .partial      (partial_2),
       .saturate     (saturate_2),
       .len_enable   (slot_2.desc.len_enable),
-      .min_len      (slot_2.desc.min_len),
-      .len_add      (slot_2.desc.len_add),
-      .leaf         (slot_2.desc.leaf),
       .flag_total   (flag_total_2),
-      .cursor       (slot_2.cursor),
-      .win_len      (slot_2.win_len),
+      .flag_offset  (flag_offset_2),
+      .base_add     (base_add_2),
+      .start        (start_2),
+      .end_bias     (end_bias_2),
+      .short_bias   (short_bias_2),
+      .region_bias  (region_bias_2),
+      .open_bias    (open_bias_2),
+      .leaf         (slot_2.desc.leaf),
       .whole        (slot_2.whole),
       .prof_parity  (prof_parity_2),
       .prof_config  (prof_config_2),
@@ -294,9 +324,11 @@ module rpe_parse_stage
       .hit          (hit_2),
       .limit_reached(limit_reached_2),
       .action_parity(match_rsp.action_parity_err),
-      .header_base  (header_base_c3),
       .header_len   (header_len_c3),
       .node_end     (node_end_c3),
+      .field_start  (field_start_c3),
+      .region_open  (region_open_c3),
+      .region_len   (region_len_c3),
       .passed       (passed_c3),
       .proceed      (proceed_c3),
       .exc          (exc_c3),
@@ -304,18 +336,15 @@ module rpe_parse_stage
       .parity       (parity_c3)
   );
 
-  rpe_rule_records #(
-      .LENGTH_W(LENGTH_W)
-  ) u_rule_records (
+  rpe_rule_records u_rule_records (
       .rule        (slot_2.desc.rule),
       .passed      (passed_c3),
       .cursor      (slot_2.cursor),
-      .header_base (header_base_c3),
       .header_len  (header_len_c3),
       .node_id     (slot_2.desc.node_id),
       .count       (count_next_2),
       .depth       (depth_next_2),
-      .flag_offset (rule_offset_2),
+      .field_start (field_start_c3),
       .flag_present(rule_present_2),
       .record      (records_c3)
   );
@@ -323,17 +352,19 @@ module rpe_parse_stage
   // tlv region, empty regions are not registered
   always_comb begin
     region_c3 = '0;
-    if (passed_c3 && slot_2.desc.tlv_enable &&
-        (LENGTH_W'(slot_2.desc.tlv_off) < header_len_c3)) begin
+    if (passed_c3 && slot_2.desc.tlv_enable && region_open_c3) begin
       region_c3.valid   = 1'b1;
       region_c3.prof    = slot_2.desc.tlv_prof;
-      region_c3.offset  = 8'(slot_2.cursor + CURSOR_W'(slot_2.desc.tlv_off));
-      region_c3.length  = 9'(header_len_c3 - LENGTH_W'(slot_2.desc.tlv_off));
+      region_c3.offset  = region_offset_2;
+      region_c3.length  = region_len_c3;
       region_c3.node_id = slot_2.desc.node_id;
       region_c3.depth   = depth_next_2;
     end
   end
 
+  // Desc and cursor are loaded on every hit, ahead of the late checks and
+  // the action parity, because nothing reads them once the walk has ended.
+  // Only running, exc and the stop point wait for proceed.
   always_comb begin
     slot_c3 = slot_2;
     if (process_2) begin
@@ -344,12 +375,13 @@ module rpe_parse_stage
         slot_c3.depth     = depth_next_2;
         slot_c3.count     = count_next_2;
       end
-      if (proceed_c3) begin
+      if (take_action_2) begin
         slot_c3.desc = match_rsp.action;
         if (!slot_2.desc.overlay) begin
-          slot_c3.cursor = CURSOR_W'(node_end_c3);
+          slot_c3.cursor = node_end_c3;
         end
-      end else begin
+      end
+      if (!proceed_c3) begin
         slot_c3.running     = 1'b0;
         slot_c3.exc         = exc_c3;
         slot_c3.cond_code   = cond_code_c3;
@@ -366,18 +398,8 @@ module rpe_parse_stage
     if (!rst_n) begin
       slot_out.valid   <= 1'b0;
       slot_out.running <= 1'b0;
-      out_processed    <= 1'b0;
-      out_passed       <= 1'b0;
     end else if (advance) begin
-      slot_out      <= slot_c3;
-      out_processed <= process_2;
-      out_passed    <= process_2 && passed_c3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      out_end <= node_end_c3;
+      slot_out <= slot_c3;
     end
   end
 

@@ -2,17 +2,25 @@ module rpe_parse_stage_checker
   import rpe_pkg::*;
 #(
     parameter int STAGE = 0,
-    parameter int END_W = 14
+    parameter int PRODUCT_W = 13,
+    parameter int FLAG_SUM_W = 8
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              advance,
-    input slot_t             slot_in,
-    input slot_t             slot_out,
-    input logic              match_valid,
-    input logic              out_processed,
-    input logic              out_passed,
-    input logic  [END_W-1:0] out_end
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  advance,
+    input slot_t                                 slot_in,
+    input slot_t                                 slot_out,
+    input logic                                  match_valid,
+    input logic                                  node_process,
+    input logic                                  node_passed,
+    input logic  [ CURSOR_W-1:0]                 node_cursor,
+    input logic  [WIN_LEN_W-1:0]                 node_win_len,
+    input logic                                  len_enable,
+    input logic  [          7:0]                 len_add,
+    input logic  [          7:0]                 min_len,
+    input logic  [          3:0][ PRODUCT_W-1:0] partial,
+    input logic  [          1:0][FLAG_SUM_W-1:0] flag_total,
+    input logic  [ CURSOR_W-1:0]                 node_end
 );
 
   // shadow of the incoming slot, three advances deep
@@ -33,6 +41,35 @@ module rpe_parse_stage_checker
   always_ff @(posedge clk) begin
     if (rst_n && advance) begin
       shadow <= {shadow[1:0], slot_in};
+    end
+  end
+
+  // pass result of the node leaving the stage
+  logic out_processed;
+  logic out_passed;
+
+  assign out_processed = shadow_process[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_passed <= 1'b0;
+    end else if (advance) begin
+      out_passed <= node_process && node_passed;
+    end
+  end
+
+  // full-width end of the node in stage cycle 3, added in plain order
+  int reference_end;
+
+  always_comb begin
+    reference_end = int'(node_cursor) + int'(flag_total[0]) + int'(flag_total[1]);
+    if (len_enable) begin
+      reference_end += int'(len_add);
+      for (int k = 0; k < 4; k++) begin
+        reference_end += int'(partial[k]);
+      end
+    end else begin
+      reference_end += int'(min_len);
     end
   end
 
@@ -60,9 +97,6 @@ module rpe_parse_stage_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_live[2] && !shadow_process[2] |-> slot_out == shadow[2]);
 
-  a_processed_matches_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_processed == shadow_process[2]);
-
   a_other_state_kept :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_live[2] |-> other_state_kept);
 
@@ -77,7 +111,11 @@ module rpe_parse_stage_checker
 
   a_passed_node_inside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_passed |-> out_end <= END_W'(slot_out.win_len));
+      node_process && node_passed |-> reference_end <= int'(node_win_len));
+
+  a_node_end_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_process && node_passed |-> node_end == CURSOR_W'(reference_end));
 
   a_cursor_inside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,15 +158,24 @@ module rpe_parse_stage_checker
 endmodule
 
 bind rpe_parse_stage rpe_parse_stage_checker #(
-    .STAGE(STAGE)
+    .STAGE(STAGE),
+    .PRODUCT_W(PRODUCT_W),
+    .FLAG_SUM_W(FLAG_SUM_W)
 ) u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .advance      (advance),
-    .slot_in      (slot_in),
-    .slot_out     (slot_out),
-    .match_valid  (match_req.valid),
-    .out_processed(out_processed),
-    .out_passed   (out_passed),
-    .out_end      (out_end)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .advance     (advance),
+    .slot_in     (slot_in),
+    .slot_out    (slot_out),
+    .match_valid (match_req.valid),
+    .node_process(process_2),
+    .node_passed (passed_c3),
+    .node_cursor (slot_2.cursor),
+    .node_win_len(slot_2.win_len),
+    .len_enable  (slot_2.desc.len_enable),
+    .len_add     (slot_2.desc.len_add),
+    .min_len     (slot_2.desc.min_len),
+    .partial     (partial_2),
+    .flag_total  (flag_total_2),
+    .node_end    (node_end_c3)
 );

@@ -1,24 +1,17 @@
 module rpe_rule_records
   import rpe_pkg::*;
-#(
-    parameter int LENGTH_W = 13
-) (
-    input  rule_t   [   RULES-1:0]                rule,
-    input  logic                                  passed,
-    input  logic    [CURSOR_W-1:0]                cursor,
-    input  logic    [LENGTH_W-1:0]                header_base,
-    input  logic    [LENGTH_W-1:0]                header_len,
-    input  logic    [  NODE_W-1:0]                node_id,
-    input  logic    [COUNTERS-1:0][COUNTER_W-1:0] count,
-    input  logic    [ DEPTH_W-1:0]                depth,
-    input  logic    [   RULES-1:0][          7:0] flag_offset,
-    input  logic    [   RULES-1:0]                flag_present,
-    output record_t [   RULES-1:0]                record
+(
+    input  rule_t   [    RULES-1:0]                rule,
+    input  logic                                   passed,
+    input  logic    [ CURSOR_W-1:0]                cursor,
+    input  logic    [WIN_LEN_W-1:0]                header_len,
+    input  logic    [   NODE_W-1:0]                node_id,
+    input  logic    [ COUNTERS-1:0][COUNTER_W-1:0] count,
+    input  logic    [  DEPTH_W-1:0]                depth,
+    input  logic    [    RULES-1:0][ CURSOR_W-1:0] field_start,
+    input  logic    [    RULES-1:0]                flag_present,
+    output record_t [    RULES-1:0]                record
 );
-
-  logic [MD_IMM_W-1:0] field_start;
-
-  assign field_start = MD_IMM_W'(cursor) + MD_IMM_W'(header_base);
 
   always_comb begin
     for (int r = 0; r < RULES; r++) begin
@@ -33,7 +26,7 @@ module rpe_rule_records
         record[r].immediate = (rule[r].source != SRC_HEADER) && (rule[r].source != SRC_FLAG);
         unique case (rule[r].source)
           SRC_HEADER:  record[r].source = MD_IMM_W'(cursor) + MD_IMM_W'(rule[r].arg[7:0]);
-          SRC_FLAG:    record[r].source = field_start + MD_IMM_W'(flag_offset[r]);
+          SRC_FLAG:    record[r].source = MD_IMM_W'(field_start[r]);
           SRC_OFFSET:  record[r].source = MD_IMM_W'(cursor);
           SRC_LENGTH:  record[r].source = MD_IMM_W'(header_len);
           SRC_NODE:    record[r].source = MD_IMM_W'(node_id);
