@@ -1,0 +1,178 @@
+module rpe_ingress
+  import rpe_pkg::*;
+#(
+    parameter int SKID_DEPTH = rpe_pkg::SKID_DEPTH,
+    parameter int HOLD_WAIT  = rpe_pkg::HOLD_WAIT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic advance,
+
+    // receive stream
+    input  logic                            s_axis_tvalid,
+    output logic                            s_axis_tready,
+    input  logic [              BEAT_W-1:0] s_axis_tdata,
+    input  logic [            SEGMENTS-1:0] s_axis_tsop,
+    input  logic [            SEGMENTS-1:0] s_axis_teop,
+    input  logic [SEGMENTS*SEG_COUNT_W-1:0] s_axis_tcount,
+    input  logic [            SEGMENTS-1:0] s_axis_terr,
+    input  logic [     SEGMENTS*PORT_W-1:0] s_axis_tport,
+
+    rpe_beat_if.source   beat_out,
+    rpe_head_if.source   head_0,
+    rpe_head_if.source   head_1,
+    rpe_prof_if.ingress  prof,
+    rpe_epoch_if.ingress epoch,
+
+    output logic [SEGMENTS-1:0] admit,
+
+    output logic [31:0] rx_dropped,
+    output logic [31:0] rx_truncated,
+    output logic [31:0] rx_stray
+);
+
+  localparam int LEVEL_W = $clog2(SKID_DEPTH + 1);
+
+  // fifo write
+  logic                                        wr_en;
+  logic        [  BEAT_W-1:0]                  wr_data;
+  logic        [SEGMENTS-1:0]                  wr_sop;
+  logic        [SEGMENTS-1:0]                  wr_eop;
+  logic        [SEGMENTS-1:0][SEG_COUNT_W-1:0] wr_count;
+  logic        [SEGMENTS-1:0]                  wr_mac_err;
+  logic        [SEGMENTS-1:0][     PORT_W-1:0] wr_port;
+  logic        [SEGMENTS-1:0]                  wr_trunc;
+  logic                                        close_en;
+  logic                                        close_expired;
+  logic                                        open;
+
+  // fifo read
+  logic                                        rd_en;
+  logic                                        rd_pop;
+  logic                                        look_ahead;
+  logic        [  BEAT_W-1:0]                  rd_data;
+  logic        [SEGMENTS-1:0]                  front_sop;
+  logic        [SEGMENTS-1:0]                  front_eop;
+  logic        [SEGMENTS-1:0][SEG_COUNT_W-1:0] front_count;
+  logic        [SEGMENTS-1:0]                  front_mac_err;
+  logic        [SEGMENTS-1:0][     PORT_W-1:0] front_port;
+  logic        [SEGMENTS-1:0]                  front_trunc;
+  logic                                        front_expired;
+  logic        [ LEVEL_W-1:0]                  level;
+  logic                                        full;
+
+  // capture and lookup
+  beat_t                                       beat;
+  head_t       [SEGMENTS-1:0]                  head;
+  logic        [SEGMENTS-1:0][     PORT_W-1:0] lookup_port;
+  logic                                        lookup_epoch;
+  logic        [SEGMENTS-1:0]                  root_hit;
+  root_entry_t [SEGMENTS-1:0]                  root_entry;
+  logic                                        root_parity_err;
+
+  rpe_rx_normalise #(
+      .HOLD_WAIT(HOLD_WAIT)
+  ) u_normalise (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tsop  (s_axis_tsop),
+      .s_axis_teop  (s_axis_teop),
+      .s_axis_tcount(s_axis_tcount),
+      .s_axis_terr  (s_axis_terr),
+      .s_axis_tport (s_axis_tport),
+      .fifo_full    (full),
+      .wr_en        (wr_en),
+      .wr_data      (wr_data),
+      .wr_sop       (wr_sop),
+      .wr_eop       (wr_eop),
+      .wr_count     (wr_count),
+      .wr_mac_err   (wr_mac_err),
+      .wr_port      (wr_port),
+      .wr_trunc     (wr_trunc),
+      .close_en     (close_en),
+      .close_expired(close_expired),
+      .open         (open),
+      .rx_dropped   (rx_dropped),
+      .rx_truncated (rx_truncated),
+      .rx_stray     (rx_stray)
+  );
+
+  rpe_skid_fifo #(
+      .DEPTH(SKID_DEPTH)
+  ) u_fifo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_en        (wr_en),
+      .wr_data      (wr_data),
+      .wr_sop       (wr_sop),
+      .wr_eop       (wr_eop),
+      .wr_count     (wr_count),
+      .wr_mac_err   (wr_mac_err),
+      .wr_port      (wr_port),
+      .wr_trunc     (wr_trunc),
+      .close_en     (close_en),
+      .close_expired(close_expired),
+      .rd_en        (rd_en),
+      .rd_pop       (rd_pop),
+      .rd_data      (rd_data),
+      .front_sop    (front_sop),
+      .front_eop    (front_eop),
+      .front_count  (front_count),
+      .front_mac_err(front_mac_err),
+      .front_port   (front_port),
+      .front_trunc  (front_trunc),
+      .front_expired(front_expired),
+      .level        (level),
+      .full         (full)
+  );
+
+  rpe_head_capture #(
+      .LEVEL_W(LEVEL_W)
+  ) u_capture (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance        (advance),
+      .level          (level),
+      .open           (open),
+      .front_sop      (front_sop),
+      .front_eop      (front_eop),
+      .front_count    (front_count),
+      .front_mac_err  (front_mac_err),
+      .front_port     (front_port),
+      .front_trunc    (front_trunc),
+      .front_expired  (front_expired),
+      .rd_en          (rd_en),
+      .rd_pop         (rd_pop),
+      .look_ahead     (look_ahead),
+      .rd_data        (rd_data),
+      .beat           (beat),
+      .admit          (admit),
+      .epoch_active   (epoch.active),
+      .lookup_port    (lookup_port),
+      .lookup_epoch   (lookup_epoch),
+      .root_hit       (root_hit),
+      .root_entry     (root_entry),
+      .root_parity_err(root_parity_err),
+      .head           (head)
+  );
+
+  rpe_root_lookup u_root_lookup (
+      .root      (prof.root),
+      .epoch     (lookup_epoch),
+      .port      (lookup_port),
+      .hit       (root_hit),
+      .entry     (root_entry),
+      .parity_err(root_parity_err)
+  );
+
+  assign beat_out.beat     = beat;
+  assign head_0.head       = head[0];
+  assign head_1.head       = head[1];
+
+  assign epoch.admit       = admit;
+  assign epoch.admit_epoch = epoch.active;
+
+endmodule
