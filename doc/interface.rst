@@ -140,13 +140,17 @@ end. The receive side applies these rules in this order.
    in the dropped beat is dropped whole and counted in ``RX_DROPPED``. The
    remaining segments of both, up to their ends, are dropped.
 4. The newest FIFO entry of a packet that has no end yet is not read out
-   until another beat has been written behind it. When ``HOLD_WAIT`` cycles
-   pass after it was written and no beat has followed, the packet ends at
-   that entry's last segment with the truncated mark, is counted in
-   ``RX_TRUNCATED``, and the rest of it is dropped up to its end.
+   until another beat has been written behind it. When ``HOLD_WAIT``
+   consecutive cycles without a valid receive beat follow it, the packet
+   ends at that entry's last segment with the truncated mark, is counted in
+   ``RX_TRUNCATED``, and the rest of it is dropped up to its end. A beat
+   after ``HOLD_WAIT`` - 1 idle cycles still continues the packet.
 
 A truncated packet ends in a segment that held data, so its count is 128
-and its MAC error bit is clear. Two packets are never merged, and the
+and its MAC error bit is clear. When rule 3 drops a beat, the packet that it
+cuts counts once in ``RX_TRUNCATED`` and every start in the dropped beat
+counts in ``RX_DROPPED``. Segments that only carry the dropped remainder of
+a packet are not stray. Two packets are never merged, and the
 segment after a truncation end never continues the truncated packet.
 
 Head window
@@ -177,7 +181,10 @@ Transmit stream
 ===============
 
 Every beat that is written to the skid FIFO leaves on the transmit port
-with its data and its framing after normalisation, in the same order. Beat
+with its data and its framing after normalisation, in the same order. The
+count and MAC error of a segment are meaningful only with its end and are
+zero elsewhere, the port is meaningful only with its start and is zero
+elsewhere, and a segment that belongs to no packet carries no framing. Beat
 spacing is not preserved. Beats dropped by the normalisation rules do not
 leave. ``m_axis_ttrunc`` is set on the end segment of every truncated
 packet. Bytes past the end of an end segment are passed as received.

@@ -21,8 +21,21 @@ module rpe_ram_1r1w #(
   logic [COLUMNS*MACRO_W-1:0] wr_wide;
   logic [COLUMNS*MACRO_W-1:0] rd_wide;
 
+  logic             read_done;
+  logic [WIDTH-1:0] rd_held;
+
   assign wr_wide = {{(COLUMNS * MACRO_W - WIDTH) {1'b0}}, wr_data};
-  assign rd_data = rd_wide[WIDTH-1:0];
+
+  // the macro output is not specified to hold between reads, so the last
+  // word read is kept here to match the behavioural model
+  always_ff @(posedge clk) begin
+    read_done <= rd_en;
+    if (read_done) begin
+      rd_held <= rd_wide[WIDTH-1:0];
+    end
+  end
+
+  assign rd_data = read_done ? rd_wide[WIDTH-1:0] : rd_held;
 
   if (DEPTH > MACRO_DEPTH) begin : g_depth_check
     $error("rpe_ram_1r1w: depth above one macro column");

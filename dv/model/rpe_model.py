@@ -46,9 +46,9 @@ class Head:
 
 
 def capture(data, err=0, seg=0, hold=0):
-    # a start beat left alone longer than HOLD_WAIT ends the packet at that beat
+    # HOLD_WAIT idle cycles after a start beat end the packet at that beat
     first_beat = SEG_BYTES if seg == 1 else WINDOW_BYTES
-    cut = len(data) > first_beat and hold > HOLD_WAIT
+    cut = len(data) > first_beat and hold >= HOLD_WAIT
     out_len = first_beat if cut else len(data)
     gap = cut and seg == 1
     win_size = SEG_BYTES if gap else WINDOW_BYTES
