@@ -1,6 +1,8 @@
 module rpe_cfg
   import rpe_pkg::*;
-(
+#(
+    parameter int SKID_DEPTH = DEFAULT_SKID_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -230,7 +232,7 @@ module rpe_cfg
     end else begin
       unique case (rd_word)
         WORD_ID: rd_data = ID_VALUE;
-        WORD_PARAMS: rd_data = params_value();
+        WORD_PARAMS: rd_data = params_value(8'(SKID_DEPTH));
         WORD_EPOCH: rd_data = {29'd0, digest_busy, drain_busy, active};
         WORD_COMMIT: rd_data = '0;
         WORD_TBL_CMD: rd_data = '0;

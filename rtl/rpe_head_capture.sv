@@ -1,7 +1,7 @@
 module rpe_head_capture
   import rpe_pkg::*;
 #(
-    parameter int LEVEL_W = $clog2(rpe_pkg::SKID_DEPTH + 1)
+    parameter int LEVEL_W = $clog2(rpe_pkg::DEFAULT_SKID_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,8 +1,8 @@
 module rpe_ingress
   import rpe_pkg::*;
 #(
-    parameter int SKID_DEPTH = rpe_pkg::SKID_DEPTH,
-    parameter int HOLD_WAIT  = rpe_pkg::HOLD_WAIT
+    parameter int SKID_DEPTH = rpe_pkg::DEFAULT_SKID_DEPTH,
+    parameter int HOLD_WAIT  = rpe_pkg::DEFAULT_HOLD_WAIT
 ) (
     input logic clk,
     input logic rst_n,

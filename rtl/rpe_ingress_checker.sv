@@ -1,7 +1,7 @@
 module rpe_ingress_checker
   import rpe_pkg::*;
 #(
-    parameter int DEPTH   = rpe_pkg::SKID_DEPTH,
+    parameter int DEPTH   = rpe_pkg::DEFAULT_SKID_DEPTH,
     parameter int LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,

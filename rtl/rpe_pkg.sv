@@ -67,8 +67,8 @@ package rpe_pkg;
   localparam int DELAY_DEPTH = LATENCY + 1;
 
   // ingress
-  localparam int SKID_DEPTH = 64;
-  localparam int HOLD_WAIT = 16;
+  localparam int DEFAULT_SKID_DEPTH = 64;
+  localparam int DEFAULT_HOLD_WAIT = 16;
 
   // exception codes, listed in the order a node checks them
   typedef enum logic [4:0] {
@@ -401,8 +401,8 @@ package rpe_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 
-  function automatic logic [31:0] params_value();
-    return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), 8'(SKID_DEPTH)};
+  function automatic logic [31:0] params_value(logic [7:0] skid_depth);
+    return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), skid_depth};
   endfunction
 
 endpackage

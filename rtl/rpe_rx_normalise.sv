@@ -1,7 +1,7 @@
 module rpe_rx_normalise
   import rpe_pkg::*;
 #(
-    parameter int HOLD_WAIT = rpe_pkg::HOLD_WAIT
+    parameter int HOLD_WAIT = rpe_pkg::DEFAULT_HOLD_WAIT
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,8 +1,8 @@
 module rpe_top
   import rpe_pkg::*;
 #(
-    parameter int SKID_DEPTH = rpe_pkg::SKID_DEPTH,
-    parameter int HOLD_WAIT  = rpe_pkg::HOLD_WAIT
+    parameter int SKID_DEPTH = rpe_pkg::DEFAULT_SKID_DEPTH,
+    parameter int HOLD_WAIT  = rpe_pkg::DEFAULT_HOLD_WAIT
 ) (
     input logic clk,
     input logic rst_n,
@@ -151,7 +151,9 @@ module rpe_top
       .m_axis_tstatus(m_axis_tstatus)
   );
 
-  rpe_cfg u_cfg (
+  rpe_cfg #(
+      .SKID_DEPTH(SKID_DEPTH)
+  ) u_cfg (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awvalid(s_axil_awvalid),

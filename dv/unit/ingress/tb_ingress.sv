@@ -1,8 +1,8 @@
 module tb_ingress;
   import rpe_pkg::*;
 
-  parameter int DEPTH = rpe_pkg::SKID_DEPTH;
-  parameter int HOLD = rpe_pkg::HOLD_WAIT;
+  parameter int DEPTH = rpe_pkg::DEFAULT_SKID_DEPTH;
+  parameter int HOLD = rpe_pkg::DEFAULT_HOLD_WAIT;
   localparam int SEG_W = SEG_BYTES * 8;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
