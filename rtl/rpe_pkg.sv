@@ -396,7 +396,7 @@ package rpe_pkg;
   localparam logic [11:0] REG_PAR_STATUS  = 12'h080;
   localparam logic [11:0] REG_IRQ_ENABLE  = 12'h084;
   localparam logic [11:0] REG_RX_DROPPED  = 12'h0a0;
-  localparam logic [11:0] REG_RX_TRUNC    = 12'h0a4;
+  localparam logic [11:0] REG_RX_TRUNCATED    = 12'h0a4;
   localparam logic [11:0] REG_RX_STRAY    = 12'h0a8;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;

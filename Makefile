@@ -1,0 +1,247 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+MAKEFLAGS += --no-builtin-rules
+
+BUILD := build
+RESULTS := $(BUILD)/results
+TOP := rpe_top
+RTL_F := rtl/rpe.f
+CHECKERS_F := rtl/rpe_checkers.f
+VLT := $(wildcard rtl/lint/verilator.vlt)
+
+PYTHON ?= python3
+CC ?= cc
+JOBS ?= $(shell nproc)
+VERILATOR_JOBS ?= 4
+UNIT_TIMEOUT ?= 600
+TOP_TIMEOUT ?= 1200
+SIM_SEED ?= 1
+
+TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
+	tcp_options bounds runt exceptions commit random throughput linerate \
+	hold reset commit_offsets drain overflow
+
+# units with a testbench directory holding any file
+UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
+UNIT_TESTS := $(addprefix unit_,$(UNITS))
+PY_TESTS := model_selftest dissect_check
+HEADER_TESTS := regs_header regs_pkg
+ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS)
+
+VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
+	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
+SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +verilator+quiet
+
+# fail when a tool or file is missing
+need = for tool in $(1); do command -v $$tool > /dev/null || { echo "error: $$tool not found"; exit 1; }; done
+need_file = test -f $(1) || { echo "error: $(1) missing"; exit 1; }
+
+# run a command into a result log and append its exit code
+record = set +e; ( set -e; $(2) ) > $(RESULTS)/$(1).log 2>&1; echo "EXIT $$?" >> $(RESULTS)/$(1).log
+
+.PHONY: all lint lint-lists elab test summary mutants draw-mutants clean FORCE
+
+all: lint elab test
+
+# lint
+
+lint: lint-lists
+	@$(call need,verilator slang)
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	run() { name=$$1; shift; \
+		if "$$@" > $(BUILD)/lint/$$name.log 2>&1; then echo "lint: $$name clean"; \
+		else cat $(BUILD)/lint/$$name.log; echo "lint: $$name FAILED"; status=1; fi; }; \
+	run verilator verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F); \
+	run verilator_checkers verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F) -f $(CHECKERS_F); \
+	run slang slang --top $(TOP) -Werror -f $(RTL_F); \
+	run slang_checkers slang --top $(TOP) -Werror -f $(RTL_F) -f $(CHECKERS_F); \
+	exit $$status
+
+# every rtl source is listed once, and every listed file exists
+lint-lists:
+	@for list in $(RTL_F) $(CHECKERS_F); do test -f $$list || { echo "error: $$list missing"; exit 1; }; done
+	@listed=$$(grep -h -v -e '^\s*$$' -e '^\s*//' -e '^\s*#' -e '^\s*[-+]' $(RTL_F) $(CHECKERS_F)); \
+	status=0; \
+	for file in $$listed; do test -f $$file || { echo "error: $$file listed but missing"; status=1; }; done; \
+	for file in rtl/*.sv; do \
+		count=$$(printf '%s\n' $$listed | grep -c -x "$$file" || true); \
+		test "$$count" = 1 || { echo "error: $$file listed $$count times"; status=1; }; \
+	done; \
+	test "$$(head -1 $(RTL_F))" = rtl/rpe_pkg.sv || { echo "error: $(RTL_F) must start with rtl/rpe_pkg.sv"; status=1; }; \
+	exit $$status
+
+# elab
+# the whole design is read flat with the blackboxed modules cut out, and each of
+# those is checked alone beside it, because a fully flat run takes over ten minutes
+# (make elab ELAB_BLACKBOX= still runs it)
+
+ELAB_BLACKBOX ?= rpe_md_assemble
+
+elab:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@start=$$(date +%s); pids=; \
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$(TOP).log \
+		-p "read_slang -f $(RTL_F) --top $(TOP) $(addprefix --blackboxed-module ,$(ELAB_BLACKBOX)); \
+			hierarchy -check -top $(TOP); script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; \
+	for unit in $(ELAB_BLACKBOX); do \
+		TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$unit.log \
+			-p "read_slang -f $(RTL_F) --top $$unit --allow-toplevel-iface-ports; \
+				hierarchy -check -top $$unit; script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	for top in $(TOP) $(ELAB_BLACKBOX); do \
+		log=$(BUILD)/elab/$$top.log; \
+		if grep -q 'Found and reported 0 problems' $$log && ! grep -q '^ERROR' $$log; then \
+			echo "elab: $$top clean, $$(grep -o 'time: [0-9.]*s.*MEM: [0-9.]* MB peak' $$log)"; \
+		else \
+			echo "elab: $$top FAILED, see $$log"; grep -E -B2 -A8 '^(ERROR|Warning)' $$log | head -60; status=1; \
+		fi; \
+	done; \
+	echo "elab: $$(( $$(date +%s) - start )) s"; exit $$status
+
+# test
+
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RESULTS)/,$(addsuffix .log,$(ALL_TESTS))) || true
+	@$(MAKE) --no-print-directory summary
+
+summary:
+	@$(PYTHON) dv/summarize.py --results $(RESULTS) --known dv/known_failures.txt $(ALL_TESTS)
+
+$(RESULTS):
+	@mkdir -p $@
+
+# c register header, alone and against the package constants
+
+$(RESULTS)/regs_header.log: FORCE | $(RESULTS)
+	@mkdir -p $(BUILD)/sw
+	@printf '#include "rpe_regs.h"\n\nint main(void) { return (int)RPE_REG_ID; }\n' > $(BUILD)/sw/regs_header.c
+	@$(call record,regs_header,$(call need,$(CC)); \
+		$(CC) -std=c11 -Wall -Wextra -Werror -fsyntax-only -Isw $(BUILD)/sw/regs_header.c \
+		&& echo "TEST regs_header PASS" || { echo "TEST regs_header FAIL"; false; })
+
+$(RESULTS)/regs_pkg.log: FORCE | $(RESULTS)
+	@mkdir -p $(BUILD)/sw
+	@sed -n -E \
+		-e "s/^ *localparam +logic +\[[0-9]+:0\] +([A-Z_0-9]+) *= *[0-9]+'h([0-9a-fA-F_]+);.*/#define PKG_\1 0x\2/p" \
+		-e "s/^ *localparam +int +([A-Z_0-9]+) *= *([0-9]+);.*/#define PKG_\1 \2/p" \
+		-e "s/^ *((EXC|CMD|TBL|SRC|COUNT)_[A-Z_]+) *= *[0-9]+'d([0-9]+),?.*/#define PKG_\1 \3/p" \
+		rtl/rpe_pkg.sv | sed -E ':a; s/^(#define [A-Z_0-9]+ [0-9a-fA-Fx]*)_/\1/; ta' > $(BUILD)/sw/pkg_values.h
+	@{ echo '#include "rpe_regs.h"'; echo '#include "pkg_values.h"'; \
+	   for pair in $(REGS_PKG_PAIRS); do \
+		echo "_Static_assert($${pair#*:} == PKG_$${pair%%:*}, \"$${pair#*:}\");"; \
+	   done; } > $(BUILD)/sw/regs_pkg.c
+	@$(call record,regs_pkg,$(call need,$(CC)); \
+		$(CC) -std=c11 -Wall -Werror -fsyntax-only -Isw -I$(BUILD)/sw $(BUILD)/sw/regs_pkg.c \
+		&& echo "TEST regs_pkg PASS" || { echo "TEST regs_pkg FAIL"; false; })
+
+# package constant and header macro that must agree
+REGS_PKG_PAIRS := REG_ID:RPE_REG_ID REG_PARAMS:RPE_REG_PARAMS REG_EPOCH:RPE_REG_EPOCH \
+	REG_COMMIT:RPE_REG_COMMIT REG_TBL_CMD:RPE_REG_TBL_CMD REG_TBL_TAG:RPE_REG_TBL_TAG \
+	REG_TBL_DATA:RPE_REG_TBL_DATA0 REG_PAR_STATUS:RPE_REG_PAR_STATUS \
+	REG_IRQ_ENABLE:RPE_REG_IRQ_ENABLE REG_RX_DROPPED:RPE_REG_RX_DROPPED \
+	REG_RX_TRUNCATED:RPE_REG_RX_TRUNCATED REG_RX_STRAY:RPE_REG_RX_STRAY ID_VALUE:RPE_ID_VALUE \
+	STAGES:RPE_STAGES ENTRIES:RPE_MATCH_ENTRIES ROOTS:RPE_ROOTS \
+	FLAG_PROFILES:RPE_FLAG_PROFILES TLV_PROFILES:RPE_TLV_PROFILES \
+	STAGING_WORDS:RPE_TBL_DATA_WORDS MD_BYTES:RPE_MD_BYTES \
+	EXC_NONE:RPE_EXC_NONE EXC_NO_ROOT:RPE_EXC_NO_ROOT EXC_PARITY:RPE_EXC_PARITY \
+	EXC_CONFIG:RPE_EXC_CONFIG EXC_LENGTH:RPE_EXC_LENGTH EXC_TRUNCATED:RPE_EXC_TRUNCATED \
+	EXC_CONDITION:RPE_EXC_CONDITION EXC_COUNTER_LIMIT:RPE_EXC_COUNTER_LIMIT \
+	EXC_ENCAP_LIMIT:RPE_EXC_ENCAP_LIMIT EXC_NO_TRANSITION:RPE_EXC_NO_TRANSITION \
+	EXC_HEADER_LIMIT:RPE_EXC_HEADER_LIMIT EXC_TLV_LENGTH:RPE_EXC_TLV_LENGTH \
+	EXC_TLV_LIMIT:RPE_EXC_TLV_LIMIT CMD_READ:RPE_CMD_READ CMD_WRITE:RPE_CMD_WRITE \
+	CMD_WRITE_BAD:RPE_CMD_WRITE_BAD CMD_SET_IDLE:RPE_CMD_SET_IDLE \
+	CMD_CLEAR_IDLE:RPE_CMD_CLEAR_IDLE TBL_MATCH:RPE_TABLE_MATCH TBL_ROOT:RPE_TABLE_ROOT \
+	TBL_FLAG:RPE_TABLE_FLAG TBL_TLV:RPE_TABLE_TLV SRC_HEADER:RPE_SRC_HEADER \
+	SRC_FLAG:RPE_SRC_FLAG SRC_OFFSET:RPE_SRC_OFFSET SRC_LENGTH:RPE_SRC_LENGTH \
+	SRC_NODE:RPE_SRC_NODE SRC_COUNTER:RPE_SRC_COUNTER SRC_CONST:RPE_SRC_CONST \
+	SRC_NONE:RPE_SRC_NONE COUNT_NONE:RPE_COUNT_NONE COUNT_INCREMENT:RPE_COUNT_INCREMENT \
+	COUNT_CLEAR:RPE_COUNT_CLEAR COUNT_DECREMENT:RPE_COUNT_DECREMENT
+
+# python model checks
+
+$(RESULTS)/model_selftest.log: FORCE | $(RESULTS)
+	@$(call record,model_selftest,$(call need_file,dv/model/test_model.py); $(PYTHON) dv/model/test_model.py \
+		&& echo "TEST model_selftest PASS" || { echo "TEST model_selftest FAIL"; false; })
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
+
+$(RESULTS)/dissect_check.log: FORCE | $(RESULTS)
+	@$(call record,dissect_check,$(call need_file,dv/model/dissect_check.py); $(PYTHON) dv/model/dissect_check.py \
+		&& echo "TEST dissect_check PASS" || { echo "TEST dissect_check FAIL"; false; })
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
+
+$(RESULTS)/gen_tests.log: FORCE | $(RESULTS)
+	@rm -rf $(BUILD)/tests
+	@$(call record,gen_tests,$(call need_file,dv/model/gen_tests.py); $(PYTHON) dv/model/gen_tests.py --out $(BUILD)/tests \
+		&& echo "TEST gen_tests PASS" || { echo "TEST gen_tests FAIL"; false; })
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
+
+# unit testbenches, each built on its own from dv/unit/<unit>/files.f, or through
+# the unit's own Makefile (target run) where it needs generated vectors
+
+$(RESULTS)/unit_%.log: FORCE | $(RESULTS)
+	@mkdir -p $(BUILD)/unit/$*
+	@rm -f $(BUILD)/unit/$*/obj/Vtb_$*
+	@if test -f dv/unit/$*/Makefile; then \
+		$(call record,unit_$*,$(call need,verilator); \
+			timeout $(UNIT_TIMEOUT) $(MAKE) --no-print-directory -C dv/unit/$* run BUILD=$(abspath $(BUILD)/unit/$*)); \
+	else \
+		$(call record,unit_$*,$(call unit_build,$*); \
+			timeout $(UNIT_TIMEOUT) $(BUILD)/unit/$*/obj/Vtb_$* $(SIM_ARGS)); \
+	fi
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
+
+# a files.f whose first source is not found from the top is taken relative to itself
+unit_build = dir=dv/unit/$(1); \
+	test -f $$dir/files.f && test -f $$dir/tb_$(1).sv \
+		|| { echo "BUILD-ERROR missing $$dir/files.f or $$dir/tb_$(1).sv"; false; }; \
+	first=$$(grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*[-+]' $$dir/files.f | head -1); \
+	list="-F $$dir/files.f"; test -f "$$first" && list="-f $$dir/files.f"; \
+	extra=$$dir/tb_$(1).sv; grep -q "tb_$(1)\.sv" $$dir/files.f && extra=; \
+	$(call need,verilator); \
+	$(VERILATOR_SIM) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
+		> $(BUILD)/unit/$(1)/build.log 2>&1 \
+		|| { tail -30 $(BUILD)/unit/$(1)/build.log; echo "BUILD-ERROR unit $(1)"; false; }
+
+# top-level testbench, built once by its own script for every test
+
+# directed tests that take their packet expectations from another test's file
+STIM_OF_commit_offsets := commit
+STIM_OF_drain := commit
+STIM_OF_overflow := random
+
+TB_RUN := env TB_BUILD=$(abspath $(BUILD)/top) STIM_DIR=$(abspath $(BUILD)/tests) sh dv/tb/run_top.sh
+
+$(BUILD)/top/build.stamp: FORCE
+	@mkdir -p $(BUILD)/top
+	@rm -f $@
+	@set +e; ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
+		timeout $(TOP_TIMEOUT) $(TB_RUN) build ) > $(BUILD)/top/build.out 2>&1 && echo ok > $@ || echo failed > $@
+	@echo "top-level testbench build: $$(cat $@)"
+
+$(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log FORCE | $(RESULTS)
+	@$(call record,$*,test "$$(cat $(BUILD)/top/build.stamp)" = ok \
+			|| { tail -40 $(BUILD)/top/build.out; echo "BUILD-ERROR top-level testbench"; false; }; \
+		test -f $(BUILD)/tests/$(or $(STIM_OF_$*),$*).stim \
+			|| { echo "missing stimulus $(BUILD)/tests/$(or $(STIM_OF_$*),$*).stim"; false; }; \
+		timeout $(TOP_TIMEOUT) $(TB_RUN) $* $(SIM_SEED) \
+			|| { tail -40 $(BUILD)/top/logs/$*.log; false; })
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
+
+# mutants, each applied to a copy under build/mutants
+
+mutants:
+	bash dv/mutants/run_mutants.sh
+
+draw-mutants:
+	$(PYTHON) dv/mutants/draw_mutants.py --count $(or $(COUNT),30)
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw
+
+FORCE:

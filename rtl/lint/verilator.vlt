@@ -1,0 +1,10 @@
+`verilator_config
+
+// admit is read only by testbenches, as the window close observation point
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rpe_top.sv" -match "*'admit'"
+
+// look_ahead leaves the head capture only for the bound ingress checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rpe_ingress.sv" -match "*'look_ahead'"
+
+// package constants are shared with testbenches and the register header
+lint_off -rule UNUSEDPARAM -file "*rtl/rpe_pkg.sv"

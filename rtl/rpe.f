@@ -1,0 +1,35 @@
+rtl/rpe_pkg.sv
+rtl/rpe_beat_if.sv
+rtl/rpe_epoch_if.sv
+rtl/rpe_head_if.sv
+rtl/rpe_lane_out_if.sv
+rtl/rpe_match_if.sv
+rtl/rpe_prof_if.sv
+rtl/rpe_tbl_if.sv
+rtl/rpe_axil_slave.sv
+rtl/rpe_cfg.sv
+rtl/rpe_delay_line.sv
+rtl/rpe_egress.sv
+rtl/rpe_epoch_ctrl.sv
+rtl/rpe_flag_fields.sv
+rtl/rpe_hdr_view.sv
+rtl/rpe_head_capture.sv
+rtl/rpe_ingress.sv
+rtl/rpe_lane.sv
+rtl/rpe_len_fn.sv
+rtl/rpe_match_bank.sv
+rtl/rpe_md_assemble.sv
+rtl/rpe_md_extract.sv
+rtl/rpe_node_checks.sv
+rtl/rpe_node_ops.sv
+rtl/rpe_out_buffer.sv
+rtl/rpe_parse_stage.sv
+rtl/rpe_ram_1r1w.sv
+rtl/rpe_root_lookup.sv
+rtl/rpe_rule_records.sv
+rtl/rpe_rx_normalise.sv
+rtl/rpe_skid_fifo.sv
+rtl/rpe_status_build.sv
+rtl/rpe_table_ctrl.sv
+rtl/rpe_xmatch.sv
+rtl/rpe_top.sv

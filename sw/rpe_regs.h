@@ -1,0 +1,346 @@
+#ifndef RPE_REGS_H
+#define RPE_REGS_H
+
+#include <stdint.h>
+
+/* register offsets */
+#define RPE_REG_ID 0x000u
+#define RPE_REG_PARAMS 0x004u
+#define RPE_REG_EPOCH 0x010u
+#define RPE_REG_COMMIT 0x014u
+#define RPE_REG_TBL_CMD 0x020u
+#define RPE_REG_TBL_TAG 0x024u
+#define RPE_REG_TBL_DATA0 0x040u
+#define RPE_REG_TBL_DATA(word) (RPE_REG_TBL_DATA0 + 4u * (unsigned)(word))
+#define RPE_REG_PAR_STATUS 0x080u
+#define RPE_REG_IRQ_ENABLE 0x084u
+#define RPE_REG_RX_DROPPED 0x0a0u
+#define RPE_REG_RX_TRUNCATED 0x0a4u
+#define RPE_REG_RX_STRAY 0x0a8u
+
+#define RPE_ID_VALUE 0x52504531u
+#define RPE_TBL_DATA_WORDS 16u
+
+/* bus responses */
+#define RPE_RESP_OKAY 0u
+#define RPE_RESP_SLVERR 2u
+
+/* field access */
+#define RPE_FIELD_GET(value, name) (((value) >> name##_SHIFT) & name##_MASK)
+#define RPE_FIELD_PUT(field, name) (((uint32_t)(field) & name##_MASK) << name##_SHIFT)
+
+/* PARAMS */
+#define RPE_PARAMS_LATENCY_SHIFT 24u
+#define RPE_PARAMS_LATENCY_MASK 0xffu
+#define RPE_PARAMS_ENTRIES_SHIFT 16u
+#define RPE_PARAMS_ENTRIES_MASK 0xffu
+#define RPE_PARAMS_STAGES_SHIFT 12u
+#define RPE_PARAMS_STAGES_MASK 0xfu
+#define RPE_PARAMS_ROOTS_SHIFT 8u
+#define RPE_PARAMS_ROOTS_MASK 0xfu
+#define RPE_PARAMS_SKID_DEPTH_SHIFT 0u
+#define RPE_PARAMS_SKID_DEPTH_MASK 0xffu
+
+/* EPOCH and COMMIT */
+#define RPE_EPOCH_ACTIVE_SHIFT 0u
+#define RPE_EPOCH_ACTIVE_MASK 0x1u
+#define RPE_EPOCH_DRAIN_BUSY_SHIFT 1u
+#define RPE_EPOCH_DRAIN_BUSY_MASK 0x1u
+#define RPE_EPOCH_DIGEST_BUSY_SHIFT 2u
+#define RPE_EPOCH_DIGEST_BUSY_MASK 0x1u
+#define RPE_COMMIT_GO 0x1u
+
+/* TBL_CMD */
+#define RPE_TBL_CMD_COMMAND_SHIFT 28u
+#define RPE_TBL_CMD_COMMAND_MASK 0xfu
+#define RPE_TBL_CMD_TABLE_SHIFT 24u
+#define RPE_TBL_CMD_TABLE_MASK 0xfu
+#define RPE_TBL_CMD_STAGE_SHIFT 16u
+#define RPE_TBL_CMD_STAGE_MASK 0xfu
+#define RPE_TBL_CMD_INDEX_SHIFT 0u
+#define RPE_TBL_CMD_INDEX_MASK 0xffu
+#define RPE_TBL_CMD_WORD(command, table, stage, index) \
+  (RPE_FIELD_PUT(command, RPE_TBL_CMD_COMMAND) | RPE_FIELD_PUT(table, RPE_TBL_CMD_TABLE) | \
+   RPE_FIELD_PUT(stage, RPE_TBL_CMD_STAGE) | RPE_FIELD_PUT(index, RPE_TBL_CMD_INDEX))
+
+/* table commands */
+#define RPE_CMD_READ 1u
+#define RPE_CMD_WRITE 2u
+#define RPE_CMD_WRITE_BAD 3u
+#define RPE_CMD_SET_IDLE 4u
+#define RPE_CMD_CLEAR_IDLE 5u
+
+/* tables and their sizes */
+#define RPE_TABLE_MATCH 0u
+#define RPE_TABLE_ROOT 1u
+#define RPE_TABLE_FLAG 2u
+#define RPE_TABLE_TLV 3u
+#define RPE_STAGES 12u
+#define RPE_MATCH_ENTRIES 32u
+#define RPE_ROOTS 8u
+#define RPE_FLAG_PROFILES 8u
+#define RPE_TLV_PROFILES 4u
+#define RPE_EPOCHS 2u
+
+/* TBL_TAG */
+#define RPE_TBL_TAG_MEMBER_SHIFT 0u
+#define RPE_TBL_TAG_MEMBER_MASK 0x3u
+#define RPE_TBL_TAG_MEMBER_CHECK_SHIFT 2u
+#define RPE_TBL_TAG_MEMBER_CHECK_MASK 0x3u
+#define RPE_TBL_TAG_PARITY_SHIFT 4u
+#define RPE_TBL_TAG_PARITY_MASK 0x1u
+
+/* PAR_STATUS and IRQ_ENABLE */
+#define RPE_PAR_STATUS_ERROR_SHIFT 0u
+#define RPE_PAR_STATUS_ERROR_MASK 0x1u
+#define RPE_PAR_STATUS_TABLE_SHIFT 4u
+#define RPE_PAR_STATUS_TABLE_MASK 0xfu
+#define RPE_PAR_STATUS_STAGE_SHIFT 8u
+#define RPE_PAR_STATUS_STAGE_MASK 0xfu
+#define RPE_PAR_STATUS_INDEX_SHIFT 16u
+#define RPE_PAR_STATUS_INDEX_MASK 0x1fu
+#define RPE_IRQ_ENABLE_PARITY 0x1u
+
+/* exception codes */
+#define RPE_EXC_NONE 0u
+#define RPE_EXC_NO_ROOT 1u
+#define RPE_EXC_PARITY 2u
+#define RPE_EXC_CONFIG 3u
+#define RPE_EXC_LENGTH 4u
+#define RPE_EXC_TRUNCATED 5u
+#define RPE_EXC_CONDITION 6u
+#define RPE_EXC_COUNTER_LIMIT 7u
+#define RPE_EXC_ENCAP_LIMIT 8u
+#define RPE_EXC_NO_TRANSITION 9u
+#define RPE_EXC_HEADER_LIMIT 10u
+#define RPE_EXC_TLV_LENGTH 11u
+#define RPE_EXC_TLV_LIMIT 12u
+
+/*
+ * Stream sideband fields, images and the status word are wider than a machine
+ * word, so their fields are given as the position of the lowest bit and a width.
+ */
+
+/* metadata block and status word */
+#define RPE_MD_BYTES 128u
+#define RPE_MD_AREA_BYTES 32u
+#define RPE_MD_FRAMES 3u
+#define RPE_STATUS_BITS 320u
+#define RPE_LATENCY 51u
+
+#define RPE_STATUS_EXC_LSB 0u
+#define RPE_STATUS_EXC_WIDTH 5u
+#define RPE_STATUS_STOP_NODE_LSB 5u
+#define RPE_STATUS_STOP_NODE_WIDTH 6u
+#define RPE_STATUS_HEADERS_LSB 11u
+#define RPE_STATUS_HEADERS_WIDTH 4u
+#define RPE_STATUS_DEPTH_LSB 15u
+#define RPE_STATUS_DEPTH_WIDTH 2u
+#define RPE_STATUS_EPOCH_LSB 17u
+#define RPE_STATUS_EPOCH_WIDTH 1u
+#define RPE_STATUS_COND_CODE_LSB 18u
+#define RPE_STATUS_COND_CODE_WIDTH 4u
+#define RPE_STATUS_TRUNCATED_LSB 22u
+#define RPE_STATUS_TRUNCATED_WIDTH 1u
+#define RPE_STATUS_MAC_ERROR_LSB 23u
+#define RPE_STATUS_MAC_ERROR_WIDTH 1u
+#define RPE_STATUS_HEAD_GAP_LSB 24u
+#define RPE_STATUS_HEAD_GAP_WIDTH 1u
+#define RPE_STATUS_FULL_WINDOW_LSB 25u
+#define RPE_STATUS_FULL_WINDOW_WIDTH 1u
+#define RPE_STATUS_PARITY_LSB 26u
+#define RPE_STATUS_PARITY_WIDTH 1u
+#define RPE_STATUS_TLV_UNPARSED_LSB 27u
+#define RPE_STATUS_TLV_UNPARSED_WIDTH 1u
+#define RPE_STATUS_STOP_CURSOR_LSB 28u
+#define RPE_STATUS_STOP_CURSOR_WIDTH 9u
+#define RPE_STATUS_WINDOW_LENGTH_LSB 37u
+#define RPE_STATUS_WINDOW_LENGTH_WIDTH 9u
+#define RPE_STATUS_REGION_VALID_LSB 64u
+#define RPE_STATUS_REGION_VALID_WIDTH 12u
+#define RPE_STATUS_REGION_OFFSET_LSB(slot) (80u + 20u * (unsigned)(slot))
+#define RPE_STATUS_REGION_OFFSET_WIDTH 8u
+#define RPE_STATUS_REGION_LENGTH_LSB(slot) (88u + 20u * (unsigned)(slot))
+#define RPE_STATUS_REGION_LENGTH_WIDTH 9u
+
+/* image widths in bits */
+#define RPE_DESC_BITS 308u
+#define RPE_MATCH_BITS 384u
+#define RPE_ROOT_BITS 362u
+#define RPE_FLAG_PROF_BITS 310u
+#define RPE_TLV_PROF_BITS 490u
+
+/* node descriptor */
+#define RPE_DESC_NODE_ID_LSB 302u
+#define RPE_DESC_NODE_ID_WIDTH 6u
+#define RPE_DESC_LEAF_LSB 301u
+#define RPE_DESC_LEAF_WIDTH 1u
+#define RPE_DESC_OVERLAY_LSB 300u
+#define RPE_DESC_OVERLAY_WIDTH 1u
+#define RPE_DESC_ENCAP_LSB 299u
+#define RPE_DESC_ENCAP_WIDTH 1u
+#define RPE_DESC_MIN_LEN_LSB 291u
+#define RPE_DESC_MIN_LEN_WIDTH 8u
+#define RPE_DESC_LEN_ENABLE_LSB 290u
+#define RPE_DESC_LEN_ENABLE_WIDTH 1u
+#define RPE_DESC_LEN_OFF_LSB 284u
+#define RPE_DESC_LEN_OFF_WIDTH 6u
+#define RPE_DESC_LEN_BYTES_LSB 281u
+#define RPE_DESC_LEN_BYTES_WIDTH 3u
+#define RPE_DESC_LEN_MASK_LSB 249u
+#define RPE_DESC_LEN_MASK_WIDTH 32u
+#define RPE_DESC_LEN_SWAP_LSB 248u
+#define RPE_DESC_LEN_SWAP_WIDTH 1u
+#define RPE_DESC_LEN_MULT_LSB 244u
+#define RPE_DESC_LEN_MULT_WIDTH 4u
+#define RPE_DESC_LEN_ADD_LSB 236u
+#define RPE_DESC_LEN_ADD_WIDTH 8u
+#define RPE_DESC_FLAG_ENABLE_LSB 235u
+#define RPE_DESC_FLAG_ENABLE_WIDTH 1u
+#define RPE_DESC_FLAG_PROF_LSB 232u
+#define RPE_DESC_FLAG_PROF_WIDTH 3u
+#define RPE_DESC_NEXT_OFF_LSB 226u
+#define RPE_DESC_NEXT_OFF_WIDTH 6u
+#define RPE_DESC_NEXT_BYTES_LSB 223u
+#define RPE_DESC_NEXT_BYTES_WIDTH 3u
+#define RPE_DESC_COND_LSB(cond) (135u + 44u * (unsigned)(cond))
+#define RPE_DESC_COND_WIDTH 44u
+#define RPE_DESC_COUNT_OP_LSB 133u
+#define RPE_DESC_COUNT_OP_WIDTH 2u
+#define RPE_DESC_COUNT_IDX_LSB 131u
+#define RPE_DESC_COUNT_IDX_WIDTH 2u
+#define RPE_DESC_TLV_ENABLE_LSB 130u
+#define RPE_DESC_TLV_ENABLE_WIDTH 1u
+#define RPE_DESC_TLV_PROF_LSB 128u
+#define RPE_DESC_TLV_PROF_WIDTH 2u
+#define RPE_DESC_TLV_OFF_LSB 120u
+#define RPE_DESC_TLV_OFF_WIDTH 8u
+#define RPE_DESC_RULE_LSB(rule) (30u * (unsigned)(rule))
+#define RPE_DESC_RULE_WIDTH 30u
+
+/* condition, inside its 44 bits */
+#define RPE_COND_ENABLE_LSB 43u
+#define RPE_COND_ENABLE_WIDTH 1u
+#define RPE_COND_NEGATE_LSB 42u
+#define RPE_COND_NEGATE_WIDTH 1u
+#define RPE_COND_OFFSET_LSB 36u
+#define RPE_COND_OFFSET_WIDTH 6u
+#define RPE_COND_MASK_LSB 20u
+#define RPE_COND_MASK_WIDTH 16u
+#define RPE_COND_VALUE_LSB 4u
+#define RPE_COND_VALUE_WIDTH 16u
+#define RPE_COND_CODE_LSB 0u
+#define RPE_COND_CODE_WIDTH 4u
+
+/* rule, inside its 30 bits */
+#define RPE_RULE_ENABLE_LSB 29u
+#define RPE_RULE_ENABLE_WIDTH 1u
+#define RPE_RULE_FRAME_LSB 28u
+#define RPE_RULE_FRAME_WIDTH 1u
+#define RPE_RULE_MD_OFF_LSB 23u
+#define RPE_RULE_MD_OFF_WIDTH 5u
+#define RPE_RULE_LEN_M1_LSB 19u
+#define RPE_RULE_LEN_M1_WIDTH 4u
+#define RPE_RULE_SOURCE_LSB 16u
+#define RPE_RULE_SOURCE_WIDTH 3u
+#define RPE_RULE_ARG_LSB 0u
+#define RPE_RULE_ARG_WIDTH 16u
+
+/* rule sources */
+#define RPE_SRC_HEADER 0u
+#define RPE_SRC_FLAG 1u
+#define RPE_SRC_OFFSET 2u
+#define RPE_SRC_LENGTH 3u
+#define RPE_SRC_NODE 4u
+#define RPE_SRC_COUNTER 5u
+#define RPE_SRC_CONST 6u
+#define RPE_SRC_NONE 7u
+
+/* counter operations */
+#define RPE_COUNT_NONE 0u
+#define RPE_COUNT_INCREMENT 1u
+#define RPE_COUNT_CLEAR 2u
+#define RPE_COUNT_DECREMENT 3u
+
+/* match entry */
+#define RPE_MATCH_NODE_VALUE_LSB 378u
+#define RPE_MATCH_NODE_VALUE_WIDTH 6u
+#define RPE_MATCH_NODE_MASK_LSB 372u
+#define RPE_MATCH_NODE_MASK_WIDTH 6u
+#define RPE_MATCH_KEY_VALUE_LSB 340u
+#define RPE_MATCH_KEY_VALUE_WIDTH 32u
+#define RPE_MATCH_KEY_MASK_LSB 308u
+#define RPE_MATCH_KEY_MASK_WIDTH 32u
+#define RPE_MATCH_ACTION_LSB 0u
+
+/* root entry */
+#define RPE_ROOT_PORT_SET_LSB 346u
+#define RPE_ROOT_PORT_SET_WIDTH 16u
+#define RPE_ROOT_HEADER_LIMIT_LSB 342u
+#define RPE_ROOT_HEADER_LIMIT_WIDTH 4u
+#define RPE_ROOT_ENCAP_LIMIT_LSB 340u
+#define RPE_ROOT_ENCAP_LIMIT_WIDTH 2u
+#define RPE_ROOT_COUNT_LIMIT_LSB(counter) (308u + 8u * (unsigned)(counter))
+#define RPE_ROOT_COUNT_LIMIT_WIDTH 8u
+#define RPE_ROOT_DESC_LSB 0u
+#define RPE_COUNTERS 4u
+
+/* flag profile */
+#define RPE_FLAG_WORD_OFF_LSB 304u
+#define RPE_FLAG_WORD_OFF_WIDTH 6u
+#define RPE_FLAG_LSB(flag) (38u * (unsigned)(flag))
+#define RPE_FLAG_WIDTH 38u
+#define RPE_FLAG_ENABLE_LSB 37u
+#define RPE_FLAG_ENABLE_WIDTH 1u
+#define RPE_FLAG_MASK_LSB 21u
+#define RPE_FLAG_MASK_WIDTH 16u
+#define RPE_FLAG_VALUE_LSB 5u
+#define RPE_FLAG_VALUE_WIDTH 16u
+#define RPE_FLAG_SIZE_LSB 0u
+#define RPE_FLAG_SIZE_WIDTH 5u
+#define RPE_FLAGS 8u
+
+/* TLV profile */
+#define RPE_TLV_PAD1_ENABLE_LSB 489u
+#define RPE_TLV_PAD1_ENABLE_WIDTH 1u
+#define RPE_TLV_PAD1_TYPE_LSB 481u
+#define RPE_TLV_PAD1_TYPE_WIDTH 8u
+#define RPE_TLV_END_ENABLE_LSB 480u
+#define RPE_TLV_END_ENABLE_WIDTH 1u
+#define RPE_TLV_END_TYPE_LSB 472u
+#define RPE_TLV_END_TYPE_WIDTH 8u
+#define RPE_TLV_TYPE_OFF_LSB 470u
+#define RPE_TLV_TYPE_OFF_WIDTH 2u
+#define RPE_TLV_TYPE_MASK_LSB 462u
+#define RPE_TLV_TYPE_MASK_WIDTH 8u
+#define RPE_TLV_LEN_OFF_LSB 460u
+#define RPE_TLV_LEN_OFF_WIDTH 2u
+#define RPE_TLV_LEN_MASK_LSB 452u
+#define RPE_TLV_LEN_MASK_WIDTH 8u
+#define RPE_TLV_LEN_MULT_LSB 448u
+#define RPE_TLV_LEN_MULT_WIDTH 4u
+#define RPE_TLV_LEN_ADD_LSB 440u
+#define RPE_TLV_LEN_ADD_WIDTH 8u
+#define RPE_TLV_MIN_TLV_LSB 437u
+#define RPE_TLV_MIN_TLV_WIDTH 3u
+#define RPE_TLV_COUNT_LIMIT_LSB 432u
+#define RPE_TLV_COUNT_LIMIT_WIDTH 5u
+#define RPE_TLV_TYPE_ENTRY_LSB(entry) (27u * (unsigned)(entry))
+#define RPE_TLV_TYPE_ENTRY_WIDTH 27u
+#define RPE_TLV_TYPES 16u
+
+/* TLV type entry, inside its 27 bits */
+#define RPE_TLV_ENTRY_ENABLE_LSB 26u
+#define RPE_TLV_ENTRY_ENABLE_WIDTH 1u
+#define RPE_TLV_ENTRY_TYPE_LSB 18u
+#define RPE_TLV_ENTRY_TYPE_WIDTH 8u
+#define RPE_TLV_ENTRY_FRAME_LSB 17u
+#define RPE_TLV_ENTRY_FRAME_WIDTH 1u
+#define RPE_TLV_ENTRY_MD_OFF_LSB 12u
+#define RPE_TLV_ENTRY_MD_OFF_WIDTH 5u
+#define RPE_TLV_ENTRY_LEN_M1_LSB 8u
+#define RPE_TLV_ENTRY_LEN_M1_WIDTH 4u
+#define RPE_TLV_ENTRY_SRC_OFF_LSB 0u
+#define RPE_TLV_ENTRY_SRC_OFF_WIDTH 8u
+
+#endif
