@@ -47,7 +47,7 @@ module rpe_cfg
   localparam logic [WORD_ADDR_W-1:0] WORD_PAR_STATUS = REG_PAR_STATUS[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_RX_DROPPED = REG_RX_DROPPED[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_RX_TRUNC = REG_RX_TRUNC[11:2];
+  localparam logic [WORD_ADDR_W-1:0] WORD_RX_TRUNC = REG_RX_TRUNCATED[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_RX_STRAY = REG_RX_STRAY[11:2];
   localparam logic [WORD_ADDR_W-5:0] WORD_TBL_DATA_BASE = REG_TBL_DATA[11:6];
 
@@ -77,7 +77,7 @@ module rpe_cfg
   logic                                 commit;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // read by the bound checker
+  // the drain reads the counts inside u_epoch
   logic       [       EPOCHS-1:0][ 7:0] inflight;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -184,7 +184,7 @@ module rpe_cfg
       .inflight    (inflight)
   );
 
-  // parity error latch, its inputs are tied off because no unit reports errors to it yet
+  // parity error latch, its event inputs are tied low
   logic       par_event;
   logic [3:0] par_event_table;
   logic [3:0] par_event_stage;

@@ -1,46 +1,213 @@
 module rpe_cfg_checker
   import rpe_pkg::*;
-(
+#(
+    parameter int INFLIGHT_W = 8
+) (
     input logic clk,
     input logic rst_n,
 
     input logic        awvalid,
     input logic        awready,
-    input logic [11:0] awaddr,
+    input logic [ 9:0] aw_word,
     input logic        wvalid,
     input logic        wready,
-    input logic [31:0] wdata,
+    input logic        w_commit,
     input logic        bvalid,
     input logic        bready,
     input logic [ 1:0] bresp,
-    input logic        arvalid,
     input logic        arready,
-    input logic [11:0] araddr,
     input logic        rvalid,
     input logic        rready,
     input logic [31:0] rdata,
     input logic [ 1:0] rresp,
 
-    input logic                     commit,
-    input logic                     active,
-    input logic                     drain_busy,
-    input logic                     busy,
-    input logic                     cmd_busy,
-    input logic                     table_write,
-    input logic                     admit_active,
-    input logic [SEGMENTS-1:0]      admit,
-    input logic                     admit_epoch,
-    input logic [SEGMENTS-1:0]      depart,
-    input logic [SEGMENTS-1:0]      depart_epoch,
-    input logic [  EPOCHS-1:0][7:0] inflight
+    input logic                                active,
+    input logic                                drain_busy,
+    input logic                                cmd_busy,
+    input logic [SEGMENTS-1:0]                 admit,
+    input logic                                admit_epoch,
+    input logic [SEGMENTS-1:0]                 depart,
+    input logic [SEGMENTS-1:0]                 depart_epoch,
+    input logic [  EPOCHS-1:0][INFLIGHT_W-1:0] inflight,
+
+    input logic                             table_write,
+    input logic         [      STAGE_W-1:0] table_stage,
+    input logic         [  ENTRY_IDX_W-1:0] table_index,
+    input match_store_t                     table_store,
+    input root_store_t  [        ROOTS-1:0] root,
+    input flag_store_t  [FLAG_PROFILES-1:0] flag,
+    input tlv_store_t   [ TLV_PROFILES-1:0] tlv
 );
 
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [9:0] WORD_COMMIT = REG_COMMIT[11:2];
+
+  // write handshakes seen at the port
+  logic       aw_held;
+  logic       w_held;
+  logic [9:0] aw_word_held;
+  logic       w_commit_held;
+  logic       aw_take;
+  logic       w_take;
+  logic       write_effect;
+  logic [9:0] write_word;
+  logic       write_commit;
+
+  assign aw_take      = awvalid && awready;
+  assign w_take       = wvalid && wready;
+  assign write_effect = (aw_held || aw_take) && (w_held || w_take);
+  assign write_word   = aw_held ? aw_word_held : aw_word;
+  assign write_commit = w_held ? w_commit_held : w_commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
+    end else if (write_effect) begin
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
+    end else begin
+      if (aw_take) begin
+        aw_held      <= 1'b1;
+        aw_word_held <= aw_word;
+      end
+      if (w_take) begin
+        w_held        <= 1'b1;
+        w_commit_held <= w_commit;
+      end
+    end
+  end
+
+  // shadow epochs and drain
+  logic                              commit_write;
+  logic                              commit_taken;
+  logic                              commit_write_q;
+  logic                              commit_refused_q;
+  logic [       2:0]                 taken_delay;
+  logic                              register_epoch;
+  logic                              stamp_epoch;
+  logic                              drain_q;
+  logic                              drain;
+  logic [EPOCHS-1:0][INFLIGHT_W-1:0] count;
+  logic [EPOCHS-1:0][           1:0] admits;
+  logic [EPOCHS-1:0][           1:0] departs;
+
+  assign commit_write = write_effect && (write_word == WORD_COMMIT) && write_commit;
+  assign commit_taken = commit_write && !drain;
+
+  // busy from c+1 until the old epoch is empty, at c+4 or later
+  assign drain = drain_q && !((taken_delay == '0) && (count[!register_epoch] == '0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_write_q   <= 1'b0;
+      commit_refused_q <= 1'b0;
+      taken_delay      <= '0;
+      register_epoch   <= 1'b0;
+      stamp_epoch      <= 1'b0;
+      drain_q          <= 1'b0;
+    end else begin
+      commit_write_q   <= commit_write;
+      commit_refused_q <= commit_write && drain;
+      taken_delay      <= {taken_delay[1:0], commit_taken};
+      register_epoch   <= register_epoch ^ commit_taken;
+      stamp_epoch      <= stamp_epoch ^ taken_delay[2];
+      drain_q          <= commit_taken || drain;
+    end
+  end
+
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_count
+    assign admits[e] = (stamp_epoch == 1'(e)) ? 2'(admit[0]) + 2'(admit[1]) : 2'd0;
+    assign departs[e] = 2'(depart[0] && (depart_epoch[0] == 1'(e)))
+                      + 2'(depart[1] && (depart_epoch[1] == 1'(e)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count[e] <= '0;
+      end else begin
+        count[e] <= count[e] + INFLIGHT_W'(admits[e]) - INFLIGHT_W'(departs[e]);
+      end
+    end
+  end
+
+  // shadow of the match tables
+  match_store_t [STAGES-1:0][ENTRIES-1:0] match_store;
+  match_store_t                           match_old;
+
+  assign match_old = match_store[table_stage][table_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          match_store[stage][i] <= '0;
+        end
+      end
+    end else if (table_write && (table_stage < STAGE_W'(STAGES))) begin
+      match_store[table_stage][table_index] <= table_store;
+    end
+  end
+
+  function automatic logic in_epoch(input logic [EPOCHS-1:0] member,
+                                    input logic [EPOCHS-1:0] member_check, input logic epoch);
+    return member[epoch] || member_check[epoch];
+  endfunction
+
+  // Only the idle membership bits of an entry in the active epoch may change, because no walk of
+  // the active epoch reads them.
+  function automatic logic active_change(input entry_tag_t old_tag, input entry_tag_t new_tag,
+                                         input logic image_changed, input logic epoch);
+    return (in_epoch(old_tag.member, old_tag.member_check, epoch) ||
+            in_epoch(new_tag.member, new_tag.member_check, epoch)) &&
+        (image_changed || (old_tag.parity != new_tag.parity) ||
+         (old_tag.member[epoch] != new_tag.member[epoch]) ||
+         (old_tag.member_check[epoch] != new_tag.member_check[epoch]));
+  endfunction
+
+  // root and profile changes, seen one cycle after the store and never across a reset
+  root_store_t [        ROOTS-1:0] root_q;
+  flag_store_t [FLAG_PROFILES-1:0] flag_q;
+  tlv_store_t  [ TLV_PROFILES-1:0] tlv_q;
+  logic                            epoch_q;
+  logic                            drain_was;
+  logic                            compare;
+  logic                            profile_bad;
+
+  always_ff @(posedge clk) begin
+    root_q    <= root;
+    flag_q    <= flag;
+    tlv_q     <= tlv;
+    epoch_q   <= register_epoch;
+    drain_was <= drain;
+    compare   <= rst_n;
+  end
+
+  always_comb begin
+    profile_bad = 1'b0;
+    for (int i = 0; i < ROOTS; i++) begin
+      if (compare && (root[i] != root_q[i])) begin
+        profile_bad = profile_bad || drain_was ||
+            active_change(root_q[i].tag, root[i].tag, root_q[i].entry != root[i].entry, epoch_q);
+      end
+    end
+    for (int i = 0; i < FLAG_PROFILES; i++) begin
+      if (compare && (flag[i] != flag_q[i])) begin
+        profile_bad = profile_bad || drain_was ||
+            active_change(flag_q[i].tag, flag[i].tag, flag_q[i].entry != flag[i].entry, epoch_q);
+      end
+    end
+    for (int i = 0; i < TLV_PROFILES; i++) begin
+      if (compare && (tlv[i] != tlv_q[i])) begin
+        profile_bad = profile_bad || drain_was ||
+            active_change(tlv_q[i].tag, tlv[i].tag, tlv_q[i].entry != tlv[i].entry, epoch_q);
+      end
+    end
+  end
+
   // reset
-  property p_quiet_in_reset;
-    @(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid;
-  endproperty
   a_quiet_in_reset :
-  assert property (p_quiet_in_reset);
+  assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid);
 
   // response channels hold until taken
   a_b_stable :
@@ -59,69 +226,43 @@ module rpe_cfg_checker
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !awready && !wready);
   a_no_read_while_responding :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !arready);
-
-  // a commit reaches admission four cycles after its write
-  a_commit_flips_register :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |=> active != $past(active));
-  a_commit_holds_admission :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |=> admit_active == $past(
-      admit_active
-  ) ##1 admit_active == $past(
-      admit_active, 2
-  ) ##1 admit_active == $past(
-      admit_active, 3
-  ));
-  a_commit_reaches_admission :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> ##4 admit_active != $past(
-      admit_active, 4
-  ));
-  a_admission_follows_register :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      admit_active
-  ) |-> admit_active == $past(
-      active, 3
-  ));
-
-  // nothing changes the tables or the epoch while the drain runs
-  a_commit_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !busy);
-  a_drain_from_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |=> drain_busy [* 3]);
-  a_table_write_not_draining :
-  assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !drain_busy);
-  a_admission_in_active_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) admit != '0 |-> admit_epoch == admit_active);
   a_commands_block_reads :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_busy |-> !arready);
 
-  // in-flight counts never wrap
+  // commit against the shadow epochs
+  a_commit_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write_q |-> bvalid && (bresp == (commit_refused_q ? RESP_SLVERR : RESP_OKAY)));
+  a_register_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) active == register_epoch);
+  a_admission_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) (admit != '0) |-> admit_epoch == stamp_epoch);
+
+  // in-flight counts and drain
   for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
-    logic [1:0] departs;
-    logic [1:0] admits;
-
-    assign departs = 2'(depart[0] && (depart_epoch[0] == 1'(e)))
-                   + 2'(depart[1] && (depart_epoch[1] == 1'(e)));
-    assign admits = (admit_epoch == 1'(e)) ? 2'(admit[0]) + 2'(admit[1]) : 2'd0;
-
-    a_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) 8'(departs) <= inflight[e] + 8'(admits));
-    a_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) inflight[e] <= 8'(2 * (LATENCY + 8)));
+    a_inflight_count :
+    assert property (@(posedge clk) disable iff (!rst_n) inflight[e] == count[e]);
+    a_depart_admitted :
+    assert property (@(posedge clk) disable iff (!rst_n) INFLIGHT_W'(departs[e]) <= count[e]);
   end
 
-  // drain end
-  logic [7:0] old_count;
+  a_drain_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> drain_busy);
+  a_drain_released :
+  assert property (@(posedge clk) disable iff (!rst_n) !drain |-> !drain_busy);
 
-  assign old_count = active ? inflight[0] : inflight[1];
+  // table changes stay outside the active epoch and the drain
+  a_match_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !drain && !active_change(
+      match_old.tag, table_store.tag, match_old.entry != table_store.entry, register_epoch
+  ));
+  a_profile_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !profile_bad);
 
-  a_drain_ends_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(drain_busy) |-> old_count == '0);
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // handshake payloads kept for waveform context
-  logic unused;
-  assign unused = ^{awvalid, awaddr, wvalid, wdata, arvalid, araddr};
-  /* verilator lint_on UNUSEDSIGNAL */
+  c_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_taken);
+  c_commit_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write && drain);
 
 endmodule
 
@@ -130,30 +271,31 @@ bind rpe_cfg rpe_cfg_checker u_cfg_checker (
     .rst_n       (rst_n),
     .awvalid     (s_axil_awvalid),
     .awready     (s_axil_awready),
-    .awaddr      (s_axil_awaddr),
+    .aw_word     (s_axil_awaddr[11:2]),
     .wvalid      (s_axil_wvalid),
     .wready      (s_axil_wready),
-    .wdata       (s_axil_wdata),
+    .w_commit    (s_axil_wdata[0]),
     .bvalid      (s_axil_bvalid),
     .bready      (s_axil_bready),
     .bresp       (s_axil_bresp),
-    .arvalid     (s_axil_arvalid),
     .arready     (s_axil_arready),
-    .araddr      (s_axil_araddr),
     .rvalid      (s_axil_rvalid),
     .rready      (s_axil_rready),
     .rdata       (s_axil_rdata),
     .rresp       (s_axil_rresp),
-    .commit      (commit),
     .active      (active),
     .drain_busy  (drain_busy),
-    .busy        (busy),
     .cmd_busy    (cmd_busy),
-    .table_write (tbl.wr_en),
-    .admit_active(epoch.active),
     .admit       (epoch.admit),
     .admit_epoch (epoch.admit_epoch),
     .depart      (epoch.depart),
     .depart_epoch(epoch.depart_epoch),
-    .inflight    (inflight)
+    .inflight    (inflight),
+    .table_write (tbl.wr_en),
+    .table_stage (tbl.wr_stage),
+    .table_index (tbl.wr_index),
+    .table_store (tbl.wr_store),
+    .root        (prof.root),
+    .flag        (prof.flag),
+    .tlv         (prof.tlv)
 );

@@ -2,7 +2,7 @@ module rpe_delay_line
   import rpe_pkg::*;
 #(
     parameter int DELAY  = LAT_HEAD + LAT_LANE + 1,
-    parameter int DEPTH  = 64,
+    parameter int DEPTH  = 1 << $clog2(DELAY),
     parameter int ADDR_W = $clog2(DEPTH)
 ) (
     input logic clk,

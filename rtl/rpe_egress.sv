@@ -24,6 +24,7 @@ module rpe_egress
 
   // the delay line ends one cycle after the lanes deliver, the output buffer adds one
   localparam int LINE_DELAY = LAT_HEAD + LAT_LANE + 1;
+  localparam int LINE_DEPTH = 1 << $clog2(LATENCY);
 
   if (LINE_DELAY + 1 != LATENCY) begin : g_latency_check
     $error("rpe_egress: delay line does not match the latency budget");
@@ -43,7 +44,7 @@ module rpe_egress
 
   rpe_delay_line #(
       .DELAY(LINE_DELAY),
-      .DEPTH(64)
+      .DEPTH(LINE_DEPTH)
   ) u_line (
       .clk     (clk),
       .rst_n   (rst_n),

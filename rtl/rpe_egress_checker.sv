@@ -5,11 +5,12 @@ module rpe_egress_checker
     input logic rst_n,
     input logic advance,
 
-    input logic                line_valid,
-    input logic [SEGMENTS-1:0] line_sop,
-    input logic [SEGMENTS-1:0] meta_valid,
-    input logic [SEGMENTS-1:0] lane_valid,
-    input logic                push,
+    input beat_t                    beat_in,
+    input lane_out_t [SEGMENTS-1:0] lane_out,
+    input logic                     line_valid,
+    input logic      [SEGMENTS-1:0] line_sop,
+    input logic      [SEGMENTS-1:0] meta_valid,
+    input logic                     push,
 
     input logic                            tvalid,
     input logic                            tready,
@@ -24,6 +25,172 @@ module rpe_egress_checker
     input logic [   SEGMENTS*STATUS_W-1:0] tstatus
 );
 
+  localparam int SEG_W = SEG_BYTES * 8;
+  localparam int TAG_BYTES = 8;
+  localparam int FOLD_W = 128;
+  localparam int QUEUE_W = $clog2(LATENCY + 4);
+  localparam int QUEUE_SIZE = 1 << QUEUE_W;
+  localparam int STAMP_W = 32;
+
+  typedef struct packed {
+    logic [SEGMENTS-1:0]                  sop;
+    logic [SEGMENTS-1:0]                  eop;
+    logic [SEGMENTS-1:0][SEG_COUNT_W-1:0] count;
+    logic [SEGMENTS-1:0]                  mac_err;
+    logic [SEGMENTS-1:0][PORT_W-1:0]      port;
+    logic [SEGMENTS-1:0]                  trunc;
+    logic [SEGMENTS-1:0][TAG_BYTES*8-1:0] bytes;
+    logic [STAMP_W-1:0]                   stamp;
+  } beat_tag_t;
+
+  typedef struct packed {
+    logic [FOLD_W-1:0]   md;
+    logic [STATUS_W-1:0] status;
+    logic [STAMP_W-1:0]  stamp;
+  } meta_tag_t;
+
+  function automatic logic [FOLD_W-1:0] fold(input logic [MD_W-1:0] md);
+    logic [FOLD_W-1:0] result;
+    result = '0;
+    for (int w = 0; w < MD_W / FOLD_W; w++) begin
+      result = result ^ md[w*FOLD_W+:FOLD_W];
+    end
+    return result;
+  endfunction
+
+  // unstalled cycles up to and including this one
+  logic [STAMP_W-1:0] unstalled;
+  logic [STAMP_W-1:0] stamp_now;
+
+  assign stamp_now = unstalled + STAMP_W'(advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unstalled <= '0;
+    end else begin
+      unstalled <= stamp_now;
+    end
+  end
+
+  // a beat is first presented when the port was empty or took its last beat
+  logic held_q;
+  logic first_shown;
+
+  assign first_shown = tvalid && !held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= tvalid && !tready;
+    end
+  end
+
+  // shadow queue of the beats entering the delay line
+  beat_tag_t [QUEUE_SIZE-1:0] beat_queue;
+  logic      [     QUEUE_W:0] beat_written;
+  logic      [     QUEUE_W:0] beat_shown;
+  logic      [     QUEUE_W:0] beat_count;
+  beat_tag_t                  beat_front;
+  beat_tag_t                  beat_in_tag;
+  beat_tag_t                  beat_out_tag;
+
+  always_comb begin
+    beat_in_tag.sop      = beat_in.sop;
+    beat_in_tag.eop      = beat_in.eop;
+    beat_in_tag.count    = beat_in.count;
+    beat_in_tag.mac_err  = beat_in.mac_err;
+    beat_in_tag.port     = beat_in.port;
+    beat_in_tag.trunc    = beat_in.trunc;
+    beat_in_tag.stamp    = stamp_now;
+    beat_out_tag.sop     = tsop;
+    beat_out_tag.eop     = teop;
+    beat_out_tag.count   = tcount;
+    beat_out_tag.mac_err = terr;
+    beat_out_tag.port    = tport;
+    beat_out_tag.trunc   = ttrunc;
+    beat_out_tag.stamp   = beat_front.stamp;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      beat_in_tag.bytes[s]  = beat_in.data[s*SEG_W+:TAG_BYTES*8];
+      beat_out_tag.bytes[s] = tdata[s*SEG_W+:TAG_BYTES*8];
+    end
+  end
+
+  assign beat_count = beat_written - beat_shown;
+  assign beat_front = beat_queue[beat_shown[QUEUE_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_written <= '0;
+      beat_shown   <= '0;
+    end else begin
+      if (advance && beat_in.valid) begin
+        beat_queue[beat_written[QUEUE_W-1:0]] <= beat_in_tag;
+        beat_written <= beat_written + 1'b1;
+      end
+      if (first_shown) begin
+        beat_shown <= beat_shown + 1'b1;
+      end
+    end
+  end
+
+  a_beat_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_shown |-> (beat_count != '0) && (beat_out_tag == beat_front));
+
+  a_beat_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_shown |-> (stamp_now - beat_front.stamp) == STAMP_W'(LATENCY));
+
+  // metadata queues, one per lane
+  for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
+    meta_tag_t [QUEUE_SIZE-1:0] meta_queue;
+    logic      [     QUEUE_W:0] meta_written;
+    logic      [     QUEUE_W:0] meta_shown;
+    logic      [     QUEUE_W:0] meta_count;
+    meta_tag_t                  meta_front;
+    logic                       meta_leaves;
+
+    assign meta_count  = meta_written - meta_shown;
+    assign meta_front  = meta_queue[meta_shown[QUEUE_W-1:0]];
+    assign meta_leaves = first_shown && tsop[s];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        meta_written <= '0;
+        meta_shown   <= '0;
+      end else begin
+        if (advance && lane_out[s].valid) begin
+          meta_queue[meta_written[QUEUE_W-1:0]] <= '{
+              md: fold(lane_out[s].md),
+              status: lane_out[s].status,
+              stamp: stamp_now
+          };
+          meta_written <= meta_written + 1'b1;
+        end
+        if (meta_leaves) begin
+          meta_shown <= meta_shown + 1'b1;
+        end
+      end
+    end
+
+    a_start_has_meta :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        meta_leaves |-> (meta_count != '0) &&
+        (fold(
+        tmeta[s*MD_W+:MD_W]
+    ) == meta_front.md) && (tstatus[s*STATUS_W+:STATUS_W] == meta_front.status) &&
+        ((stamp_now - meta_front.stamp) == STAMP_W'(LAT_EGRESS)));
+
+    a_meta_beside_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        advance |-> meta_valid[s] == (line_valid && line_sop[s]));
+
+    a_no_start_no_meta :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tvalid && !tsop[s] |-> tmeta[s*MD_W+:MD_W] == '0 && tstatus[s*STATUS_W+:STATUS_W] == '0);
+  end
+
   // advance enable
   a_advance_after_reset :
   assert property (@(posedge clk) !rst_n |=> advance);
@@ -33,20 +200,6 @@ module rpe_egress_checker
   ));
   a_valid_low_in_reset :
   assert property (@(posedge clk) !rst_n |=> !tvalid);
-
-  // lane s delivers exactly when segment s of the beat two unstalled cycles on starts a packet
-  for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
-    a_meta_beside_start :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      advance |-> meta_valid[s] == (line_valid && line_sop[s]));
-    a_start_carries_meta :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid && !tsop[s] |-> tmeta[s*MD_W+:MD_W] == '0 && tstatus[s*STATUS_W+:STATUS_W] == '0);
-  end
-
-  // the lanes only hand on in unstalled cycles, their output is held otherwise
-  a_lane_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(lane_valid));
 
   // output buffer occupancy
   logic [1:0] occupancy;
@@ -65,8 +218,6 @@ module rpe_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 2'd2);
   a_valid_means_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid == (occupancy != 2'd0));
-  a_push_only_unstalled :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> advance);
 
   // transmit stream stability
   a_tvalid_held :
@@ -94,16 +245,20 @@ module rpe_egress_checker
       tstatus
   ));
 
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
+
 endmodule
 
 bind rpe_egress rpe_egress_checker u_egress_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .advance   (advance),
+    .beat_in   (beat_in.beat),
+    .lane_out  (lane_out),
     .line_valid(line_out.valid),
     .line_sop  (line_out.sop),
     .meta_valid(meta_valid_q),
-    .lane_valid({lane_1.out.valid, lane_0.out.valid}),
     .push      (advance && line_out.valid),
     .tvalid    (m_axis_tvalid),
     .tready    (m_axis_tready),

@@ -86,7 +86,7 @@ module rpe_head_capture
     end
   end
 
-  // admission cycle: the start beat enters the delay line
+  // admission cycle, the start beat enters the delay line
   always_comb begin
     beat = '0;
     beat.valid = p1_pop;
@@ -164,7 +164,7 @@ module rpe_head_capture
     end
   end
 
-  // lookup cycle: the next beat of a segment 1 start is on the read data
+  // lookup cycle, the next beat of a segment 1 start is on the read data
   logic [SEGMENTS-1:0][WIN_LEN_W-1:0] win_len;
   logic [SEGMENTS-1:0]                win_end;
   logic [SEGMENTS-1:0]                win_trunc;

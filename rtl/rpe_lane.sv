@@ -73,7 +73,7 @@ module rpe_lane
       .status(walk_status)
   );
 
-  // TLV cycles, with the extractor in the last three
+  // tail cycles of the TLV budget hold the walk result, the extractor runs in the last three
   logic    [ LAT_TLV-1:0]                          tail_valid;
   status_t [ LAT_TLV-1:0]                          tail_status;
   logic    [EXTRACT_AT:0][WINDOW_W-1:0]            tail_window;

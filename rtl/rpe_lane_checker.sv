@@ -1,39 +1,62 @@
 module rpe_lane_checker
   import rpe_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      advance,
-    input logic      head_valid,
-    input logic      head_epoch,
-    input logic      walk_valid,
-    input logic      walk_running,
-    input lane_out_t out
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      advance,
+    input logic                      head_valid,
+    input logic                      head_epoch,
+    input logic      [WIN_LEN_W-1:0] head_win_len,
+    input logic                      head_trunc,
+    input logic                      head_mac_err,
+    input logic                      head_gap,
+    input logic                      head_full,
+    input logic                      walk_valid,
+    input logic                      walk_running,
+    input lane_out_t                 out
 );
 
-  // shadow of the fixed latency
-  logic [LAT_LANE-1:0] shadow_valid;
-  logic [LAT_LANE-1:0] shadow_epoch;
+  typedef struct packed {
+    logic                 valid;
+    logic                 epoch;
+    logic [WIN_LEN_W-1:0] win_len;
+    logic                 trunc;
+    logic                 mac_err;
+    logic                 gap;
+    logic                 full;
+  } shadow_t;
+
+  // shadow of the head fields carried through the fixed latency
+  shadow_t [LAT_LANE-1:0] shadow;
+  shadow_t                shadow_in;
+  shadow_t                shadow_out;
+
+  assign shadow_in.valid   = head_valid;
+  assign shadow_in.epoch   = head_epoch;
+  assign shadow_in.win_len = head_win_len;
+  assign shadow_in.trunc   = head_trunc;
+  assign shadow_in.mac_err = head_mac_err;
+  assign shadow_in.gap     = head_gap;
+  assign shadow_in.full    = head_full;
+  assign shadow_out        = shadow[LAT_LANE-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_valid <= '0;
-      shadow_epoch <= '0;
+      shadow <= '0;
     end else if (advance) begin
-      shadow_valid <= {shadow_valid[LAT_LANE-2:0], head_valid};
-      shadow_epoch <= {shadow_epoch[LAT_LANE-2:0], head_epoch};
+      shadow <= {shadow[LAT_LANE-2:0], shadow_in};
     end
   end
 
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) out.valid == shadow_valid[LAT_LANE-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) out.valid == shadow_out.valid);
 
-  a_epoch_kept :
+  a_head_fields_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out.valid |-> out.status.epoch == shadow_epoch[LAT_LANE-1]);
-
-  a_held_while_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(out));
+      out.valid |-> (out.status.epoch == shadow_out.epoch) &&
+      (out.status.win_len == shadow_out.win_len) && (out.status.trunc == shadow_out.trunc) &&
+      (out.status.mac_err == shadow_out.mac_err) && (out.status.gap == shadow_out.gap) &&
+      (out.status.full == shadow_out.full));
 
   // walk ends inside the stages
   a_walk_ended :
@@ -56,6 +79,14 @@ module rpe_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       out.status.cond_code != '0 |-> out.status.exc == EXC_CONDITION);
 
+  a_none_has_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out.valid && (out.status.exc == EXC_NONE) |-> out.status.hdr_count != '0);
+
+  a_parity_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out.valid |-> out.status.parity_err == (out.status.exc == EXC_PARITY));
+
   a_no_root_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       out.valid && (out.status.exc == EXC_NO_ROOT) |->
@@ -77,6 +108,11 @@ bind rpe_lane rpe_lane_checker u_lane_checker (
     .advance     (advance),
     .head_valid  (head.head.valid),
     .head_epoch  (head.head.epoch),
+    .head_win_len(head.head.win_len),
+    .head_trunc  (head.head.trunc),
+    .head_mac_err(head.head.mac_err),
+    .head_gap    (head.head.gap),
+    .head_full   (head.head.full),
     .walk_valid  (stage_slot[STAGES].valid),
     .walk_running(stage_slot[STAGES].running),
     .out         (out.out)

@@ -13,11 +13,10 @@ module rpe_md_assemble
     input logic    valid_in,
     input status_t status_in,
 
-    // Records in walk order. Group k holds the rule records of the node at stage k in rule order,
-    // and then the records of that node's TLV region.
-    input logic [GROUPS-1:0][GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] area_data,
-    input logic [GROUPS-1:0][GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0]      area_enable,
-    input logic [GROUPS-1:0][GROUP_RECORDS-1:0][       AREA_W-1:0]      area_select,
+    // records in walk order, group k holds the rules of the node at stage k
+    input logic [GROUPS*GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] area_data,
+    input logic [GROUPS*GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0]      area_enable,
+    input logic [GROUPS*GROUP_RECORDS-1:0][       AREA_W-1:0]      area_select,
 
     output lane_out_t out
 );
@@ -30,14 +29,6 @@ module rpe_md_assemble
 
   typedef logic [MD_BYTES-1:0][7:0] block_t;
   typedef logic [MD_BYTES-1:0] mask_t;
-
-  logic [RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] flat_data;
-  logic [RECORDS-1:0][MD_AREA_BYTES-1:0]      flat_enable;
-  logic [RECORDS-1:0][       AREA_W-1:0]      flat_select;
-
-  assign flat_data   = area_data;
-  assign flat_enable = area_enable;
-  assign flat_select = area_select;
 
   // first cycle, merge within each part
   block_t  [PARTS-1:0] part_data;
@@ -57,9 +48,9 @@ module rpe_md_assemble
         if ((i < PART_RECORDS) && (p * PART_RECORDS + i < RECORDS)) begin
           for (int a = 0; a < AREAS; a++) begin
             for (int j = 0; j < MD_AREA_BYTES; j++) begin
-              tree_data[0][i][a*MD_AREA_BYTES+j] = flat_data[p*PART_RECORDS+i][j];
-              tree_enable[0][i][a*MD_AREA_BYTES+j] = flat_enable[p*PART_RECORDS+i][j] &&
-                  (flat_select[p*PART_RECORDS+i] == AREA_W'(a));
+              tree_data[0][i][a*MD_AREA_BYTES+j] = area_data[p*PART_RECORDS+i][j];
+              tree_enable[0][i][a*MD_AREA_BYTES+j] = area_enable[p*PART_RECORDS+i][j] &&
+                  (area_select[p*PART_RECORDS+i] == AREA_W'(a));
             end
           end
         end

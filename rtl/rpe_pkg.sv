@@ -64,7 +64,6 @@ package rpe_pkg;
   localparam int LAT_LANE = LAT_WALK + LAT_TLV + LAT_ASSEMBLE;
   localparam int LAT_EGRESS = 2;
   localparam int LATENCY = LAT_HEAD + LAT_LANE + LAT_EGRESS;
-  localparam int DELAY_DEPTH = LATENCY + 1;
 
   // ingress
   localparam int DEFAULT_SKID_DEPTH = 64;
@@ -136,12 +135,12 @@ package rpe_pkg;
   } cond_t;
 
   typedef struct packed {
-    logic                   enable;
-    logic                   frame;
-    logic [MD_OFF_W-1:0]    md_off;
-    logic [MD_LEN_W-1:0]    len_m1;
-    src_e                   source;
-    logic [MD_IMM_W-1:0]    arg;
+    logic                enable;
+    logic                frame;
+    logic [MD_OFF_W-1:0] md_off;
+    logic [MD_LEN_W-1:0] len_m1;
+    src_e                source;
+    logic [MD_IMM_W-1:0] arg;
   } rule_t;
 
   typedef struct packed {
@@ -182,11 +181,11 @@ package rpe_pkg;
   } match_entry_t;
 
   typedef struct packed {
-    logic [PORTS-1:0]                    port_set;
-    logic [HDR_COUNT_W-1:0]              header_limit;
-    logic [DEPTH_W-1:0]                  encap_limit;
-    logic [COUNTERS-1:0][COUNTER_W-1:0]  count_limit;
-    desc_t                               root;
+    logic [PORTS-1:0]                   port_set;
+    logic [HDR_COUNT_W-1:0]             header_limit;
+    logic [DEPTH_W-1:0]                 encap_limit;
+    logic [COUNTERS-1:0][COUNTER_W-1:0] count_limit;
+    desc_t                              root;
   } root_entry_t;
 
   typedef struct packed {
@@ -202,28 +201,28 @@ package rpe_pkg;
   } flag_prof_t;
 
   typedef struct packed {
-    logic                   enable;
-    logic [7:0]             tlv_type;
-    logic                   frame;
-    logic [MD_OFF_W-1:0]    md_off;
-    logic [MD_LEN_W-1:0]    len_m1;
-    logic [7:0]             src_off;
+    logic                enable;
+    logic [7:0]          tlv_type;
+    logic                frame;
+    logic [MD_OFF_W-1:0] md_off;
+    logic [MD_LEN_W-1:0] len_m1;
+    logic [7:0]          src_off;
   } tlv_type_t;
 
   typedef struct packed {
-    logic                        pad1_enable;
-    logic [7:0]                  pad1_type;
-    logic                        end_enable;
-    logic [7:0]                  end_type;
-    logic [1:0]                  type_off;
-    logic [7:0]                  type_mask;
-    logic [1:0]                  len_off;
-    logic [7:0]                  len_mask;
-    logic [3:0]                  len_mult;
-    logic [7:0]                  len_add;
-    logic [2:0]                  min_tlv;
-    logic [4:0]                  count_limit;
-    tlv_type_t [TLV_TYPES-1:0]   types;
+    logic                      pad1_enable;
+    logic [7:0]                pad1_type;
+    logic                      end_enable;
+    logic [7:0]                end_type;
+    logic [1:0]                type_off;
+    logic [7:0]                type_mask;
+    logic [1:0]                len_off;
+    logic [7:0]                len_mask;
+    logic [3:0]                len_mult;
+    logic [7:0]                len_add;
+    logic [2:0]                min_tlv;
+    logic [4:0]                count_limit;
+    tlv_type_t [TLV_TYPES-1:0] types;
   } tlv_prof_t;
 
   // every stored entry carries its membership twice and a parity bit
@@ -255,42 +254,42 @@ package rpe_pkg;
 
   // stream beat
   typedef struct packed {
-    logic                                  valid;
-    logic [BEAT_W-1:0]                     data;
-    logic [SEGMENTS-1:0]                   sop;
-    logic [SEGMENTS-1:0]                   eop;
-    logic [SEGMENTS-1:0][SEG_COUNT_W-1:0]  count;
-    logic [SEGMENTS-1:0]                   mac_err;
-    logic [SEGMENTS-1:0][PORT_W-1:0]       port;
-    logic [SEGMENTS-1:0]                   trunc;
+    logic                                 valid;
+    logic [BEAT_W-1:0]                    data;
+    logic [SEGMENTS-1:0]                  sop;
+    logic [SEGMENTS-1:0]                  eop;
+    logic [SEGMENTS-1:0][SEG_COUNT_W-1:0] count;
+    logic [SEGMENTS-1:0]                  mac_err;
+    logic [SEGMENTS-1:0][PORT_W-1:0]      port;
+    logic [SEGMENTS-1:0]                  trunc;
   } beat_t;
 
   // head handed to a lane
   typedef struct packed {
-    logic                  valid;
-    logic [WINDOW_W-1:0]   window;
-    logic [WIN_LEN_W-1:0]  win_len;
-    logic                  whole;
-    logic                  full;
-    logic                  trunc;
-    logic                  gap;
-    logic                  mac_err;
-    logic [PORT_W-1:0]     port;
-    logic                  epoch;
-    logic                  root_hit;
-    logic                  root_parity_err;
-    root_entry_t           root;
+    logic                 valid;
+    logic [WINDOW_W-1:0]  window;
+    logic [WIN_LEN_W-1:0] win_len;
+    logic                 whole;
+    logic                 full;
+    logic                 trunc;
+    logic                 gap;
+    logic                 mac_err;
+    logic [PORT_W-1:0]    port;
+    logic                 epoch;
+    logic                 root_hit;
+    logic                 root_parity_err;
+    root_entry_t          root;
   } head_t;
 
   // records and regions
   typedef struct packed {
-    logic                 valid;
-    logic                 frame;
-    logic [DEPTH_W-1:0]   depth;
-    logic [MD_OFF_W-1:0]  md_off;
-    logic [MD_LEN_W-1:0]  len_m1;
-    logic                 immediate;
-    logic [MD_IMM_W-1:0]  source;
+    logic                valid;
+    logic                frame;
+    logic [DEPTH_W-1:0]  depth;
+    logic [MD_OFF_W-1:0] md_off;
+    logic [MD_LEN_W-1:0] len_m1;
+    logic                immediate;
+    logic [MD_IMM_W-1:0] source;
   } record_t;
 
   typedef struct packed {
@@ -304,39 +303,39 @@ package rpe_pkg;
 
   // walk state carried from stage to stage
   typedef struct packed {
-    logic                                 valid;
-    logic [WINDOW_W-1:0]                  window;
-    logic [WIN_LEN_W-1:0]                 win_len;
-    logic                                 whole;
-    logic                                 full;
-    logic                                 trunc;
-    logic                                 gap;
-    logic                                 mac_err;
-    logic [PORT_W-1:0]                    port;
-    logic                                 epoch;
-    logic                                 running;
-    exc_e                                 exc;
-    logic [3:0]                           cond_code;
-    logic                                 parity_err;
-    logic [NODE_W-1:0]                    stop_node;
-    logic [CURSOR_W-1:0]                  stop_cursor;
-    desc_t                                desc;
-    logic [CURSOR_W-1:0]                  cursor;
-    logic [DEPTH_W-1:0]                   depth;
-    logic [HDR_COUNT_W-1:0]               hdr_count;
-    logic [COUNTERS-1:0][COUNTER_W-1:0]   count;
-    logic [HDR_COUNT_W-1:0]               header_limit;
-    logic [DEPTH_W-1:0]                   encap_limit;
-    logic [COUNTERS-1:0][COUNTER_W-1:0]   count_limit;
-    record_t [STAGES-1:0][RULES-1:0]      records;
-    region_t [STAGES-1:0]                 regions;
+    logic                               valid;
+    logic [WINDOW_W-1:0]                window;
+    logic [WIN_LEN_W-1:0]               win_len;
+    logic                               whole;
+    logic                               full;
+    logic                               trunc;
+    logic                               gap;
+    logic                               mac_err;
+    logic [PORT_W-1:0]                  port;
+    logic                               epoch;
+    logic                               running;
+    exc_e                               exc;
+    logic [3:0]                         cond_code;
+    logic                               parity_err;
+    logic [NODE_W-1:0]                  stop_node;
+    logic [CURSOR_W-1:0]                stop_cursor;
+    desc_t                              desc;
+    logic [CURSOR_W-1:0]                cursor;
+    logic [DEPTH_W-1:0]                 depth;
+    logic [HDR_COUNT_W-1:0]             hdr_count;
+    logic [COUNTERS-1:0][COUNTER_W-1:0] count;
+    logic [HDR_COUNT_W-1:0]             header_limit;
+    logic [DEPTH_W-1:0]                 encap_limit;
+    logic [COUNTERS-1:0][COUNTER_W-1:0] count_limit;
+    record_t [STAGES-1:0][RULES-1:0]    records;
+    region_t [STAGES-1:0]               regions;
   } slot_t;
 
   // status word beside every start segment
   typedef struct packed {
-    logic [2:0]    reserved;
-    logic [8:0]    length;
-    logic [7:0]    offset;
+    logic [2:0] reserved;
+    logic [8:0] length;
+    logic [7:0] offset;
   } region_slot_t;
 
   typedef struct packed {
@@ -363,9 +362,9 @@ package rpe_pkg;
   localparam int STATUS_W = $bits(status_t);
 
   typedef struct packed {
-    logic           valid;
+    logic            valid;
     logic [MD_W-1:0] md;
-    status_t        status;
+    status_t         status;
   } lane_out_t;
 
   // match lookup, one per stage and lane
@@ -386,18 +385,18 @@ package rpe_pkg;
   } match_rsp_t;
 
   // register map, byte addresses
-  localparam logic [11:0] REG_ID          = 12'h000;
-  localparam logic [11:0] REG_PARAMS      = 12'h004;
-  localparam logic [11:0] REG_EPOCH       = 12'h010;
-  localparam logic [11:0] REG_COMMIT      = 12'h014;
-  localparam logic [11:0] REG_TBL_CMD     = 12'h020;
-  localparam logic [11:0] REG_TBL_TAG     = 12'h024;
-  localparam logic [11:0] REG_TBL_DATA    = 12'h040;
-  localparam logic [11:0] REG_PAR_STATUS  = 12'h080;
-  localparam logic [11:0] REG_IRQ_ENABLE  = 12'h084;
-  localparam logic [11:0] REG_RX_DROPPED  = 12'h0a0;
-  localparam logic [11:0] REG_RX_TRUNCATED    = 12'h0a4;
-  localparam logic [11:0] REG_RX_STRAY    = 12'h0a8;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_PARAMS = 12'h004;
+  localparam logic [11:0] REG_EPOCH = 12'h010;
+  localparam logic [11:0] REG_COMMIT = 12'h014;
+  localparam logic [11:0] REG_TBL_CMD = 12'h020;
+  localparam logic [11:0] REG_TBL_TAG = 12'h024;
+  localparam logic [11:0] REG_TBL_DATA = 12'h040;
+  localparam logic [11:0] REG_PAR_STATUS = 12'h080;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h084;
+  localparam logic [11:0] REG_RX_DROPPED = 12'h0a0;
+  localparam logic [11:0] REG_RX_TRUNCATED = 12'h0a4;
+  localparam logic [11:0] REG_RX_STRAY = 12'h0a8;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 

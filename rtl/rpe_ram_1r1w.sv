@@ -1,6 +1,6 @@
 module rpe_ram_1r1w #(
-    parameter int WIDTH = 64,
-    parameter int DEPTH = 64,
+    parameter int WIDTH  = 64,
+    parameter int DEPTH  = 64,
     parameter int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -21,8 +21,8 @@ module rpe_ram_1r1w #(
   logic [COLUMNS*MACRO_W-1:0] wr_wide;
   logic [COLUMNS*MACRO_W-1:0] rd_wide;
 
-  logic             read_done;
-  logic [WIDTH-1:0] rd_held;
+  logic                       read_done;
+  logic [          WIDTH-1:0] rd_held;
 
   assign wr_wide = {{(COLUMNS * MACRO_W - WIDTH) {1'b0}}, wr_data};
 

@@ -135,7 +135,7 @@ module rpe_rx_normalise
         seg_port[s]    = in_port[s];
         if (in_eop[s]) begin
           seg_eop[s]   = 1'b1;
-          seg_count[s] = count_norm(in_count[s]);
+          seg_count[s] = normalised_count(in_count[s]);
           seg_err[s]   = in_err[s];
           state_end    = RX_IDLE;
         end else begin
@@ -147,7 +147,7 @@ module rpe_rx_normalise
         if (in_eop[s]) begin
           if (state_end == RX_OPEN) begin
             seg_eop[s]   = 1'b1;
-            seg_count[s] = count_norm(in_count[s]);
+            seg_count[s] = normalised_count(in_count[s]);
             seg_err[s]   = in_err[s];
           end
           state_end = RX_IDLE;
@@ -232,29 +232,29 @@ module rpe_rx_normalise
   end
 
   // receive counters, increments registered to keep the rules off the adders
-  logic [1:0] inc_dropped;
-  logic [1:0] inc_truncated;
-  logic       inc_stray;
+  logic [1:0] add_dropped_q;
+  logic [1:0] add_truncated_q;
+  logic       add_stray_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inc_dropped   <= '0;
-      inc_truncated <= '0;
-      inc_stray     <= 1'b0;
-      rx_dropped    <= '0;
-      rx_truncated  <= '0;
-      rx_stray      <= '0;
+      add_dropped_q   <= '0;
+      add_truncated_q <= '0;
+      add_stray_q     <= 1'b0;
+      rx_dropped      <= '0;
+      rx_truncated    <= '0;
+      rx_stray        <= '0;
     end else begin
-      inc_dropped   <= add_dropped;
-      inc_truncated <= add_truncated;
-      inc_stray     <= add_stray;
-      rx_dropped    <= rx_dropped + 32'(inc_dropped);
-      rx_truncated  <= rx_truncated + 32'(inc_truncated);
-      rx_stray      <= rx_stray + 32'(inc_stray);
+      add_dropped_q   <= add_dropped;
+      add_truncated_q <= add_truncated;
+      add_stray_q     <= add_stray;
+      rx_dropped      <= rx_dropped + 32'(add_dropped_q);
+      rx_truncated    <= rx_truncated + 32'(add_truncated_q);
+      rx_stray        <= rx_stray + 32'(add_stray_q);
     end
   end
 
-  function automatic logic [SEG_COUNT_W-1:0] count_norm(input logic [SEG_COUNT_W-1:0] count);
+  function automatic logic [SEG_COUNT_W-1:0] normalised_count(input logic [SEG_COUNT_W-1:0] count);
     if (count == '0 || count > FULL_COUNT) begin
       return FULL_COUNT;
     end

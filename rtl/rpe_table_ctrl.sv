@@ -29,9 +29,9 @@ module rpe_table_ctrl
   localparam int ROOT_W = $bits(root_entry_t);
   localparam int FLAG_W = $bits(flag_prof_t);
   localparam int TLV_W = $bits(tlv_prof_t);
-  localparam int WIDE_A = (MATCH_W > ROOT_W) ? MATCH_W : ROOT_W;
-  localparam int WIDE_B = (FLAG_W > TLV_W) ? FLAG_W : TLV_W;
-  localparam int IMAGE_W = (WIDE_A > WIDE_B) ? WIDE_A : WIDE_B;
+  localparam int LOOKUP_W = (MATCH_W > ROOT_W) ? MATCH_W : ROOT_W;
+  localparam int PROFILE_W = (FLAG_W > TLV_W) ? FLAG_W : TLV_W;
+  localparam int IMAGE_W = (LOOKUP_W > PROFILE_W) ? LOOKUP_W : PROFILE_W;
 
   if (IMAGE_W > STAGING_W) begin : g_width_check
     $error("rpe_table_ctrl: entry image wider than the staging registers");

@@ -8,27 +8,27 @@ module rpe_top
     input logic rst_n,
 
     // receive stream
-    input  logic                               s_axis_tvalid,
-    output logic                               s_axis_tready,
-    input  logic [                 BEAT_W-1:0] s_axis_tdata,
-    input  logic [               SEGMENTS-1:0] s_axis_tsop,
-    input  logic [               SEGMENTS-1:0] s_axis_teop,
-    input  logic [ SEGMENTS*SEG_COUNT_W-1:0]   s_axis_tcount,
-    input  logic [               SEGMENTS-1:0] s_axis_terr,
-    input  logic [      SEGMENTS*PORT_W-1:0]   s_axis_tport,
+    input  logic                            s_axis_tvalid,
+    output logic                            s_axis_tready,
+    input  logic [              BEAT_W-1:0] s_axis_tdata,
+    input  logic [            SEGMENTS-1:0] s_axis_tsop,
+    input  logic [            SEGMENTS-1:0] s_axis_teop,
+    input  logic [SEGMENTS*SEG_COUNT_W-1:0] s_axis_tcount,
+    input  logic [            SEGMENTS-1:0] s_axis_terr,
+    input  logic [     SEGMENTS*PORT_W-1:0] s_axis_tport,
 
     // transmit stream
-    output logic                               m_axis_tvalid,
-    input  logic                               m_axis_tready,
-    output logic [                 BEAT_W-1:0] m_axis_tdata,
-    output logic [               SEGMENTS-1:0] m_axis_tsop,
-    output logic [               SEGMENTS-1:0] m_axis_teop,
-    output logic [ SEGMENTS*SEG_COUNT_W-1:0]   m_axis_tcount,
-    output logic [               SEGMENTS-1:0] m_axis_terr,
-    output logic [      SEGMENTS*PORT_W-1:0]   m_axis_tport,
-    output logic [               SEGMENTS-1:0] m_axis_ttrunc,
-    output logic [        SEGMENTS*MD_W-1:0]   m_axis_tmeta,
-    output logic [    SEGMENTS*STATUS_W-1:0]   m_axis_tstatus,
+    output logic                            m_axis_tvalid,
+    input  logic                            m_axis_tready,
+    output logic [              BEAT_W-1:0] m_axis_tdata,
+    output logic [            SEGMENTS-1:0] m_axis_tsop,
+    output logic [            SEGMENTS-1:0] m_axis_teop,
+    output logic [SEGMENTS*SEG_COUNT_W-1:0] m_axis_tcount,
+    output logic [            SEGMENTS-1:0] m_axis_terr,
+    output logic [     SEGMENTS*PORT_W-1:0] m_axis_tport,
+    output logic [            SEGMENTS-1:0] m_axis_ttrunc,
+    output logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta,
+    output logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus,
 
     // register port
     input  logic        s_axil_awvalid,
@@ -56,20 +56,20 @@ module rpe_top
   logic                advance;
   logic [SEGMENTS-1:0] admit;
 
-  logic [31:0] rx_dropped;
-  logic [31:0] rx_truncated;
-  logic [31:0] rx_stray;
+  logic [        31:0] rx_dropped;
+  logic [        31:0] rx_truncated;
+  logic [        31:0] rx_stray;
 
-  rpe_beat_if     beat_if ();
-  rpe_head_if     head_if_0 ();
-  rpe_head_if     head_if_1 ();
+  rpe_beat_if beat_if ();
+  rpe_head_if head_if_0 ();
+  rpe_head_if head_if_1 ();
   rpe_lane_out_if lane_out_0 ();
   rpe_lane_out_if lane_out_1 ();
-  rpe_match_if    match_if_0 ();
-  rpe_match_if    match_if_1 ();
-  rpe_tbl_if      tbl_if ();
-  rpe_prof_if     prof_if ();
-  rpe_epoch_if    epoch_if ();
+  rpe_match_if match_if_0 ();
+  rpe_match_if match_if_1 ();
+  rpe_tbl_if tbl_if ();
+  rpe_prof_if prof_if ();
+  rpe_epoch_if epoch_if ();
 
   rpe_ingress #(
       .SKID_DEPTH(SKID_DEPTH),

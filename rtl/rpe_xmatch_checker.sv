@@ -3,66 +3,90 @@ module rpe_xmatch_checker
 #(
     parameter int LANES = SEGMENTS
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input match_store_t [ENTRIES-1:0] store,
-    input logic         [ENTRIES-1:0] entry_bad,
-    input match_req_t   [  LANES-1:0] req,
-    input match_rsp_t   [  LANES-1:0] rsp
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           wr_en,
+    input logic         [ENTRY_IDX_W-1:0] wr_index,
+    input match_store_t                   wr_store,
+    input logic         [ENTRY_IDX_W-1:0] rd_index,
+    input match_store_t                   rd_store,
+    input match_req_t   [      LANES-1:0] req,
+    input match_rsp_t   [      LANES-1:0] rsp
 );
 
-  // stored-bit checks, one cycle behind the storage
-  logic [ENTRIES-1:0] bad_now;
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      bad_now[i] = ((^store[i].entry) ^ store[i].tag.parity) ||
-          (store[i].tag.member != store[i].tag.member_check);
-    end
-  end
-
-  logic [ENTRIES-1:0] bad_expect;
+  // shadow of the entries, filled from the write port
+  match_store_t [    ENTRIES-1:0] shadow;
+  logic         [    ENTRIES-1:0] shadow_bad;
+  logic                           written;
+  logic         [ENTRY_IDX_W-1:0] written_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bad_expect <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        shadow[i] <= '0;
+      end
+      written <= 1'b0;
     end else begin
-      bad_expect <= bad_now;
+      if (wr_en) begin
+        shadow[wr_index] <= wr_store;
+      end
+      written       <= wr_en;
+      written_index <= wr_index;
     end
   end
 
-  a_bad_tracks_store :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_bad == bad_expect);
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [ENTRIES-1:0] expect_match;
-    logic [ENTRIES-1:0] expect_use;
-    logic               expect_hit;
-    int                 expect_index;
-
-    always_comb begin
-      expect_index = 0;
-      for (int i = ENTRIES - 1; i >= 0; i--) begin
-        expect_match[i] = store[i].tag.member[req[lane].epoch] &&
-            ((req[lane].node & store[i].entry.node_mask) ==
-             (store[i].entry.node_value & store[i].entry.node_mask)) &&
-            ((req[lane].key & store[i].entry.key_mask) ==
-             (store[i].entry.key_value & store[i].entry.key_mask));
-        expect_use[i] = store[i].tag.member[req[lane].epoch] ||
-            store[i].tag.member_check[req[lane].epoch];
-        if (expect_match[i]) begin
-          expect_index = i;
+  // parity as a count of ones, membership copies compared bit by bit
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      shadow_bad[i] = (1'($countones(shadow[i].entry)) != shadow[i].tag.parity);
+      for (int e = 0; e < EPOCHS; e++) begin
+        if (shadow[i].tag.member[e] != shadow[i].tag.member_check[e]) begin
+          shadow_bad[i] = 1'b1;
         end
       end
-      expect_hit = |expect_match;
+    end
+  end
+
+  a_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_store == shadow[rd_index]);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic                   expect_hit;
+    logic [ENTRY_IDX_W-1:0] expect_index;
+    logic                   expect_parity;
+
+    // first matching member in index order, field bits compared one at a time
+    always_comb begin
+      expect_hit    = 1'b0;
+      expect_index  = '0;
+      expect_parity = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        logic candidate;
+        candidate = shadow[i].tag.member[req[lane].epoch];
+        for (int b = 0; b < NODE_W; b++) begin
+          if (shadow[i].entry.node_mask[b] &&
+              (req[lane].node[b] != shadow[i].entry.node_value[b])) begin
+            candidate = 1'b0;
+          end
+        end
+        for (int b = 0; b < KEY_W; b++) begin
+          if (shadow[i].entry.key_mask[b] && (req[lane].key[b] != shadow[i].entry.key_value[b])) begin
+            candidate = 1'b0;
+          end
+        end
+        if (candidate && !expect_hit) begin
+          expect_hit   = 1'b1;
+          expect_index = ENTRY_IDX_W'(i);
+        end
+        if ((shadow[i].tag.member[req[lane].epoch] || shadow[i].tag.member_check[req[lane].epoch]) &&
+            shadow_bad[i]) begin
+          expect_parity = 1'b1;
+        end
+      end
     end
 
     a_hit_needs_request :
     assert property (@(posedge clk) disable iff (!rst_n) rsp[lane].hit |-> req[lane].valid);
-
-    a_hit_is_member :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rsp[lane].hit |-> store[rsp[lane].index].tag.member[req[lane].epoch]);
 
     a_hit_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -70,15 +94,31 @@ module rpe_xmatch_checker
 
     a_lowest_wins :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rsp[lane].hit |-> int'(rsp[lane].index) == expect_index);
+        rsp[lane].hit |-> rsp[lane].index == expect_index);
+
+    a_hit_is_member :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp[lane].hit |-> shadow[rsp[lane].index].tag.member[req[lane].epoch]);
 
     a_parity_of_members :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req[lane].valid |-> rsp[lane].parity_err == |(expect_use & entry_bad));
+        req[lane].valid |-> rsp[lane].parity_err == expect_parity);
 
     a_action_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rsp[lane].action == store[req[lane].act_index].entry.action);
+        rsp[lane].action == shadow[req[lane].act_index].entry.action);
+
+    // the action check flag lags a write by one cycle
+    a_action_parity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(written && (written_index == req[lane].act_index)) |->
+        rsp[lane].action_parity_err == shadow_bad[req[lane].act_index]);
+
+    c_hit :
+    cover property (@(posedge clk) disable iff (!rst_n) rsp[lane].hit);
+
+    c_parity :
+    cover property (@(posedge clk) disable iff (!rst_n) req[lane].valid && rsp[lane].parity_err);
   end
 
 endmodule
@@ -86,10 +126,13 @@ endmodule
 bind rpe_xmatch rpe_xmatch_checker #(
     .LANES(LANES)
 ) u_xmatch_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .store    (store),
-    .entry_bad(entry_bad),
-    .req      (req),
-    .rsp      (rsp)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_en   (wr_en),
+    .wr_index(wr_index),
+    .wr_store(wr_store),
+    .rd_index(rd_index),
+    .rd_store(rd_store),
+    .req     (req),
+    .rsp     (rsp)
 );
