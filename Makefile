@@ -111,7 +111,8 @@ test:
 	@$(MAKE) --no-print-directory summary
 
 summary:
-	@$(PYTHON) dv/summarize.py --results $(RESULTS) --known dv/known_failures.txt $(ALL_TESTS)
+	@$(PYTHON) dv/summarize.py --results $(RESULTS) --known dv/known_failures.txt \
+		--figures $(BUILD)/top/logs $(ALL_TESTS)
 
 $(RESULTS):
 	@mkdir -p $@

@@ -163,3 +163,73 @@ packets from that file, with their own ``E`` lines.
        of its data, and its status must show the truncated flag and its
        window length when the cut lies in its window. Every other packet
        must match its ``E`` line.
+
+Test plan
+=========
+
+Every test below runs in ``make test`` on a fixed seed, with the bound
+checkers compiled in and assertions on. The top-level tests compare every
+packet with the reference model and check a latency of exactly 51
+unstalled cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - what it covers
+   * - ``unit_parse_stage``
+     - length function over every parameter, IPv4, TCP, IPv6 extension
+       header and Geneve lengths, GRE flag fields in all eight C, K and S
+       combinations, bounds at bytes 256 and 257 and inside packets held
+       whole, length fields past the window, conditions, counters and their
+       limit, overlay, encapsulation depth and limit, leaf, miss, hit, header
+       limit, configuration and parity codes, random nodes, stalls and reset
+   * - ``unit_ingress``
+     - normalisation rules 1 to 4, overflow while frozen at several
+       occupancies, the segment-1 hold and look-ahead with idle beats,
+       ``HOLD_WAIT`` at its boundary, back-to-back frames at one beat per
+       cycle, random traffic and reset
+   * - ``unit_cfg``
+     - every register and response, table command round trips for the
+       four image widths, commit timing at c+3 and c+4, the drain with and
+       without traffic, a read and a write in one cycle, and an access in
+       the first cycle after reset
+   * - ``unit_egress``
+     - delay, order and pairing of metadata under random and
+       ``tvalid``-waiting receivers, and reset in mid-traffic
+   * - ``unit_md_assemble``
+     - walk order, later records winning, frames, area clipping,
+       immediates, window bytes past 256, and the stop point
+   * - ``model_selftest``, ``dissect_check``
+     - the model against hand-computed values, and its header offsets and
+       field values against scapy and tshark
+   * - ``regs_header``, ``regs_pkg``
+     - the C register header compiles and agrees with the package
+   * - ``five_tuple``
+     - the reference's tuple parser on TCP and UDP, with a receiver that
+       waits for ``tvalid``
+   * - ``gre_ipv6_tcp``, ``gre_flags``
+     - Ethernet, IPv4, GRE, IPv6, TCP, and GRE with every combination of
+       checksum, key and sequence
+   * - ``qinq``, ``vxlan``, ``geneve``, ``ipv6_ext``, ``tcp_options``
+     - the remaining graphs, with their TLV regions in the status slots
+   * - ``bounds``, ``runt``, ``exceptions``
+     - headers ending at 256 and 257, a 13-byte runt with the MAC error, and
+       every exception code the lanes produce
+   * - ``commit``, ``commit_offsets``, ``drain``
+     - two graphs and a commit under traffic, including beats whose two
+       packets straddle it, commits at every offset from c to c+5 of an
+       admission, and the drain's responses
+   * - ``hold``, ``overflow``, ``reset``
+     - segment-1 packets with idle beats, the hold wait boundary and head
+       gap, skid FIFO overflow under a long freeze, and reset in
+       mid-traffic followed by an access and a packet
+   * - ``random``, ``throughput``, ``linerate``
+     - random graphs features with backpressure, 20,000 back-to-back
+       64-byte frames, and a 64- to 9,216-byte mix at 400 Gb/s
+
+The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
+``make mutants`` plants each one in a copy of the tree and runs the test
+named in its row, and a mutant counts as caught only when that test fails
+or its cycle watchdog fires.

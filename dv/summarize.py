@@ -6,6 +6,7 @@ import sys
 
 TEST_LINE = re.compile(r"^\s*TEST\s+(\S+)\s+(PASS|FAIL)\b")
 EXIT_LINE = re.compile(r"^EXIT\s+(\d+)\s*$")
+FIGURE_LINE = re.compile(r"^(latency min|throughput|offered)\b")
 
 
 def read_known(path):
@@ -49,6 +50,7 @@ def main():
     parser.add_argument("--results", type=pathlib.Path, required=True)
     parser.add_argument("--known", type=pathlib.Path, required=True)
     parser.add_argument("--tail", type=int, default=15)
+    parser.add_argument("--figures", type=pathlib.Path)
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -83,6 +85,16 @@ def main():
         failed += 1
 
     print("\n".join(report))
+
+    # measured figures of the top-level tests
+    if args.figures is not None:
+        for test in args.tests:
+            log = args.figures / f"{test}.log"
+            if log.exists():
+                for line in log.read_text(errors="replace").splitlines():
+                    if FIGURE_LINE.match(line):
+                        print(f"figure {test}: {line}")
+
     print(f"known failures: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
