@@ -1,0 +1,90 @@
+# Rosalind-PPE
+
+Rosalind-PPE is a programmable packet parser for the receive path of a
+400GbE DPU. It takes a 2,048-bit AXI4-Stream of two 128-byte segments per
+beat, parses the first 256 bytes of up to two packets per clock against a
+parse graph loaded over AXI4-Lite, and emits a 128-byte metadata block and a
+status word beside each packet's first segment at a fixed latency. The parse
+semantics are those of the kernel parser and its Common Parser Language
+(*Parsing and parser fundamentals*), so the host can trust that the offload
+parses as the kernel would.
+
+```
+ s_axis ─► rpe_ingress ──────────────────────────────────────────┐
+           normalise, skid FIFO (SRAM), head capture,            │ beats
+           epoch stamp, root lookup                              │
+              │ head 0            │ head 1                       ▼
+              ▼                   ▼                        payload delay
+          rpe_lane 0          rpe_lane 1                   line (SRAM)
+          12 x rpe_parse_stage, extract, assemble               │
+              │   ▲                │   ▲                        │
+              │   └── rpe_match_bank (12 x rpe_xmatch) ──┘      │
+              └──────── metadata, status ─────────────► rpe_egress ─► m_axis
+ s_axil ─► rpe_cfg: registers, table commands, epochs and commit, roots, profiles
+```
+
+## Features
+
+- Two parse lanes, one packet per lane per clock; lane s takes packets that
+  start in segment s, so packets leave in arrival order.
+- Twelve parse stages of three cycles per lane: 64-byte header view at any
+  cursor, length function F(field_offset, field_len, field_mask,
+  endianswap, multiplier, add_length) with a 4-bit multiplier, flag fields
+  (eight flags, prefix-sum offsets), minimum and header bounds with the
+  length and truncation codes, two conditions, four counters, header and
+  encapsulation limits, overlay and encapsulation nodes.
+- Transition match per stage: 32 ternary entries on (node, 32-bit key) with
+  priority, stored once and compared by each lane.
+- Up to four metadata rules per node (header bytes, flag field, offset,
+  length, node id, counter, constant) merged into a 32-byte base and three
+  32-byte frames, later records winning.
+- Receive normalisation, a 64-beat skid FIFO with overflow truncation, the
+  segment-1 hold and look-ahead, and the head gap fallback.
+- Two epochs with membership bits on every entry, commit governing every
+  packet admitted four cycles later, and a drain that refuses table writes.
+- Backpressure freezes the whole pipeline, so latency is fixed in unstalled
+  cycles.
+
+The specification is `doc/interface.rst`, the unit structure and timing
+`doc/design.rst`, the test plan `doc/verification.rst` and the review
+record `doc/design_review.rst`. Software sees the block through
+`sw/rpe_regs.h`.
+
+## Build and test
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped file lists |
+| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests |
+| `make mutants` | the planted-fault table in `dv/mutants` |
+
+The test command is `make test`. `.ci/run` installs the tools it needs and
+runs `make lint elab test`.
+
+## Measured results
+
+The rates are simulated cycle counts at the 384 MHz target clock. No
+synthesis or layout figure is claimed yet.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| latency, window close to metadata out | fixed, at most 56 cycles | 51 cycles in every packet of every top-level test, maximum minus minimum 0 | `make test` |
+| 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
+| 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
+| commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
+
+## Known issues
+
+| issue | reason |
+|---|---|
+| TLV engine not built | Every TLV region is reported in the status word as unparsed, `TLV_LENGTH` and `TLV_LIMIT` are never produced, and the TLV profiles are stored but not used. The eight TLV cycles are kept in the pipeline, so the latency will not change. |
+| parity error capture not wired | A walk that meets a parity error ends with `PARITY` and the status flag, but `PAR_STATUS` never latches and `irq` never rises, because no unit reports the failing table and index to `rpe_cfg`. |
+| membership upset not tested | Membership is stored twice and a mismatch is checked as a parity error, but no test flips one copy, since the ports cannot do it. |
+| digest and statistics not built | `rpe_digest` and `rpe_stats` do not exist. `EPOCH` bit 2 reads 0 and the commit refusal during a digest cannot occur. |
+| no synthesis, layout or formal targets | `make synth`, `make pnr`, `make formal` and `make coverage` are not written. No timing figure has been measured by a make target, so meeting 384 MHz is not shown. |
+| sizes are package constants | Only `SKID_DEPTH` and `HOLD_WAIT` are parameters. Window bytes, stages, entries, rules and TLV sizes are fixed in `rpe_pkg`, so the reduced layout configuration does not exist yet. |
+| ASAP7 macro path not simulated | `rpe_ram_1r1w` maps to `fakeregfile_64x64` under `RPE_ASAP7_MACROS`, but that branch has not been simulated. |
+| elab splits the design | A fully flat Yosys check takes about 640 s, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
+| overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
+| one seed | `make test` runs every test on seed 1 only. |
