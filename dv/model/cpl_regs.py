@@ -4,6 +4,7 @@ import sys
 sys.dont_write_bytecode = True
 
 from cpl import SOURCES, COUNT_OPS, STAGES, load_graph
+from rpe_model import Faults
 
 REG_COMMIT = 0x014
 REG_TBL_CMD = 0x020
@@ -13,6 +14,7 @@ STAGING_WORDS = 16
 
 CMD_READ = 1
 CMD_WRITE = 2
+CMD_WRITE_BAD = 3
 CMD_SET_IDLE = 4
 CMD_CLEAR_IDLE = 5
 
@@ -153,6 +155,8 @@ class Entry:
     def __init__(self):
         self.image = 0
         self.member = [0, 0]
+        self.bad = False
+        self.role = None
 
 
 class Loader:
@@ -165,6 +169,7 @@ class Loader:
         self.active = 0
         self.staging = [0] * STAGING_WORDS
         self.entries = {}
+        self.roles = {}
         for table, size in TABLE_SIZE.items():
             stages = STAGES if table == TBL_MATCH else 1
             for stage in range(stages):
@@ -207,29 +212,34 @@ class Loader:
             for prof, slot in zip(profiles, free):
                 index_map[prof] = slot
                 rows.append((slot, None if prof.unloaded else image_of(prof)))
+                self.roles[(table, 0, slot)] = ("profile", prof)
             plan[(table, 0)] = rows
 
         def desc(node):
             return descriptor(node, flag_index, tlv_index)
 
-        images = []
+        images, roles = [], []
         for parser in graph.parsers:
             images.append(root_image(parser, desc(graph.nodes[parser.root])))
-        plan[(TBL_ROOT, 0)] = self.place(TBL_ROOT, 0, images, graph.name)
+            roles.append(("root", parser.name))
+        plan[(TBL_ROOT, 0)] = self.place(TBL_ROOT, 0, images, graph.name, roles)
 
         for stage, names in enumerate(graph.stage_sets()):
-            images = []
+            images, roles = [], []
             for name in names:
                 node = graph.nodes[name]
-                for entry in graph.entries(node):
+                for position, entry in enumerate(graph.entries(node)):
                     images.append(match_image(node.node_id, entry, desc(graph.nodes[entry.node])))
-            plan[(TBL_MATCH, stage)] = self.place(TBL_MATCH, stage, images, f"{graph.name} stage {stage}")
+                    roles.append(("match", stage, name, position))
+            plan[(TBL_MATCH, stage)] = self.place(TBL_MATCH, stage, images, f"{graph.name} stage {stage}", roles)
         return plan
 
-    def place(self, table, stage, images, what):
+    def place(self, table, stage, images, what, roles):
         free = self.free_indices(table, stage)
         if len(images) > len(free):
             raise ValueError(f"{what}: {len(images)} entries, {len(free)} free")
+        for index, role in zip(free, roles):
+            self.roles[(table, stage, index)] = role
         return list(zip(free, images))
 
     def load(self, graph):
@@ -259,7 +269,40 @@ class Loader:
                 self.command(CMD_SET_IDLE, table, stage, index)
                 entry.image = image
                 entry.member[idle] = 1
+                entry.bad = False
+                entry.role = self.roles[(table, stage, index)]
         return self.ops
+
+    def locate(self, role):
+        """Key of the idle-epoch entry that holds role."""
+        for key, entry in self.entries.items():
+            if entry.member[self.idle] and entry.role == role:
+                return key
+        raise KeyError(role)
+
+    def write_bad(self, table, stage, index):
+        """Rewrites an entry with its own image and inverted parity."""
+        self.ops = []
+        entry = self.entries[(table, stage, index)]
+        self.stage_image(entry.image)
+        self.command(CMD_WRITE_BAD, table, stage, index)
+        entry.bad = True
+        return self.ops
+
+    def faults(self, epoch):
+        """Bad-parity member entries of epoch, in the graph terms the model walks."""
+        found = Faults()
+        for entry in self.entries.values():
+            if not (entry.bad and entry.member[epoch]):
+                continue
+            kind = entry.role[0]
+            if kind == "root":
+                found.root = True
+            elif kind == "match":
+                found.matches.add(entry.role[1:])
+            else:
+                found.profiles.add(entry.role[1])
+        return found
 
     def commit(self):
         self.ops = []
@@ -277,7 +320,7 @@ class Loader:
             self.ops.append(f"R {REG_TBL_DATA + 4 * word:03x} {value:x} ffffffff 0")
             self.staging[word] = value
         member = entry.member[0] | entry.member[1] << 1
-        tag = member | member << 2 | parity(entry.image) << 4
+        tag = member | member << 2 | (parity(entry.image) ^ entry.bad) << 4
         self.ops.append(f"R {REG_TBL_TAG:03x} {tag:x} 1f 0")
         return self.ops
 

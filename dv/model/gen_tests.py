@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import logging
 import random
 import sys
@@ -60,7 +61,7 @@ class Stim:
     def reset(self, cycles):
         self.lines.append(f"Z {cycles}")
 
-    def packet(self, data, expect, port=0, err=0, seg="a", hold=0):
+    def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None):
         """expect: list of (graph or None, epoch), one E line each."""
         data = bytes(data)
         ident = self.next_id
@@ -71,7 +72,7 @@ class Stim:
             if graph is None:
                 result = rpe_model.run_empty(data, err, model_seg, hold, epoch)
             else:
-                result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch)
+                result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults)
             self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
         return ident
@@ -787,6 +788,81 @@ def test_reset(folder):
     return stim.save(folder)
 
 
+def parity_traffic(stim, graph, epoch, faults):
+    rng = stim.rng
+    expect = [(graph, epoch)]
+
+    def send(pkt, size=64, **kw):
+        stim.packet(pad_to(rng, pkt, size), expect, seg=rng.choice(["a", 0, 1]), port=rng.randrange(16),
+                    faults=faults, **kw)
+
+    for _ in range(2):
+        flags = [rng.randrange(2) for _ in range(3)]
+        send(ether(rng) / ipv4(rng) / gre(rng, *flags) / ipv6(rng) / tcp(rng), size=rng.choice([64, 300]))
+        send(ether(rng) / ipv4(rng) / gre(rng, *flags, proto=0x800) / ipv4(rng) / udp(rng))
+        send(ether(rng) / ipv4(rng) / gre(rng, 0, 1, 0, 0x6558) / ether(rng) / ipv4(rng) / tcp(rng, []))
+        send(ether(rng) / ipv6(rng) / tcp(rng), size=rng.choice([64, 400]))
+        send(ether(rng) / ipv4(rng) / udp(rng))
+        send(ether(rng) / ipv4(rng) / tcp(rng, []))
+    stim.comment("miss at stage 0 and 1, conditions at stage 1 and 2")
+    send(ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng)))
+    send(ether(rng) / ipv4(rng) / ICMP())
+    raw = bytearray(pad_to(rng, ether(rng) / ipv4(rng) / tcp(rng, []), 64))
+    raw[14] = 0x65
+    send(raw)
+    raw = bytearray(bytes(ether(rng) / ipv4(rng) / gre(rng, 0, 1, 0, 0x86DD) / ipv6(rng) / tcp(rng)))
+    raw[34] |= 0x40
+    send(raw)
+    stim.comment("gre cut short, and a runt")
+    send(bytes(ether(rng) / ipv4(rng) / gre(rng, 1, 1, 1, 0x86DD))[:36], size=0)
+    stim.packet(bytes(ether(rng) / ipv4(rng))[:13], expect, err=1, faults=faults)
+
+
+def test_parity(folder):
+    stim = Stim("parity", 118)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = cpl.case("gre_ipv6_tcp")
+    source = copy.deepcopy(graph.source)
+    source["parsers"][0]["limits"]["headers"] = 3
+    limited = cpl.load_graph(source, "gre_ipv6_tcp_headers3")
+    gre_flags = graph.nodes["gre"].flags
+    epoch = setup(stim, loader, graph)
+    parity_traffic(stim, graph, epoch, loader.faults(epoch))
+    stim.drain()
+
+    cases = [
+        ("ipv6 to tcp at stage 3", graph, ("match", 3, "ipv6", 0)),
+        ("ipv4 to gre at stage 1", graph, ("match", 1, "ipv4", 2)),
+        ("gre to ipv6 at stage 2, matched at the header limit", limited, ("match", 2, "gre", 1)),
+        ("gre flag-field profile", graph, ("profile", gre_flags)),
+        ("root entry", graph, ("root", "gre_parser")),
+    ]
+    for title, bad_graph, role in cases:
+        stim.comment(f"bad parity in {title}")
+        stim.ops(loader.load(bad_graph))
+        key = loader.locate(role)
+        stim.ops(loader.write_bad(*key))
+        stim.ops(loader.readback(*key))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        epoch = loader.active
+        faults = loader.faults(epoch)
+        parity_traffic(stim, bad_graph, epoch, faults)
+        stim.drain()
+
+        # the second load lands in the epoch of the bad entry and rewrites it with WRITE
+        for _ in range(2):
+            stim.comment(f"clean {bad_graph.name}")
+            epoch = setup(stim, loader, bad_graph)
+            parity_traffic(stim, bad_graph, epoch, loader.faults(epoch))
+            stim.drain()
+        entry = loader.entries[key]
+        assert not entry.bad and entry.member[loader.active], f"{title}: bad entry not rewritten"
+        stim.ops(loader.readback(*key))
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -805,6 +881,7 @@ TESTS = {
     "linerate": test_linerate,
     "hold": test_hold,
     "reset": test_reset,
+    "parity": test_parity,
 }
 
 

@@ -68,6 +68,16 @@ def capture(data, err=0, seg=0, hold=0):
 
 
 @dataclass
+class Faults:
+    root: bool = False
+    matches: set = field(default_factory=set)
+    profiles: set = field(default_factory=set)
+
+    def stage_failed(self, stage):
+        return any(where[0] == stage for where in self.matches)
+
+
+@dataclass
 class Step:
     node: str
     node_id: int
@@ -119,11 +129,12 @@ def big_endian(window, start, count):
 
 
 class Walk:
-    def __init__(self, graph, head, port, tlv_engines=False):
+    def __init__(self, graph, head, port, tlv_engines=False, faults=None):
         self.graph = graph
         self.head = head
         self.port = port
         self.tlv_engines = tlv_engines
+        self.faults = faults or Faults()
         self.md = bytearray(MD_BYTES)
         self.exception = NONE
         self.cond_code = 0
@@ -152,6 +163,9 @@ class Walk:
         return LENGTH if self.head.whole else TRUNCATED
 
     def run(self):
+        if self.faults.root:
+            self.exception = PARITY
+            return
         parser = self.root()
         if parser is None:
             self.exception = NO_ROOT
@@ -169,7 +183,11 @@ class Walk:
             self.stop_node = node.node_id
             self.stop_cursor = cursor
 
-            # profile membership
+            # profile parity, then membership
+            named = {node.flags, node.tlvs} - {None}
+            if named & self.faults.profiles:
+                self.exception = PARITY
+                return
             if (node.flags is not None and node.flags.unloaded) or (node.tlvs is not None and node.tlvs.unloaded):
                 self.exception = CONFIG
                 return
@@ -248,6 +266,10 @@ class Walk:
             if node.leaf:
                 return
 
+            # every member entry of the stage is checked, so a bad one fails a miss or a hit
+            if self.faults.stage_failed(stage):
+                self.exception = PARITY
+                return
             key = big_endian(window, cursor + node.next_off, node.next_bytes)
             target = None
             for entry in self.graph.entries(node):
@@ -338,6 +360,7 @@ class Walk:
         word |= int(head.mac_err) << 23
         word |= int(head.gap) << 24
         word |= int(head.full) << 25
+        word |= int(self.exception == PARITY) << 26
         word |= int(bool(self.regions)) << 27
         word |= self.stop_cursor << 28
         word |= head.win_len << 37
@@ -347,9 +370,9 @@ class Walk:
         return word
 
 
-def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, tlv_engines=False):
+def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, tlv_engines=False, faults=None):
     head = capture(data, err, seg, hold)
-    walk = Walk(graph, head, port, tlv_engines)
+    walk = Walk(graph, head, port, tlv_engines, faults)
     walk.run()
     md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
     return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.trunc,
