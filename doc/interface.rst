@@ -534,7 +534,9 @@ Exception codes
      - 12
      - too many TLVs in a region
 
-A packet without a root, or whose root table fails the parity check, has
+A parity error in a member root entry of the packet's epoch gives
+``PARITY`` even when no root entry holds the packet's port. A packet without
+a root, or whose root table fails the parity check, has
 an all-zero metadata block, stop node 0, stop cursor 0, header count 0 and
 depth 0.
 
