@@ -495,6 +495,24 @@ def gre(b):
         b.add(f"gre c{c} k{k} s{s}", b.slot(header_at(34, header), 34, desc, depth=0), table)
 
 
+def eight_flags(b):
+    # one bit per flag and a different size for each, so every prefix sum differs
+    profile = zero(FLAG_PROF)
+    for i in range(FLAGS):
+        profile["flag"][i] = {"enable": 1, "mask": 1 << i, "value": 1 << i, "size": i + 1}
+    default_flags, default_tlvs = b.profiles()
+    flags = list(default_flags)
+    flags[5] = b.store(FLAG_PROF, profile)
+    for pattern in range(256):
+        for half in (0, 4):
+            desc = b.desc(node_id=50, min_len=2, flag_enable=1, flag_prof=5, leaf=1)
+            for r in range(RULES):
+                desc["rule"][r] = b.rule(SRC_FLAG, arg=half + r, md_off=4 * r, len_m1=1)
+            header = [0, pattern] + [b.rng.getrandbits(8) for _ in range(60)]
+            b.add(f"eight flags {pattern:02x} from {half}", b.slot(header_at(30, header), 30, desc),
+                  flags=flags, tlvs=default_tlvs)
+
+
 def bounds(b):
     rng = b.rng
     fixed = b.desc(node_id=9, leaf=1, min_len=20)
@@ -735,6 +753,7 @@ def main():
     length_sweep(b)
     protocols(b)
     gre(b)
+    eight_flags(b)
     bounds(b)
     conditions(b)
     counters(b)
