@@ -59,8 +59,9 @@ record `doc/design_review.rst`. Software sees the block through
 | `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests |
 | `make mutants` | the planted-fault table in `dv/mutants` |
 
-The test command is `make test`. `.ci/run` installs the tools it needs and
-runs `make lint elab test`.
+The test command is `make test`. `.ci/run` installs the tools it needs,
+runs `make lint elab test`, and then `make mutants`, which must catch every
+row of the table but the two waived equivalent ones.
 
 ## Measured results
 
