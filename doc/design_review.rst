@@ -114,7 +114,8 @@ as not run.
      - The advance enable is the registered value of
        ``m_axis_tready || !m_axis_tvalid``, so only a refused valid beat
        freezes the pipeline.
-     - every top-level test in ``bp_mode 1``
+     - ``five_tuple`` and ``gre_ipv6_tcp`` with a receiver that waits for
+       ``tvalid`` (``bp_mode 1``), egress unit test
    * - 12
      - Consecutive packets that start in segment 1 with idle cycles between
        beats asked for one beat to be released (to complete the earlier
@@ -140,7 +141,9 @@ as not run.
      - high
      - Membership is stored twice and a mismatch counts as a parity error,
        and every member root entry is checked, not only the selected one.
-     - not run yet, parity checking is not complete
+     - ``parity`` for inverted parity on match entries, actions, a flag
+       profile and a root entry; a flipped membership copy is not tested,
+       and the error latch and ``irq`` are not wired yet
    * - 15
      - Only the first unparsed TLV region was reported, so a packet with
        four regions lost the TCP options to software.
