@@ -90,5 +90,4 @@ synthesis or layout figure is claimed yet.
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | one seed | `make test` runs every test on seed 1 only. |
 | match parity flag lags a write | `rpe_xmatch` keeps each entry's parity result in a flip-flop recomputed from the stored bits, so it trails a write by one cycle. This is safe only because entries are written outside the active epoch and never during a drain. |
-| stage unit test start state | The parse stage unit test runs through its own Makefile without the random initial state flags that the other unit tests use. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
