@@ -103,7 +103,7 @@ exception resolution, action read, cursor advance and the node's records.
 A slot whose walk has ended passes through unchanged. Stage k writes only
 ``records[k]`` and ``regions[k]``.
 
-The payload delay line is 51 cycles from ``beat_if`` to the output
-register. It is one write and one read per unstalled cycle into SRAM
+A beat on ``beat_if`` reaches ``m_axis`` 51 unstalled cycles later,
+through the payload delay line and the output register. It is one write and one read per unstalled cycle into SRAM
 (``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops beside
 it.

@@ -52,7 +52,7 @@ module rpe_top
     output logic irq
 );
 
-  // observation points named in the interface document
+  // testbench observation points
   logic                advance;
   logic [SEGMENTS-1:0] admit;
 
