@@ -5,10 +5,13 @@ rtl/rpe_head_if.sv
 rtl/rpe_lane_out_if.sv
 rtl/rpe_match_if.sv
 rtl/rpe_prof_if.sv
+rtl/rpe_reg_if.sv
+rtl/rpe_report_if.sv
 rtl/rpe_tbl_if.sv
 rtl/rpe_axil_slave.sv
 rtl/rpe_cfg.sv
 rtl/rpe_delay_line.sv
+rtl/rpe_digest.sv
 rtl/rpe_egress.sv
 rtl/rpe_epoch_ctrl.sv
 rtl/rpe_flag_fields.sv
@@ -23,13 +26,16 @@ rtl/rpe_md_extract.sv
 rtl/rpe_node_checks.sv
 rtl/rpe_node_ops.sv
 rtl/rpe_out_buffer.sv
+rtl/rpe_par_capture.sv
 rtl/rpe_parse_stage.sv
 rtl/rpe_ram_1r1w.sv
 rtl/rpe_root_lookup.sv
 rtl/rpe_rule_records.sv
 rtl/rpe_rx_normalise.sv
 rtl/rpe_skid_fifo.sv
+rtl/rpe_stats.sv
 rtl/rpe_status_build.sv
 rtl/rpe_table_ctrl.sv
+rtl/rpe_tlv.sv
 rtl/rpe_xmatch.sv
 rtl/rpe_top.sv

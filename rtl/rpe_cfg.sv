@@ -30,6 +30,11 @@ module rpe_cfg
     rpe_prof_if.cfg  prof,
     rpe_epoch_if.cfg epoch,
 
+    input logic advance,
+    rpe_report_if.sink report_0,
+    rpe_report_if.sink report_1,
+    input logic [SEGMENTS-1:0] tx_start,
+
     input logic [31:0] rx_dropped,
     input logic [31:0] rx_truncated,
     input logic [31:0] rx_stray
@@ -44,8 +49,6 @@ module rpe_cfg
   localparam logic [WORD_ADDR_W-1:0] WORD_COMMIT = REG_COMMIT[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_TBL_CMD = REG_TBL_CMD[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_TBL_TAG = REG_TBL_TAG[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_PAR_STATUS = REG_PAR_STATUS[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_RX_DROPPED = REG_RX_DROPPED[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_RX_TRUNC = REG_RX_TRUNCATED[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_RX_STRAY = REG_RX_STRAY[11:2];
@@ -81,11 +84,10 @@ module rpe_cfg
   logic       [       EPOCHS-1:0][ 7:0] inflight;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                 par_sticky;
-  logic       [              3:0]       par_table;
-  logic       [              3:0]       par_stage;
-  logic       [              4:0]       par_index;
-  logic                                 irq_enable;
+  logic                                 image_change;
+  logic                                 cmd_store;
+  logic       [          STAGE_W-1:0]   digest_rd_stage;
+  logic       [      ENTRY_IDX_W-1:0]   digest_rd_index;
 
   rpe_axil_slave u_axil (
       .clk           (clk),
@@ -118,6 +120,46 @@ module rpe_cfg
       .rd_error      (rd_error)
   );
 
+  // register blocks
+  localparam int BLOCKS = 3;
+  localparam int BLOCK_PAR = 0;
+  localparam int BLOCK_DIGEST = 1;
+  localparam int BLOCK_STATS = 2;
+
+  localparam logic [11:0] PAR_BASE = REG_PAR_STATUS;
+  localparam logic [11:0] PAR_LIMIT = 12'h0a0;
+
+  rpe_reg_if block_regs[BLOCKS] ();
+
+  function automatic logic [BLOCKS-1:0] block_of(logic [WORD_ADDR_W-1:0] word);
+    logic [11:0] word_address;
+    word_address = {word, 2'b00};
+    block_of = '0;
+    block_of[BLOCK_PAR] = (word_address >= PAR_BASE) && (word_address < PAR_LIMIT);
+    block_of[BLOCK_DIGEST] = (word_address >= REG_DIGEST_BASE) && (word_address < REG_DIGEST_LIMIT);
+    block_of[BLOCK_STATS] = (word_address >= REG_STATS_BASE) && (word_address < REG_STATS_LIMIT);
+  endfunction
+
+  logic [BLOCKS-1:0] wr_block;
+  logic [BLOCKS-1:0] rd_block;
+  logic [BLOCKS-1:0] block_wr_error;
+  logic [BLOCKS-1:0] block_rd_error;
+  logic [BLOCKS-1:0][31:0] block_rd_data;
+
+  assign wr_block = block_of(wr_addr[11:2]);
+  assign rd_block = block_of(rd_addr[11:2]);
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_block
+    assign block_regs[b].wr_en = wr_fire && wr_block[b];
+    assign block_regs[b].wr_word = wr_addr[11:2];
+    assign block_regs[b].wr_data = wr_data;
+    assign block_regs[b].rd_en = s_axil_arvalid && s_axil_arready && rd_block[b];
+    assign block_regs[b].rd_word = rd_addr[11:2];
+    assign block_wr_error[b] = block_regs[b].wr_error;
+    assign block_rd_error[b] = block_regs[b].rd_error;
+    assign block_rd_data[b] = block_regs[b].rd_data;
+  end
+
   // write decode
   logic [WORD_ADDR_W-1:0] wr_word;
   logic                   wr_data_reg;
@@ -127,11 +169,8 @@ module rpe_cfg
   assign wr_data_reg = (wr_word[WORD_ADDR_W-1:4] == WORD_TBL_DATA_BASE);
   assign wr_known    = wr_data_reg
                     || (wr_word == WORD_COMMIT)
-                    || (wr_word == WORD_TBL_CMD)
-                    || (wr_word == WORD_PAR_STATUS)
-                    || (wr_word == WORD_IRQ_ENABLE);
+                    || (wr_word == WORD_TBL_CMD);
 
-  assign digest_busy = 1'b0;
   assign busy = drain_busy || digest_busy;
   assign cmd_fire = wr_fire && (wr_word == WORD_TBL_CMD);
   assign commit = wr_fire && (wr_word == WORD_COMMIT) && wr_data[0] && !busy;
@@ -139,6 +178,11 @@ module rpe_cfg
   always_comb begin
     wr_done  = wr_fire;
     wr_error = !wr_known;
+    for (int b = 0; b < BLOCKS; b++) begin
+      if (wr_block[b]) begin
+        wr_error = block_wr_error[b];
+      end
+    end
     if (wr_word == WORD_COMMIT) begin
       wr_error = wr_data[0] && busy;
     end else if (wr_word == WORD_TBL_CMD) begin
@@ -161,6 +205,10 @@ module rpe_cfg
       .data_value (wr_data),
       .active     (active),
       .busy       (busy),
+      .read_share (digest_busy),
+      .share_stage(digest_rd_stage),
+      .share_index(digest_rd_index),
+      .cmd_store  (cmd_store),
       .cmd_done   (cmd_done),
       .cmd_error  (cmd_error),
       .cmd_busy   (cmd_busy),
@@ -184,40 +232,44 @@ module rpe_cfg
       .inflight    (inflight)
   );
 
-  // parity error latch, its event inputs are tied low
-  logic       par_event;
-  logic [3:0] par_event_table;
-  logic [3:0] par_event_stage;
-  logic [4:0] par_event_index;
+  // an accepted command other than a read, or a commit, changes the idle image
+  assign image_change = commit || cmd_store;
 
-  assign par_event       = 1'b0;
-  assign par_event_table = '0;
-  assign par_event_stage = '0;
-  assign par_event_index = '0;
+  rpe_par_capture u_par_capture (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .advance (advance),
+      .report_0(report_0),
+      .report_1(report_1),
+      .regs    (block_regs[BLOCK_PAR]),
+      .irq     (irq)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      par_sticky <= 1'b0;
-      par_table  <= '0;
-      par_stage  <= '0;
-      par_index  <= '0;
-      irq_enable <= 1'b0;
-    end else begin
-      if (par_event && !par_sticky) begin
-        par_sticky <= 1'b1;
-        par_table  <= par_event_table;
-        par_stage  <= par_event_stage;
-        par_index  <= par_event_index;
-      end else if (wr_fire && (wr_word == WORD_PAR_STATUS) && wr_data[0]) begin
-        par_sticky <= 1'b0;
-      end
-      if (wr_fire && (wr_word == WORD_IRQ_ENABLE)) begin
-        irq_enable <= wr_data[0];
-      end
-    end
-  end
+  rpe_digest u_digest (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs        (block_regs[BLOCK_DIGEST]),
+      .idle_epoch  (!active),
+      .image_change(image_change),
+      .busy        (digest_busy),
+      .rd_stage    (digest_rd_stage),
+      .rd_index    (digest_rd_index),
+      .rd_store    (tbl.rd_store),
+      .root        (prof.root),
+      .flag        (prof.flag),
+      .tlv         (prof.tlv)
+  );
 
-  assign irq = par_sticky && irq_enable;
+  rpe_stats u_stats (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .advance (advance),
+      .report_0(report_0),
+      .report_1(report_1),
+      .admit   (epoch.admit),
+      .tx_start(tx_start),
+      .regs    (block_regs[BLOCK_STATS])
+  );
 
   // read mux
   logic [WORD_ADDR_W-1:0] rd_word;
@@ -227,7 +279,14 @@ module rpe_cfg
   always_comb begin
     rd_data  = '0;
     rd_error = 1'b0;
-    if (rd_word[WORD_ADDR_W-1:4] == WORD_TBL_DATA_BASE) begin
+    if (|rd_block) begin
+      for (int b = 0; b < BLOCKS; b++) begin
+        if (rd_block[b]) begin
+          rd_data  = block_rd_data[b];
+          rd_error = block_rd_error[b];
+        end
+      end
+    end else if (rd_word[WORD_ADDR_W-1:4] == WORD_TBL_DATA_BASE) begin
       rd_data = staging[rd_word[3:0]];
     end else begin
       unique case (rd_word)
@@ -237,8 +296,6 @@ module rpe_cfg
         WORD_COMMIT: rd_data = '0;
         WORD_TBL_CMD: rd_data = '0;
         WORD_TBL_TAG: rd_data = {27'd0, tag.parity, tag.member_check, tag.member};
-        WORD_PAR_STATUS: rd_data = {11'd0, par_index, 4'd0, par_stage, par_table, 3'd0, par_sticky};
-        WORD_IRQ_ENABLE: rd_data = {31'd0, irq_enable};
         WORD_RX_DROPPED: rd_data = rx_dropped;
         WORD_RX_TRUNC: rd_data = rx_truncated;
         WORD_RX_STRAY: rd_data = rx_stray;

@@ -8,7 +8,8 @@ module rpe_lane
     rpe_head_if.sink       head,
     rpe_match_if.lane      match,
     rpe_prof_if.lane       prof,
-    rpe_lane_out_if.source out
+    rpe_lane_out_if.source out,
+    rpe_report_if.lane     report
 );
 
   localparam int EXTRACT_LAT = 3;
@@ -133,5 +134,12 @@ module rpe_lane
       .area_select(area_select),
       .out        (out.out)
   );
+
+  // walk report beside the lane output
+  always_comb begin
+    report.report        = '0;
+    report.report.valid  = out.out.valid;
+    report.report.status = out.out.status;
+  end
 
 endmodule

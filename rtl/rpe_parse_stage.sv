@@ -358,6 +358,7 @@ module rpe_parse_stage
       region_c3.offset  = region_offset_2;
       region_c3.length  = region_len_c3;
       region_c3.node_id = slot_2.desc.node_id;
+      region_c3.cursor  = slot_2.cursor;
       region_c3.depth   = depth_next_2;
     end
   end
@@ -368,8 +369,10 @@ module rpe_parse_stage
   always_comb begin
     slot_c3 = slot_2;
     if (process_2) begin
-      slot_c3.records[STAGE] = records_c3;
-      slot_c3.regions[STAGE] = region_c3;
+      slot_c3.records[STAGE]    = records_c3;
+      slot_c3.regions[STAGE]    = region_c3;
+      slot_c3.node_valid[STAGE] = 1'b1;
+      slot_c3.node_trail[STAGE] = slot_2.desc.node_id;
       if (passed_c3) begin
         slot_c3.hdr_count = slot_2.hdr_count + 1'b1;
         slot_c3.depth     = depth_next_2;

@@ -23,6 +23,7 @@ package rpe_pkg;
   localparam int ENTRIES = 32;
   localparam int ENTRY_IDX_W = 5;
   localparam int NODE_W = 6;
+  localparam int NODES = 1 << NODE_W;
   localparam int KEY_W = 32;
   localparam int RULES = 4;
   localparam int COUNTERS = 4;
@@ -60,6 +61,8 @@ package rpe_pkg;
   localparam int LAT_STAGE = 3;
   localparam int LAT_WALK = STAGES * LAT_STAGE;
   localparam int LAT_TLV = 8;
+  localparam int LAT_TLV_ENGINE = 6;
+  localparam int LAT_TLV_EXTRACT = LAT_TLV - LAT_TLV_ENGINE;
   localparam int LAT_ASSEMBLE = 3;
   localparam int LAT_LANE = LAT_WALK + LAT_TLV + LAT_ASSEMBLE;
   localparam int LAT_EGRESS = 2;
@@ -278,6 +281,7 @@ package rpe_pkg;
     logic                 epoch;
     logic                 root_hit;
     logic                 root_parity_err;
+    logic [ROOT_IDX_W-1:0] root_par_index;
     root_entry_t          root;
   } head_t;
 
@@ -298,8 +302,24 @@ package rpe_pkg;
     logic [7:0]            offset;
     logic [8:0]            length;
     logic [NODE_W-1:0]     node_id;
+    logic [CURSOR_W-1:0]   cursor;
     logic [DEPTH_W-1:0]    depth;
   } region_t;
+
+  // outcome of one TLV engine, records in region order
+  typedef struct packed {
+    logic                          valid;
+    exc_e                          exc;
+    record_t [TLV_RECORDS-1:0]     records;
+  } tlv_result_t;
+
+  // first parity or membership-copy error met by a walk
+  typedef struct packed {
+    logic                   valid;
+    table_e                 table_id;
+    logic [STAGE_W-1:0]     stage;
+    logic [ENTRY_IDX_W-1:0] index;
+  } par_report_t;
 
   // walk state carried from stage to stage
   typedef struct packed {
@@ -329,6 +349,9 @@ package rpe_pkg;
     logic [COUNTERS-1:0][COUNTER_W-1:0] count_limit;
     record_t [STAGES-1:0][RULES-1:0]    records;
     region_t [STAGES-1:0]               regions;
+    logic [STAGES-1:0]                  node_valid;
+    logic [STAGES-1:0][NODE_W-1:0]      node_trail;
+    par_report_t                        par;
   } slot_t;
 
   // status word beside every start segment
@@ -367,6 +390,15 @@ package rpe_pkg;
     status_t         status;
   } lane_out_t;
 
+  // finished walk, for statistics and parity capture
+  typedef struct packed {
+    logic                          valid;
+    status_t                       status;
+    logic [STAGES-1:0]             node_valid;
+    logic [STAGES-1:0][NODE_W-1:0] node_trail;
+    par_report_t                   par;
+  } walk_report_t;
+
   // match lookup, one per stage and lane
   typedef struct packed {
     logic                   valid;
@@ -397,6 +429,22 @@ package rpe_pkg;
   localparam logic [11:0] REG_RX_DROPPED = 12'h0a0;
   localparam logic [11:0] REG_RX_TRUNCATED = 12'h0a4;
   localparam logic [11:0] REG_RX_STRAY = 12'h0a8;
+  localparam logic [11:0] REG_PAR_COUNT = 12'h088;
+  localparam logic [11:0] REG_DIGEST_CTRL = 12'h0c0;
+  localparam logic [11:0] REG_DIGEST_STATUS = 12'h0c4;
+  localparam logic [11:0] REG_DIGEST0 = 12'h0e0;
+  localparam logic [11:0] REG_STATS_CTRL = 12'h400;
+  localparam logic [11:0] REG_STATS_PKT_IN = 12'h480;
+  localparam logic [11:0] REG_STATS_PKT_OUT = 12'h488;
+  localparam logic [11:0] REG_STATS_EXC = 12'h500;
+  localparam logic [11:0] REG_STATS_NODE = 12'h600;
+
+  // register blocks behind the configuration port, by word address
+  localparam int REG_WORD_W = 10;
+  localparam logic [11:0] REG_DIGEST_BASE = 12'h0c0;
+  localparam logic [11:0] REG_DIGEST_LIMIT = 12'h100;
+  localparam logic [11:0] REG_STATS_BASE = 12'h400;
+  localparam logic [11:0] REG_STATS_LIMIT = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 

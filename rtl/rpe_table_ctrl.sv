@@ -15,6 +15,10 @@ module rpe_table_ctrl
     input  logic       [             31:0]       data_value,
     input  logic                                 active,
     input  logic                                 busy,
+    input  logic                                 read_share,
+    input  logic       [          STAGE_W-1:0]   share_stage,
+    input  logic       [      ENTRY_IDX_W-1:0]   share_index,
+    output logic                                 cmd_store,
     output logic                                 cmd_done,
     output logic                                 cmd_error,
     output logic                                 cmd_busy,
@@ -66,7 +70,9 @@ module rpe_table_ctrl
     endcase
   end
 
-  assign accept = code_ok && table_ok && index_ok && !(busy && (field_code != CMD_READ));
+  // the digest owns the read port while it runs, so even a read is refused
+  assign accept = code_ok && table_ok && index_ok && !(busy && (field_code != CMD_READ)) &&
+      !read_share;
 
   // stage 1 holds the command, stage 2 the entry it read
   logic                         decode_q;
@@ -113,8 +119,8 @@ module rpe_table_ctrl
   logic        [    STAGING_W-1:0] staging_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign tbl.rd_stage = stage_q;
-  assign tbl.rd_index = index_q;
+  assign tbl.rd_stage = read_share ? share_stage : stage_q;
+  assign tbl.rd_index = read_share ? share_index : index_q;
   assign staging_flat = staging;
 
   always_comb begin
@@ -183,6 +189,7 @@ module rpe_table_ctrl
     endcase
   end
 
+  assign cmd_store          = store;
   assign cmd_done           = (cmd_fire && !accept) || execute_q;
   assign cmd_error          = (cmd_fire && !accept) || (execute_q && refused);
 

@@ -70,6 +70,8 @@ module rpe_top
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
+  rpe_report_if report_if_0 ();
+  rpe_report_if report_if_1 ();
 
   rpe_ingress #(
       .SKID_DEPTH(SKID_DEPTH),
@@ -104,7 +106,8 @@ module rpe_top
       .head   (head_if_0.sink),
       .match  (match_if_0.lane),
       .prof   (prof_if.lane),
-      .out    (lane_out_0.source)
+      .out    (lane_out_0.source),
+      .report (report_if_0.lane)
   );
 
   rpe_lane u_lane_1 (
@@ -114,7 +117,8 @@ module rpe_top
       .head   (head_if_1.sink),
       .match  (match_if_1.lane),
       .prof   (prof_if.lane),
-      .out    (lane_out_1.source)
+      .out    (lane_out_1.source),
+      .report (report_if_1.lane)
   );
 
   rpe_match_bank u_match_bank (
@@ -151,6 +155,11 @@ module rpe_top
       .m_axis_tstatus(m_axis_tstatus)
   );
 
+  // start segments accepted by the receiver
+  logic [SEGMENTS-1:0] tx_start;
+
+  assign tx_start = (m_axis_tvalid && m_axis_tready) ? m_axis_tsop : '0;
+
   rpe_cfg #(
       .SKID_DEPTH(SKID_DEPTH)
   ) u_cfg (
@@ -177,6 +186,10 @@ module rpe_top
       .tbl           (tbl_if.cfg),
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
+      .advance       (advance),
+      .report_0      (report_if_0.sink),
+      .report_1      (report_if_1.sink),
+      .tx_start      (tx_start),
       .rx_dropped    (rx_dropped),
       .rx_truncated  (rx_truncated),
       .rx_stray      (rx_stray)
