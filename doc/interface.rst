@@ -808,11 +808,23 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``RX_STRAY``
      - RO
      - beats dropped because no segment belonged to a packet
+   * - 0x0c0
+     - ``DIGEST_CTRL``
+     - WO
+     - writing 1 in bit 0 starts a digest of the idle epoch
+   * - 0x0c4
+     - ``DIGEST_STATUS``
+     - RO
+     - 0 busy, 1 valid
+   * - 0x0e0 to 0x0fc
+     - ``DIGEST0`` to ``DIGEST7``
+     - RO
+     - hash words H0 to H7 of the last digest, zero while valid is clear
 
 The three receive counters are 32 bits, wrap, and clear on reset. A read
 of an unmapped address returns zero with ``SLVERR``, and a write to an
 unmapped or read-only address is ignored with ``SLVERR``. Reads of
-``COMMIT`` and ``TBL_CMD`` return zero with ``OKAY``.
+``COMMIT``, ``TBL_CMD`` and ``DIGEST_CTRL`` return zero with ``OKAY``.
 
 The port takes one read and one write at a time. The address and data of a
 write may arrive in either order or together, and the write takes effect in
@@ -854,8 +866,8 @@ An entry changes in one cycle, so a walk sees it whole. ``WRITE`` and
 ``WRITE_BAD`` leave the staging registers unchanged. A command responds
 with ``SLVERR`` and changes nothing when its code, table, stage or index is
 out of range, when it is ``WRITE`` or ``WRITE_BAD`` on an entry that is a
-member of the active epoch, or when it is any command but ``READ`` while the
-drain or the digest is busy. The parity bit is the XOR of every bit of the
+member of the active epoch, when it is any command but ``READ`` while the
+drain is busy, or when it is any command at all while the digest is busy. The parity bit is the XOR of every bit of the
 entry's image.
 
 Epochs and commit
@@ -890,6 +902,53 @@ names. An error ends the walk with ``PARITY`` and the parity status flag,
 latches the first failing table, stage and index in ``PAR_STATUS``, and
 raises ``irq`` while ``IRQ_ENABLE`` is set.
 
+Digest
+------
+
+The block hashes the idle epoch's table image with SHA-256 (FIPS 180-4),
+so that the driver can compare the result with the hash of the tables it
+meant to load before it commits. Writing 1 in bit 0 of ``DIGEST_CTRL``
+starts a digest. The digest reads every entry in table order, which is
+match stage 0 to 11 (each with index 0 to 31), then root 0 to 7, flag
+profile 0 to 7 and TLV profile 0 to 3. Every entry whose ``member`` bit of
+the idle epoch is set adds to the message a 4-byte header followed by its
+image, and every other entry adds nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - part
+     - bytes
+   * - header
+     - table code, stage (0 for tables other than match), index, 0
+   * - image
+     - the entry image as 32-bit words (12 for match, 12 for root, 10 for a
+       flag profile, 16 for a TLV profile), each word least significant
+       byte first, which are exactly the ``TBL_DATA`` words a driver writes
+
+Neither ``member_check`` nor the parity bit is hashed. The message is padded
+as FIPS 180-4 section 5.1.1 describes, so an empty image gives the hash of
+the empty message. ``DIGEST0`` holds H0, whose bits 31:24 are the first byte
+of the hash, and ``DIGEST7`` holds H7.
+
+``DIGEST_STATUS`` bit 0 (busy) and ``EPOCH`` bit 2 are set from the cycle
+after the start write until the hash is ready. A round takes one cycle and
+a 64-byte block 66 cycles, and the scan of the 404 entries overlaps the
+hashing, so a digest of n message words takes about
+66 × ceil((n + 3) / 16) cycles, and never less than the scan. Bit 1
+(valid) is set when the hash is ready. It is cleared by a start, by every
+accepted table command other than ``READ``, by a commit and by reset, and
+``DIGEST0`` to ``DIGEST7`` read zero while it is clear.
+
+While the digest runs, the image must not change and the digest owns the
+table read port. A commit, every table command including ``READ``, and
+another start therefore respond with ``SLVERR`` and have no effect. A start
+while the drain is busy also responds with ``SLVERR`` and has no effect. A
+write to ``DIGEST_CTRL`` with bit 0 clear has no effect and responds with
+``OKAY``. A reset in mid-digest ends it, and busy and valid then read 0. The
+digest never stalls a lane.
+
 Reset
 =====
 
@@ -919,6 +978,16 @@ Requests that meet
      - cannot meet, because the port takes one write at a time
    * - a commit during the digest
      - ``SLVERR``, the commit has no effect
+   * - a table command, ``READ`` included, during the digest
+     - ``SLVERR``, the command has no effect
+   * - a digest start during the digest or during the drain
+     - ``SLVERR``, the start has no effect and a running digest goes on
+   * - a read of the digest registers accepted in the last cycle of a
+       digest
+     - the read returns the state before the end (busy set, valid clear and
+       a zero hash word)
+   * - a reset during the digest
+     - the digest ends, busy and valid read 0
    * - a commit effective in cycle c and an admission in cycle c+3 or c+4
      - c+3 is stamped with the old epoch, c+4 with the new one
    * - two packets in one start beat and a commit

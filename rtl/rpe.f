@@ -1,4 +1,5 @@
 rtl/rpe_pkg.sv
+rtl/rpe_sha256_pkg.sv
 rtl/rpe_beat_if.sv
 rtl/rpe_epoch_if.sv
 rtl/rpe_head_if.sv
@@ -11,6 +12,9 @@ rtl/rpe_tbl_if.sv
 rtl/rpe_axil_slave.sv
 rtl/rpe_cfg.sv
 rtl/rpe_delay_line.sv
+rtl/rpe_digest_image.sv
+rtl/rpe_sha256_core.sv
+rtl/rpe_sha256_pad.sv
 rtl/rpe_digest.sv
 rtl/rpe_egress.sv
 rtl/rpe_epoch_ctrl.sv

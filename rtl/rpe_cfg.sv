@@ -251,6 +251,7 @@ module rpe_cfg
       .regs        (block_regs[BLOCK_DIGEST]),
       .idle_epoch  (!active),
       .image_change(image_change),
+      .drain_busy  (drain_busy),
       .busy        (digest_busy),
       .rd_stage    (digest_rd_stage),
       .rd_index    (digest_rd_index),

@@ -23,6 +23,7 @@ module rpe_cfg_checker
 
     input logic                                active,
     input logic                                drain_busy,
+    input logic                                digest_busy,
     input logic                                cmd_busy,
     input logic [SEGMENTS-1:0]                 admit,
     input logic                                admit_epoch,
@@ -94,7 +95,7 @@ module rpe_cfg_checker
   logic [EPOCHS-1:0][           1:0] departs;
 
   assign commit_write = write_effect && (write_word == WORD_COMMIT) && write_commit;
-  assign commit_taken = commit_write && !drain;
+  assign commit_taken = commit_write && !drain && !digest_busy;
 
   // busy from c+1 until the old epoch is empty, at c+4 or later
   assign drain = drain_q && !((taken_delay == '0) && (count[!register_epoch] == '0));
@@ -109,7 +110,7 @@ module rpe_cfg_checker
       drain_q          <= 1'b0;
     end else begin
       commit_write_q   <= commit_write;
-      commit_refused_q <= commit_write && drain;
+      commit_refused_q <= commit_write && (drain || digest_busy);
       taken_delay      <= {taken_delay[1:0], commit_taken};
       register_epoch   <= register_epoch ^ commit_taken;
       stamp_epoch      <= stamp_epoch ^ taken_delay[2];
@@ -285,6 +286,7 @@ bind rpe_cfg rpe_cfg_checker u_cfg_checker (
     .rresp       (s_axil_rresp),
     .active      (active),
     .drain_busy  (drain_busy),
+    .digest_busy (digest_busy),
     .cmd_busy    (cmd_busy),
     .admit       (epoch.admit),
     .admit_epoch (epoch.admit_epoch),

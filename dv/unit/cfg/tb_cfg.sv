@@ -76,6 +76,11 @@ module tb_cfg;
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
+  rpe_report_if report_if_0 ();
+  rpe_report_if report_if_1 ();
+
+  assign report_if_0.report = '0;
+  assign report_if_1.report = '0;
 
   rpe_cfg u_dut (
       .clk           (clk),
@@ -101,6 +106,10 @@ module tb_cfg;
       .tbl           (tbl_if.cfg),
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
+      .advance       (1'b1),
+      .report_0      (report_if_0.sink),
+      .report_1      (report_if_1.sink),
+      .tx_start      (2'b00),
       .rx_dropped    (RX_DROPPED_VALUE),
       .rx_truncated  (RX_TRUNCATED_VALUE),
       .rx_stray      (RX_STRAY_VALUE)

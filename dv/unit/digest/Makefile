@@ -1,0 +1,18 @@
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/digest
+VERILATOR_JOBS ?= 2
+
+.PHONY: run clean
+
+run:
+	mkdir -p $(BUILD)
+	cd $(ROOT) && python3 dv/unit/digest/digest_vectors.py --out $(BUILD)/vectors
+	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) -Wno-fatal \
+	  --x-assign unique --x-initial unique --top-module tb_digest \
+	  -Mdir $(BUILD)/obj -f dv/unit/digest/files.f dv/unit/digest/tb_digest.sv \
+	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
+	cd $(ROOT) && $(BUILD)/obj/Vtb_digest +vectors=$(BUILD)/vectors \
+	  +verilator+rand+reset+2 +verilator+seed+1
+
+clean:
+	rm -rf $(BUILD)

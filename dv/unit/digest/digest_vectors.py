@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+"""Expected SHA-256 results for tb_digest, from hashlib.
+
+Writes three files into --out:
+  blocks.txt  one padded block per line, 16 words, then the 8 hash words
+  messages.txt  word count, message words (big-endian), then the 8 hash words
+  image.txt  register steps for the table image test, with the hash of the
+             idle epoch's image (table, stage, index, 0, then the image words
+             least significant byte first) after every digest step
+"""
+
+import argparse
+import hashlib
+import pathlib
+import random
+import struct
+
+SEED = 20262
+
+# FIPS 180-4 examples (the published digests check hashlib itself)
+ABC_DIGEST = "ba7816bf8f01cfea414140de5dae2223b00361a396177a9cb410ff61f20015ad"
+TWO_BLOCK = b"abcdbcdecdefdefgefghfghighijhijkijkljklmklmnlmnomnopnopq"
+TWO_BLOCK_DIGEST = "248d6a61d20638b8e5c026930c3e6039a33ce45964ff2167f6ecedd419db06c1"
+EMPTY_DIGEST = "e3b0c44298fc1c149afbf4c8996fb92427ae41e4649b934ca495991b7852b855"
+
+TABLES = [
+    # code, stages, entries, image bits
+    (0, 12, 32, 384),
+    (1, 1, 8, 362),
+    (2, 1, 8, 310),
+    (3, 1, 4, 490),
+]
+
+
+def hash_words(data):
+    return struct.unpack(">8I", hashlib.sha256(data).digest())
+
+
+def words_line(words):
+    return " ".join(f"{w:08x}" for w in words)
+
+
+def padded_block(message):
+    assert len(message) <= 55
+    data = message + b"\x80" + bytes(55 - len(message)) + struct.pack(">Q", 8 * len(message))
+    return struct.unpack(">16I", data)
+
+
+def message_vectors(rng):
+    lengths = [0, 14, 1, 13, 14, 15, 16, 17, 29, 30, 31, 32, 33, 300]
+    lengths += [rng.randrange(0, 48) for _ in range(20)]
+    lines = []
+    for position, count in enumerate(lengths):
+        if position == 1:
+            data = TWO_BLOCK
+        else:
+            data = bytes(rng.randrange(256) for _ in range(4 * count))
+        words = struct.unpack(f">{count}I", data)
+        lines.append(" ".join([str(count), *(f"{w:08x}" for w in words + hash_words(data))]))
+    return lines
+
+
+class Image:
+    """Table entries, membership and the staging image, as the driver sees them."""
+
+    def __init__(self):
+        self.active = 0
+        self.staging = 0
+        self.image = {}
+        self.member = {}
+
+    def idle(self):
+        return 1 - self.active
+
+    def write(self, table, stage, index):
+        key = (table, stage, index)
+        assert not (self.member.get(key, 0) >> self.active) & 1
+        bits = TABLES[table][3]
+        self.image[key] = self.staging & ((1 << bits) - 1)
+
+    def set_idle(self, key, value):
+        member = self.member.get(key, 0) & ~(1 << self.idle())
+        self.member[key] = member | (value << self.idle())
+
+    def message(self):
+        data = bytearray()
+        for table, stages, entries, bits in TABLES:
+            for stage in range(stages):
+                for index in range(entries):
+                    key = (table, stage, index)
+                    if not (self.member.get(key, 0) >> self.idle()) & 1:
+                        continue
+                    data += bytes([table, stage, index, 0])
+                    value = self.image.get(key, 0)
+                    for word in range((bits + 31) // 32):
+                        data += struct.pack("<I", (value >> (32 * word)) & 0xFFFFFFFF)
+        return bytes(data)
+
+
+def all_keys():
+    return [(t, s, i) for t, stages, entries, _ in TABLES for s in range(stages) for i in range(entries)]
+
+
+def image_steps(rng):
+    model = Image()
+    steps = []
+
+    def stage_all():
+        model.staging = rng.getrandbits(512)
+        for word in range(16):
+            steps.append(f"T {word} {(model.staging >> (32 * word)) & 0xFFFFFFFF:08x}")
+
+    def stage_word(word):
+        value = rng.getrandbits(32)
+        model.staging &= ~(0xFFFFFFFF << (32 * word))
+        model.staging |= value << (32 * word)
+        steps.append(f"T {word} {value:08x}")
+
+    def write(key):
+        model.write(*key)
+        steps.append(f"W {key[0]} {key[1]} {key[2]}")
+
+    def set_idle(key, value):
+        model.set_idle(key, value)
+        steps.append(f"{'S' if value else 'C'} {key[0]} {key[1]} {key[2]}")
+
+    def digest(poke):
+        message = model.message()
+        steps.append(f"D {poke} {len(message) // 4} {words_line(hash_words(message))}")
+
+    # empty image after reset
+    digest(0)
+
+    # a few entries of every table, one written but left out of the epoch
+    picks = [(0, 0, 0), (0, 0, 31), (0, 5, 7), (0, 11, 31), (1, 0, 0), (1, 0, 7), (2, 0, 3),
+             (3, 0, 0), (3, 0, 3)]
+    for key in picks:
+        stage_all()
+        write(key)
+        set_idle(key, 1)
+    stage_all()
+    write((0, 6, 6))
+    digest(1)
+
+    # membership toggled, a rewrite, and a READ-free refresh
+    set_idle((0, 5, 7), 0)
+    stage_word(3)
+    write((1, 0, 7))
+    digest(0)
+
+    # the other epoch after a commit: old members are active, a shared entry and new ones are idle
+    steps.append("K")
+    model.active ^= 1
+    set_idle((0, 0, 31), 1)
+    for key in [(0, 2, 9), (2, 0, 7), (3, 0, 1)]:
+        stage_all()
+        write(key)
+        set_idle(key, 1)
+    digest(0)
+
+    # every entry a member, the longest message
+    for key in all_keys():
+        if (model.member.get(key, 0) >> model.active) & 1:
+            set_idle(key, 1)
+            continue
+        stage_word(rng.randrange(16))
+        write(key)
+        set_idle(key, 1)
+    digest(0)
+    return steps
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    assert hashlib.sha256(b"abc").hexdigest() == ABC_DIGEST
+    assert hashlib.sha256(TWO_BLOCK).hexdigest() == TWO_BLOCK_DIGEST
+    assert hashlib.sha256(b"").hexdigest() == EMPTY_DIGEST
+
+    rng = random.Random(SEED)
+    blocks = [padded_block(b"abc"), padded_block(b""), padded_block(TWO_BLOCK[:52])]
+    messages = [b"abc", b"", TWO_BLOCK[:52]]
+    (out / "blocks.txt").write_text(
+        "".join(f"{words_line(b)} {words_line(hash_words(m))}\n" for b, m in zip(blocks, messages)))
+    (out / "messages.txt").write_text("".join(line + "\n" for line in message_vectors(rng)))
+    (out / "image.txt").write_text("".join(line + "\n" for line in image_steps(rng)) + "E\n")
+
+
+if __name__ == "__main__":
+    main()
