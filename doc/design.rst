@@ -107,3 +107,108 @@ A beat on ``beat_if`` reaches ``m_axis`` 51 unstalled cycles later,
 through the payload delay line and the output register. It is one write and one read per unstalled cycle into SRAM
 (``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops beside
 it.
+
+TLV engine
+==========
+
+``rpe_tlv`` parses one TLV region in ``LAT_TLV_ENGINE`` (6) unstalled
+cycles, with one register stage per cycle, and can take a new region in
+every unstalled cycle. Its size is set by ``REGION_BYTES`` (64, and 16 for the
+formal proofs). Only the valid bits are reset. The outputs are forced to
+zero while ``result.valid`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - port
+     - direction
+     - contents
+   * - ``window``
+     - in
+     - the packet's 256-byte head window
+   * - ``region``
+     - in
+     - ``region_t``, parsed when ``valid`` is set. ``length`` must be 1 to
+       ``REGION_BYTES``.
+   * - ``prof``
+     - in
+     - ``tlv_prof_t`` contents of the region's profile
+   * - ``result``
+     - out
+     - ``tlv_result_t``: ``valid``, ``exc`` (``NONE``, ``TLV_LENGTH`` or
+       ``TLV_LIMIT``) and 16 records in region order
+   * - ``starts``
+     - out
+     - bit p is set when a TLV starts at region byte p, up to and
+       including the end-of-list byte or the failing TLV
+
+The inputs are taken in an unstalled cycle and ``result`` and ``starts``
+appear together 6 unstalled cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - work
+   * - 1
+     - fetch of ``REGION_BYTES`` bytes at ``region.offset`` through
+       ``rpe_hdr_view`` (bytes past the window read as zero), region end,
+       header size, minimum length and limit
+   * - 2
+     - position table: one ``rpe_tlv_position`` per byte position gives
+       the next start, the length error and the record the TLV would make
+   * - 3
+     - doubling steps over 1 and 2 TLVs
+   * - 4
+     - doubling steps over 4 and 8 TLVs
+   * - 5
+     - doubling steps over 16 and 32 TLVs
+   * - 6
+     - ranks, limit, exception and records in region order
+       (``rpe_tlv_collect``)
+
+Position table
+--------------
+
+Every byte position p of the region is treated as if a TLV started there.
+Its next position is p + 1 for the pad type and p + L for any other TLV
+that passes the length checks, where L is the exact product
+``(byte[p + len_off] & len_mask) * len_mult`` plus ``len_add``. The
+end-of-list type, a TLV with a length error and any next position at or
+past the region end all point to the terminal position ``REGION_BYTES``,
+which points to itself. Every pointer therefore moves strictly forward.
+The record carries the lowest-indexed enabled type entry that equals
+``byte[p + type_off] & type_mask``, with its source at window offset
+``region.offset`` + p + ``src_off``.
+
+Pointer doubling
+----------------
+
+The engine keeps a jump table J and the set R of positions reached so
+far, starting with J as the position table and R as position 0. A step
+adds J(R) to R and replaces J by J composed with itself. After six steps
+R holds every position reachable in up to 63 jumps, which covers a
+region of 64 one-byte pads. R is then the set of TLV starts a serial walk
+visits up to the end-of-list byte or the first failing TLV, before the
+limit is applied. A step reads a table of ``REGION_BYTES`` + 1 pointers
+once per position and decodes every pointer, merging the decoded targets
+with a tree of ORs. The limit is at most 16, so only the first 17 starts
+can reach the outputs and the last step never changes them. It is kept so
+that R is the complete set.
+
+Ranks, limit and records
+------------------------
+
+The rank of a reached position is the number of reached positions below
+it, computed as a log-depth prefix count. A start is reported when its
+rank is at most the limit (``count_limit``, where 0 and values above 16
+mean 16). A reached position whose rank equals the limit gives
+``TLV_LIMIT``. Otherwise a reached position with a length error gives
+``TLV_LENGTH``. A failing TLV points to the terminal, so it is always the
+last reached position and at most one exception can occur. When both
+apply to the same TLV, the limit wins, as in a serial walk that counts a
+TLV before it reads its length. Record r is the record of the reached
+position of rank r, when that TLV matches a type entry and r is below the
+limit.

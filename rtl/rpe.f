@@ -36,6 +36,8 @@ rtl/rpe_skid_fifo.sv
 rtl/rpe_stats.sv
 rtl/rpe_status_build.sv
 rtl/rpe_table_ctrl.sv
+rtl/rpe_tlv_collect.sv
+rtl/rpe_tlv_position.sv
 rtl/rpe_tlv.sv
 rtl/rpe_xmatch.sv
 rtl/rpe_top.sv

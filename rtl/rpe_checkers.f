@@ -3,4 +3,5 @@ rtl/rpe_egress_checker.sv
 rtl/rpe_ingress_checker.sv
 rtl/rpe_lane_checker.sv
 rtl/rpe_parse_stage_checker.sv
+rtl/rpe_tlv_checker.sv
 rtl/rpe_xmatch_checker.sv
