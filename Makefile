@@ -22,7 +22,7 @@ SIM_SEED ?= 1
 TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tcp_options bounds runt exceptions commit random throughput linerate \
 	hold reset commit_offsets drain overflow \
-	parity
+	parity parity_capture digest stats
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
@@ -217,7 +217,7 @@ STIM_OF_commit_offsets := commit
 STIM_OF_drain := commit
 STIM_OF_overflow := random
 
-TB_RUN := env TB_BUILD=$(abspath $(BUILD)/top) STIM_DIR=$(abspath $(BUILD)/tests) sh dv/tb/run_top.sh
+TB_RUN := env TB_BUILD=$(abspath $(BUILD)/top) STIM_DIR=$(abspath $(BUILD)/tests) VERILATOR_JOBS=$(VERILATOR_JOBS) sh dv/tb/run_top.sh
 
 $(BUILD)/top/build.stamp: FORCE
 	@mkdir -p $(BUILD)/top

@@ -22,6 +22,10 @@ The generator writes one file per top-level test, build/tests/<test>.stim, one c
 - `E <id> <out_len> <trunc> <md> <status>`: expected output of packet id: its length in bytes on the transmit port (decimal), whether its end carries m_axis_ttrunc (0/1), the 128-byte metadata block as 256 hex digits (byte 0 first) and the 320-bit status word as 80 hex digits, byte 0 (bits 7:0) first. A packet may have two E lines that differ only in the status epoch bit and in content, one per epoch; the testbench then picks the line whose epoch equals the epoch it predicts for that packet from the cycle each commit took effect (c) and the packet's admission cycle (new epoch when admitted at c+4 or later). A packet with no E line is expected to be dropped.
 - `S <decimal n>`: wait until every queued packet has been sent, then n more cycles.
 - `D`: wait until every expected packet has left the transmit port (the cycle watchdog fails the test if that takes over 200,000 cycles).
+- `N <id> <epoch> <cut> <exception> <nodes>`: the walk behind the `E` line of packet id for that epoch, as the statistics counters see it: the exception code in hexadecimal and the ids of the nodes it processed up to its stop node, comma-separated in hexadecimal (`-` for none). cut is 0 for the packet as sent, and 128 or 256 (decimal) for the same packet cut by the skid FIFO after that many bytes.
+- `U <addr> <data> <mask> <decimal n>`: AXI4-Lite read repeated until (rdata & mask) == data, at most n times, each response OKAY.
+- `I <0|1>`: checks the level of irq now.
+- `K`: waits as `D`, then 8 cycles, and checks every statistics counter as at the end of a test.
 - `Z <decimal n>`: hold rst_n low for n cycles now, in the middle of whatever traffic is running. Queued and in-flight packets are discarded and their expectations dropped (none of them may appear on the transmit port afterwards); the command after Z is issued in the first cycle after reset.
 
 Top-level testbench
@@ -46,6 +50,7 @@ RTL file lists ``rtl/rpe.f`` and ``rtl/rpe_checkers.f``. A run passes
 ``TEST <name> PASS``. A failing run exits with status 1 and names its first
 error on that line. ``+finish`` ends a passing run through ``$finish``
 instead of a direct exit, which a coverage build needs to write its data.
+A run prints its first 20 errors, or as many as ``+errors=<n>`` asks for.
 
 Receive driver
 --------------
@@ -112,6 +117,20 @@ At the end of every test the testbench waits for all expected packets, runs
 fails the run after 200,000 cycles without a handshake or a completed
 command, or after 20,000,000 cycles in all.
 
+Statistics
+----------
+
+The monitor keeps the totals that the statistics counters must hold. Every
+packet that leaves adds one to ``PKT_IN`` and ``PKT_OUT``, and the walk of
+its ``N`` line for the epoch it was matched with adds one to ``EXC`` of its
+exception and to ``NODE`` of every node id in it. A packet cut inside its
+window by a skid FIFO overflow takes the walk of its cut length. Reset
+clears the totals, and so does a write of 1 to ``STATS_CTRL``, which the
+stimulus only issues on an idle link. At the end of every test, after the
+checks above, the testbench reads ``PKT_IN``, ``PKT_OUT``, ``EXC[0]`` to
+``EXC[15]`` and ``NODE[0]`` to ``NODE[63]``, each low word and then its high
+word, and compares the 48-bit values with the totals.
+
 Rate tests
 ----------
 
@@ -125,7 +144,7 @@ nonzero ``RX_DROPPED`` or ``RX_TRUNCATED``.
 Directed tests
 --------------
 
-Three tests run a generator file first and then a timing procedure that
+Four tests run a generator file first and then a timing procedure that
 the stimulus format cannot express. Their traffic consists of copies of
 packets from that file, with their own ``E`` lines.
 
@@ -163,14 +182,25 @@ packets from that file, with their own ``E`` lines.
        of its data, and its status must show the truncated flag and its
        window length when the cut lies in its window. Every other packet
        must match its ``E`` line.
+   * - ``stats``
+     - ``stats``
+     - Four trials of back-to-back traffic with a write of 1 to
+       ``STATS_CTRL`` in cycle c while packets are in flight, with
+       ``m_axis_tready`` low in 10 percent of cycles. ``PKT_IN`` must count
+       the packets admitted after c and ``PKT_OUT`` those whose start
+       segment left after c. A packet admitted by c that left after c made
+       its walk report in a cycle the ports do not show, so each ``EXC`` and
+       ``NODE`` counter must lie between the count of the packets admitted
+       after c and that count plus the packets in flight. A clear on an idle
+       link and more traffic then precede the end-of-test check.
 
 Test plan
 =========
 
 Every test below runs in ``make test`` on a fixed seed, with the bound
 checkers compiled in and assertions on. The top-level tests compare every
-packet with the reference model and check a latency of exactly 51
-unstalled cycles.
+packet with the reference model, check a latency of exactly 51 unstalled
+cycles, and end with the statistics check.
 
 .. list-table::
    :header-rows: 1
@@ -228,6 +258,27 @@ unstalled cycles.
    * - ``random``, ``throughput``, ``linerate``
      - random graphs features with backpressure, 20,000 back-to-back
        64-byte frames, and a 64- to 9,216-byte mix at 400 Gb/s
+   * - ``stats``
+     - every counter after reset, after traffic with backpressure and MAC
+       errors, after a clear on an idle link and under traffic, and after a
+       reset, a write of 0 to ``STATS_CTRL``, and the block's ``SLVERR``
+       responses
+   * - ``digest``
+     - ``DIGEST0`` to ``DIGEST7`` against the SHA-256 of the idle epoch's
+       image (FIPS 180-4) for the empty table and for every graph, loaded
+       in turn under traffic, a one-bit change in one entry, inverted
+       parity, valid cleared by a start, a table write, a membership command
+       and a commit but not by ``READ``, a commit, table commands and a
+       second start refused during a digest, a start refused during a drain,
+       and reset in the middle of a digest followed by an access in the
+       first cycle
+   * - ``parity_capture``
+     - ``PAR_STATUS``, ``PAR_COUNT`` and ``irq`` after walks that meet an
+       entry written with ``WRITE_BAD`` in the root table, a match entry
+       that is not the hit, the hit at stages 1 and 3, a flag-field profile
+       and a TLV profile, with ``IRQ_ENABLE`` set and clear, the overflow
+       bit, a write of 0 and of 1 to ``PAR_STATUS``, and two lanes reporting
+       in one cycle
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants each one in a copy of the tree and runs the test

@@ -17,9 +17,12 @@ from scapy.all import (Dot1AD, Dot1Q, Ether, GRE, ICMP, IP, IPv6, IPv6ExtHdrDest
 from scapy.contrib.geneve import GENEVE, GeneveOptions  # noqa: E402
 from scapy.layers.vxlan import VXLAN  # noqa: E402
 
+import counters  # noqa: E402
 import cpl  # noqa: E402
+import digest  # noqa: E402
 import rpe_model  # noqa: E402
-from cpl_regs import Loader, REG_COMMIT, REG_TBL_CMD, table_command, CMD_CLEAR_IDLE, TBL_MATCH  # noqa: E402
+from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, table_command, CMD_CLEAR_IDLE, CMD_READ, CMD_WRITE,  # noqa: E402
+                      TBL_MATCH, TBL_ROOT)
 
 REG_ID = 0x000
 REG_PARAMS = 0x004
@@ -35,6 +38,8 @@ class Stim:
         self.next_id = 0
         self.rng = random.Random(seed)
         self.counts = {}
+        self.stats = counters.Stats()
+        self.capture = counters.ParityCapture()
 
     def knobs(self, idle_pct=0, bp_pct=0, rate_gbps=0, bp_mode=0):
         self.lines += [f"M idle_pct {idle_pct}", f"M bp_pct {bp_pct}", f"M rate_gbps {rate_gbps}",
@@ -61,6 +66,9 @@ class Stim:
     def reset(self, cycles):
         self.lines.append(f"Z {cycles}")
 
+    def check_stats(self):
+        self.lines.append("K")
+
     def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None):
         """expect: list of (graph or None, epoch), one E line each."""
         data = bytes(data)
@@ -75,12 +83,31 @@ class Stim:
                 result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults)
             self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
+            self.walk_lines(ident, epoch, result, graph, data, port, faults)
+            if len(expect) == 1:
+                self.stats.add(result)
+                self.capture.report(result.par)
         return ident
+
+    def walk_lines(self, ident, epoch, result, graph, data, port, faults):
+        """N lines: exception and node visits of the walk, whole and cut at each segment inside the window."""
+        self.lines.append(walk_line(ident, epoch, 0, result))
+        if graph is None:
+            return
+        for cut in (rpe_model.SEG_BYTES, rpe_model.WINDOW_BYTES):
+            if len(data) > cut:
+                cut_walk = counters.cut_result(graph, data, port, cut, epoch, faults)
+                self.lines.append(walk_line(ident, epoch, cut, cut_walk))
 
     def save(self, folder):
         path = Path(folder) / f"{self.name}.stim"
         path.write_text("\n".join(self.lines) + "\n")
         return path
+
+
+def walk_line(ident, epoch, cut, result):
+    nodes = ",".join(f"{node_id:x}" for node_id in result.nodes) or "-"
+    return f"N {ident} {epoch} {cut} {result.exception:x} {nodes}"
 
 
 def setup(stim, loader, graph):
@@ -863,6 +890,364 @@ def test_parity(folder):
     return stim.save(folder)
 
 
+# statistics, digest and parity capture
+
+def stats_traffic(stim, graph, epoch, count):
+    rng = stim.rng
+    for index in range(count):
+        kind = index % 6
+        if kind == 0:
+            pkt = ether(rng) / ipv4(rng) / tcp(rng, [])
+        elif kind == 1:
+            pkt = ether(rng) / ipv4(rng) / udp(rng)
+        elif kind == 2:
+            pkt = ether(rng) / ipv4(rng) / ICMP()
+        elif kind == 3:
+            pkt = ether(rng, 0x88CC) / payload(rng, 50)
+        elif kind == 4:
+            pkt = ether(rng) / Dot1Q(vlan=rng.randrange(4096)) / ipv4(rng) / tcp(rng, [])
+        else:
+            pkt = ether(rng) / ipv4(rng, option_words=10) / gre(rng, 1, 1, 1, 0x800) / ipv4(rng) / udp(rng)
+        size = rng.choice([14, 40, 64, 64, 200, 300])
+        data = pad_to(rng, pkt, size)[:size]
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", 0, 1]),
+                    err=int(rng.randrange(20) == 0))
+
+
+def stats_check(stim):
+    stim.drain()
+    stim.wait(8)
+    stim.ops(stim.stats.reads())
+
+
+def stats_clear(stim):
+    stim.write(counters.REG_STATS_CTRL, 1)
+    stim.stats.clear()
+
+
+def test_stats(folder):
+    stim = Stim("stats", 119)
+    stim.knobs(idle_pct=10, bp_pct=10)
+    loader = Loader()
+    graph = cpl.case("exceptions")
+    stim.comment("every counter reads zero after reset")
+    stim.ops(stim.stats.reads())
+    epoch = setup(stim, loader, graph)
+    stats_traffic(stim, graph, epoch, 200)
+    stats_check(stim)
+
+    stim.comment("register block responses")
+    stim.read(counters.REG_STATS_CTRL + 4, 0, resp=2)
+    stim.read(counters.REG_PKT_OUT + 8, 0, resp=2)
+    stim.read(counters.REG_EXC + 8 * counters.EXC_COUNTERS, 0, resp=2)
+    stim.write(counters.REG_PKT_IN, 0, 2)
+    stim.write(counters.REG_EXC + 8 * rpe_model.NONE, 0, 2)
+    stim.write(counters.REG_NODE + 8 + 4, 0, 2)
+    stim.write(counters.REG_STATS_CTRL, 0)
+    stats_check(stim)
+
+    stim.comment("clear on an idle link, then traffic with backpressure")
+    stats_clear(stim)
+    stim.ops(stim.stats.reads())
+    stim.knobs(idle_pct=40, bp_pct=20, bp_mode=1)
+    stats_traffic(stim, graph, epoch, 300)
+    stats_check(stim)
+    stim.knobs(idle_pct=0, bp_pct=0)
+    stats_traffic(stim, graph, epoch, 100)
+    stats_check(stim)
+
+    stim.comment("reset clears every counter, first read in the first cycle after it")
+    stim.reset(3)
+    stim.stats.clear()
+    loader.reset()
+    stim.ops(stim.stats.reads())
+    for _ in range(6):
+        stim.packet(five_tuple_packet(stim.rng, 64), [(None, 0)])
+    stats_check(stim)
+    epoch = setup(stim, loader, graph)
+    stats_traffic(stim, graph, epoch, 60)
+    stats_check(stim)
+    return stim.save(folder)
+
+
+DIGEST_GRAPHS = ["five_tuple", "random", "gre_ipv6_tcp", "qinq", "vxlan", "ipv6_ext", "tcp_options", "bounds",
+                 "exceptions", "geneve"]
+
+
+def digest_polls(loader):
+    """Reads of DIGEST_STATUS that cover a digest with four cycles per entry read and 160 per block."""
+    message = digest.image(loader.entries, loader.idle)
+    blocks = (len(message) + 9 + 63) // 64
+    return (4 * len(loader.entries) + 160 * blocks + 200) // 2
+
+
+def digest_wait(stim, loader):
+    stim.lines.append(f"U {digest.REG_DIGEST_STATUS:03x} {digest.DIGEST_VALID:x} 3 {digest_polls(loader)}")
+
+
+def digest_run(stim, loader):
+    """Starts a digest of the idle epoch, waits for it and checks the hash. Returns the expected words."""
+    words = digest.idle_digest(loader)
+    stim.write(digest.REG_DIGEST_CTRL, 1)
+    digest_wait(stim, loader)
+    stim.ops(digest.reads(words))
+    stim.read(REG_EPOCH, loader.active, 7)
+    return words
+
+
+def digest_invalid(stim):
+    stim.read(digest.REG_DIGEST_STATUS, 0, 3)
+    stim.ops(digest.reads([0] * digest.DIGEST_WORDS))
+
+
+def write_image(loader, key, image):
+    """WRITE of one idle entry with a new image."""
+    loader.ops = []
+    entry = loader.entries[key]
+    loader.stage_image(image)
+    loader.command(CMD_WRITE, *key)
+    entry.image = image
+    entry.bad = False
+    return loader.ops
+
+
+def test_digest(folder):
+    stim = Stim("digest", 120)
+    stim.knobs(idle_pct=20, bp_pct=10)
+    loader = Loader()
+    rng = stim.rng
+    stim.comment("valid clear after reset, then the empty image")
+    digest_invalid(stim)
+    digest_run(stim, loader)
+    base = cpl.case("five_tuple")
+    epoch = setup(stim, loader, base)
+    digest_run(stim, loader)
+
+    stim.comment("register block responses")
+    stim.read(digest.REG_DIGEST_CTRL + 8, 0, resp=2)
+    stim.write(digest.REG_DIGEST_STATUS, 1, 2)
+    stim.write(digest.REG_DIGEST0, 1, 2)
+    stim.write(digest.REG_DIGEST0 + 28, 1, 2)
+
+    previous = None
+    for name in DIGEST_GRAPHS:
+        graph = cpl.case(name)
+        stim.comment(f"digest of {name} in the idle epoch, under traffic")
+        for _ in range(30):
+            stim.packet(five_tuple_packet(rng, rng.choice([64, 200])), [(base, epoch)], port=rng.randrange(16))
+        stim.ops(loader.load(graph))
+        words = digest_run(stim, loader)
+        assert words != previous, f"{name}: same digest as the graph before"
+        previous = words
+        stim.drain()
+
+    graph = cpl.case(DIGEST_GRAPHS[-1])
+    stim.comment("a one-bit change in one idle entry")
+    key = next(key for key, entry in sorted(loader.entries.items())
+               if entry.member[loader.idle] and key[0] == TBL_MATCH)
+    before = digest.idle_digest(loader)
+    stim.ops(write_image(loader, key, loader.entries[key].image ^ 1 << 200))
+    digest_invalid(stim)
+    after = digest_run(stim, loader)
+    assert after != before, "one-bit change left the digest unchanged"
+
+    stim.comment("inverted parity is not part of the image")
+    stim.ops(loader.write_bad(*key))
+    digest_invalid(stim)
+    assert digest_run(stim, loader) == after
+
+    stim.comment("READ leaves the digest valid")
+    stim.ops(loader.readback(*key))
+    stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_VALID, 3)
+    stim.ops(digest.reads(after))
+
+    stim.comment("a commit, table commands and a second start are refused while the digest runs")
+    stim.write(digest.REG_DIGEST_CTRL, 1)
+    stim.write(REG_COMMIT, 1, 2)
+    stim.write(REG_TBL_CMD, table_command(CMD_READ, *key), 2)
+    stim.write(REG_TBL_CMD, table_command(CMD_WRITE, *key), 2)
+    stim.write(REG_TBL_CMD, table_command(CMD_CLEAR_IDLE, *key), 2)
+    stim.write(digest.REG_DIGEST_CTRL, 1, 2)
+    stim.read(REG_EPOCH, 4 | loader.active, 7)
+    stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_BUSY, 3)
+    stim.read(digest.REG_DIGEST0, 0)
+    digest_wait(stim, loader)
+    stim.ops(digest.reads(after))
+
+    stim.comment("a table write clears valid")
+    stim.ops(write_image(loader, key, loader.entries[key].image ^ 1 << 200))
+    digest_invalid(stim)
+    digest_run(stim, loader)
+    stim.comment("so does a membership command")
+    stim.ops(loader.load(graph))
+    digest_run(stim, loader)
+    spare = next(key for key, entry in sorted(loader.entries.items())
+                 if not entry.member[0] and not entry.member[1] and key[0] == TBL_ROOT)
+    stim.write(REG_TBL_CMD, table_command(CMD_CLEAR_IDLE, *spare))
+    digest_invalid(stim)
+    digest_run(stim, loader)
+
+    stim.comment("a commit clears valid, and a start during the drain is refused")
+    for _ in range(60):
+        stim.packet(five_tuple_packet(rng, 64), [(base, epoch), (graph, 1 - epoch)], port=rng.randrange(16))
+    stim.wait(2)
+    stim.ops(loader.commit())
+    stim.write(digest.REG_DIGEST_CTRL, 1, 2)
+    stim.read(REG_EPOCH, 2 | loader.active, 7)
+    stim.drain()
+    epoch = loader.active
+    digest_invalid(stim)
+    digest_run(stim, loader)
+    for _ in range(30):
+        stim.packet(random_packet_bytes(rng), [(graph, epoch)], port=rng.randrange(16))
+    stim.check_stats()
+
+    stim.comment("reset in the middle of a digest")
+    stim.write(digest.REG_DIGEST_CTRL, 1)
+    stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_BUSY, 3)
+    stim.reset(3)
+    loader.reset()
+    digest_invalid(stim)
+    stim.read(REG_EPOCH, 0, 7)
+    for _ in range(4):
+        stim.packet(five_tuple_packet(rng, 64), [(None, 0)])
+    digest_run(stim, loader)
+    stim.ops(loader.load(graph))
+    digest_run(stim, loader)
+    epoch = setup(stim, loader, graph)
+    for _ in range(30):
+        stim.packet(random_packet_bytes(rng), [(graph, epoch)], port=rng.randrange(16))
+    stim.drain()
+    return stim.save(folder)
+
+
+def random_packet_bytes(rng):
+    data = bytes(random_packet(rng, budget=1))
+    return pad_to(rng, data, 64)
+
+
+def par_write(stim, address, data):
+    stim.write(address, data)
+    if address == counters.REG_PAR_STATUS:
+        stim.capture.write_status(data)
+    else:
+        stim.capture.enable = data & 1
+
+
+def par_check(stim):
+    stim.drain()
+    stim.wait(16)
+    stim.ops(stim.capture.reads())
+
+
+def par_candidates(rng):
+    """Packets over gre_ipv6_tcp and tcp_options that end at every stage of those graphs."""
+    flags = [rng.randrange(2) for _ in range(3)]
+    return [
+        ether(rng) / ipv4(rng) / tcp(rng, []),
+        ether(rng) / ipv4(rng) / udp(rng),
+        ether(rng) / ipv6(rng) / tcp(rng, TCP_OPTION_SETS[2]),
+        ether(rng) / ipv4(rng) / tcp(rng, TCP_OPTION_SETS[4]),
+        ether(rng) / ipv4(rng) / gre(rng, *flags) / ipv6(rng) / tcp(rng),
+        ether(rng) / ipv4(rng) / gre(rng, *flags, proto=0x800) / ipv4(rng) / udp(rng),
+        ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng)),
+        ether(rng) / ipv4(rng) / ICMP(),
+    ]
+
+
+def par_packets(stim, graph, epoch, faults, meets, count, seg="a"):
+    """Queues count packets whose walk meets (or misses) the bad entry, as the model says."""
+    rng = stim.rng
+    sent = 0
+    for _ in range(200):
+        for pkt in par_candidates(rng):
+            data = pad_to(rng, pkt, 64)
+            port = rng.randrange(16)
+            result = rpe_model.run_packet(graph, data, port, epoch=epoch, faults=faults)
+            if (result.par is not None) != meets or len(data) > 128:
+                continue
+            stim.packet(data, [(graph, epoch)], port=port, seg=seg if sent == 0 else "a", faults=faults)
+            sent += 1
+            if sent == count:
+                return
+    raise AssertionError(f"{graph.name}: no packet {'meets' if meets else 'misses'} the bad entry")
+
+
+def test_parity_capture(folder):
+    stim = Stim("parity_capture", 121)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = cpl.case("gre_ipv6_tcp")
+    options = cpl.case("tcp_options")
+    stim.comment("reset values, and the register block responses")
+    stim.ops(stim.capture.reads())
+    stim.read(counters.REG_PAR_STATUS + 12, 0, resp=2)
+    stim.write(counters.REG_PAR_COUNT, 1, 2)
+    par_write(stim, counters.REG_IRQ_ENABLE, 1)
+    stim.ops(stim.capture.reads())
+    setup(stim, loader, graph)
+
+    cases = [
+        ("root entry", graph, ("root", "gre_parser"), 1),
+        ("ipv4 to gre at stage 1, not the hit", graph, ("match", 1, "ipv4", 2), 0),
+        ("ipv4 to tcp at stage 1, the hit", graph, ("match", 1, "ipv4", 0), 1),
+        ("ipv6 to tcp at stage 3, the hit", graph, ("match", 3, "ipv6", 0), 0),
+        ("gre flag-field profile", graph, ("profile", graph.nodes["gre"].flags), 1),
+        ("tcp option profile", options, ("profile", options.nodes["tcp"].tlvs), 0),
+    ]
+    for title, bad_graph, role, enable in cases:
+        stim.comment(f"bad parity in the {title}, irq {'enabled' if enable else 'disabled'}")
+        stim.ops(loader.load(bad_graph))
+        key = loader.locate(role)
+        stim.ops(loader.write_bad(*key))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        epoch = loader.active
+        faults = counters.parity_faults(loader, epoch)
+        par_write(stim, counters.REG_PAR_STATUS, 1)
+        par_write(stim, counters.REG_IRQ_ENABLE, enable)
+        par_check(stim)
+
+        if not faults.root:
+            stim.comment("walks that miss the bad entry")
+            par_packets(stim, bad_graph, epoch, faults, False, 6)
+            par_check(stim)
+        stim.comment("first error")
+        par_packets(stim, bad_graph, epoch, faults, True, 1)
+        if not faults.root:
+            par_packets(stim, bad_graph, epoch, faults, False, 3)
+        par_check(stim)
+        stim.comment("second error sets the overflow bit")
+        par_packets(stim, bad_graph, epoch, faults, True, 1)
+        par_check(stim)
+        stim.comment("irq follows the enable")
+        par_write(stim, counters.REG_IRQ_ENABLE, 1 - enable)
+        stim.ops(stim.capture.reads())
+        par_write(stim, counters.REG_IRQ_ENABLE, enable)
+        stim.ops(stim.capture.reads())
+        stim.comment("zero in bit 0 clears nothing, one clears status and count")
+        par_write(stim, counters.REG_PAR_STATUS, 0)
+        stim.ops(stim.capture.reads())
+        par_write(stim, counters.REG_PAR_STATUS, 1)
+        stim.ops(stim.capture.reads())
+        stim.comment("two lanes report in one cycle")
+        stim.knobs(idle_pct=0)
+        par_packets(stim, bad_graph, epoch, faults, True, 2, seg=0)
+        stim.knobs(idle_pct=5)
+        par_check(stim)
+        par_write(stim, counters.REG_PAR_STATUS, 1)
+        par_check(stim)
+
+    stim.comment("clean tables, no further reports")
+    for _ in range(2):
+        epoch = setup(stim, loader, graph)
+    faults = counters.parity_faults(loader, epoch)
+    assert not (faults.root or faults.matches or faults.profiles)
+    parity_traffic(stim, graph, epoch, faults)
+    par_check(stim)
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -882,6 +1267,9 @@ TESTS = {
     "hold": test_hold,
     "reset": test_reset,
     "parity": test_parity,
+    "stats": test_stats,
+    "digest": test_digest,
+    "parity_capture": test_parity_capture,
 }
 
 

@@ -25,6 +25,11 @@ HEADER_LIMIT = 10
 TLV_LENGTH = 11
 TLV_LIMIT = 12
 
+TABLE_MATCH = 0
+TABLE_ROOT = 1
+TABLE_FLAG = 2
+TABLE_TLV = 3
+
 EXCEPTION_NAMES = {
     NONE: "NONE", NO_ROOT: "NO_ROOT", PARITY: "PARITY", CONFIG: "CONFIG", LENGTH: "LENGTH",
     TRUNCATED: "TRUNCATED", CONDITION: "CONDITION", COUNTER_LIMIT: "COUNTER_LIMIT",
@@ -72,6 +77,10 @@ class Faults:
     root: bool = False
     matches: set = field(default_factory=set)
     profiles: set = field(default_factory=set)
+    # table indices of the bad entries, for the parity report
+    root_index: int = 0
+    match_index: dict = field(default_factory=dict)
+    profile_index: dict = field(default_factory=dict)
 
     def stage_failed(self, stage):
         return any(where[0] == stage for where in self.matches)
@@ -96,6 +105,8 @@ class Result:
     trunc: bool
     exception: int
     trace: list = field(default_factory=list)
+    nodes: list = field(default_factory=list)
+    par: tuple = None
 
     def status_hex(self):
         return self.status.to_bytes(40, "little").hex()
@@ -146,6 +157,7 @@ class Walk:
         self.regions = {}
         self.parsed_regions = 0
         self.trace = []
+        self.par = None
 
     def write(self, frame, md_off, data):
         base = AREA_BYTES * (self.depth + 1) if frame else 0
@@ -165,6 +177,7 @@ class Walk:
     def run(self):
         if self.faults.root:
             self.exception = PARITY
+            self.par = (TABLE_ROOT, 0, self.faults.root_index)
             return
         parser = self.root()
         if parser is None:
@@ -187,6 +200,10 @@ class Walk:
             named = {node.flags, node.tlvs} - {None}
             if named & self.faults.profiles:
                 self.exception = PARITY
+                if node.flags in self.faults.profiles:
+                    self.par = (TABLE_FLAG, stage, self.faults.profile_index.get(node.flags, 0))
+                else:
+                    self.par = (TABLE_TLV, stage, self.faults.profile_index.get(node.tlvs, 0))
                 return
             if (node.flags is not None and node.flags.unloaded) or (node.tlvs is not None and node.tlvs.unloaded):
                 self.exception = CONFIG
@@ -269,6 +286,7 @@ class Walk:
             # every member entry of the stage is checked, so a bad one fails a miss or a hit
             if self.faults.stage_failed(stage):
                 self.exception = PARITY
+                self.par = (TABLE_MATCH, stage, self.faults.match_index.get(stage, 0))
                 return
             key = big_endian(window, cursor + node.next_off, node.next_bytes)
             target = None
@@ -376,7 +394,8 @@ def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, tlv_engines=F
     walk.run()
     md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
     return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.trunc,
-                  exception=walk.exception, trace=walk.trace)
+                  exception=walk.exception, trace=walk.trace, nodes=[step.node_id for step in walk.trace],
+                  par=walk.par)
 
 
 def run_empty(data, err=0, seg=0, hold=0, epoch=0):

@@ -17,6 +17,14 @@ package rpe_tb_pkg;
   localparam logic [11:0] REG_TBL_TAG = 12'h024;
   localparam logic [11:0] REG_RX_DROPPED = 12'h0a0;
   localparam logic [11:0] REG_RX_TRUNCATED = 12'h0a4;
+  localparam logic [11:0] REG_STATS_CTRL = 12'h400;
+  localparam logic [11:0] REG_STATS_PKT_IN = 12'h480;
+  localparam logic [11:0] REG_STATS_PKT_OUT = 12'h488;
+  localparam logic [11:0] REG_STATS_EXC = 12'h500;
+  localparam logic [11:0] REG_STATS_NODE = 12'h600;
+
+  localparam int EXC_COUNTERS = 16;
+  localparam int NODE_COUNTERS = 64;
 
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -57,11 +65,19 @@ package rpe_tb_pkg;
     endfunction
   endclass
 
+  // exception and node visits of one walk
+  class tb_walk;
+    int exc;
+    int nodes[$];
+  endclass
+
   class tb_expect;
     int out_len;
     bit trunc;
     logic [MD_BITS-1:0] md;
     logic [STATUS_BITS-1:0] status;
+    // by cut length, 0 for the packet as sent
+    tb_walk walk[int];
   endclass
 
   class tb_packet;
@@ -134,8 +150,37 @@ package rpe_tb_pkg;
   bit commit_cov[6][2];
   bit cov_enable = 0;
 
+  // statistics the counter block must hold, from the walks of the packets that left
+  longint stat_pkt_in = 0;
+  longint stat_pkt_out = 0;
+  longint stat_exc[EXC_COUNTERS];
+  longint stat_node[NODE_COUNTERS];
+
+  function automatic void stats_clear();
+    stat_pkt_in = 0;
+    stat_pkt_out = 0;
+    foreach (stat_exc[i]) stat_exc[i] = 0;
+    foreach (stat_node[i]) stat_node[i] = 0;
+  endfunction
+
+  // packets that left while the log is on, for a clear under traffic
+  class tb_stat_record;
+    longint admit_cycle;
+    longint out_cycle;
+    tb_walk walk;
+  endclass
+
+  bit stat_log_enable = 0;
+  tb_stat_record stat_log[$];
+
+  function automatic void stats_add(tb_walk walk);
+    stat_exc[walk.exc]++;
+    foreach (walk.nodes[i]) stat_node[walk.nodes[i]]++;
+  endfunction
+
   // results
   int errors = 0;
+  int errors_shown = 20;
   string first_error = "";
   int latency_min = 0;
   int latency_max = 0;
@@ -152,7 +197,7 @@ package rpe_tb_pkg;
   function automatic void fail(string message);
     errors++;
     if (errors == 1) first_error = message;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors <= errors_shown) $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
 
   function automatic void note_progress();

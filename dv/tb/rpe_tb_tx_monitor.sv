@@ -44,6 +44,8 @@ module rpe_tb_tx_monitor
   tb_expect open_variant;
   int open_epoch;
   int open_expected_epoch;
+  longint open_admit_cycle;
+  longint open_out_cycle;
   logic [MD_BITS-1:0] open_md;
   logic [STATUS_BITS-1:0] open_status;
   byte unsigned got[$];
@@ -76,6 +78,7 @@ module rpe_tb_tx_monitor
     open = 0;
     open_packet = null;
     got.delete();
+    stats_clear();
   endfunction
 
   function automatic byte unsigned segment_byte(int s, int i);
@@ -136,10 +139,14 @@ module rpe_tb_tx_monitor
     open = 1;
     open_packet = null;
     open_variant = null;
+    stat_pkt_in++;
+    stat_pkt_out++;
     got.delete();
     open_md = m_axis_tmeta[MD_BITS*s+:MD_BITS];
     open_status = m_axis_tstatus[STATUS_BITS*s+:STATUS_BITS];
     open_expected_epoch = predict_epoch(admit_cycle);
+    open_admit_cycle = admit_cycle;
+    open_out_cycle = cycle;
     if (admission != null) cover_commit(admit_cycle, admission.frozen);
 
     if (expected.size() == 0) begin
@@ -227,6 +234,21 @@ module rpe_tb_tx_monitor
           break;
         end
       end
+    end
+
+    // statistics
+    begin
+      int walk_cut = (cut && out_len <= 2 * SEG_BYTES) ? out_len : 0;
+      if (variant.walk.exists(walk_cut)) begin
+        stats_add(variant.walk[walk_cut]);
+        if (stat_log_enable) begin
+          tb_stat_record record = new();
+          record.admit_cycle = open_admit_cycle;
+          record.out_cycle = open_out_cycle;
+          record.walk = variant.walk[walk_cut];
+          stat_log.push_back(record);
+        end
+      end else fail($sformatf("packet %0d has no walk for a length of %0d", packet.id, out_len));
     end
 
     // metadata and status

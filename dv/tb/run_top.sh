@@ -26,7 +26,7 @@ if [ "$1" = build ]; then
   mkdir -p "$build"
   rtl_list > "$build/rtl.f"
   sed -e "s|^dv/|$root/dv/|" "$root/dv/tb/tb.f" > "$build/tb.f"
-  verilator --binary -j 4 --top-module tb_top \
+  verilator --binary -j ${VERILATOR_JOBS:-4} --top-module tb_top \
     --x-assign unique --x-initial unique --assert \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
     -CFLAGS -O1 \

@@ -252,6 +252,44 @@ module tb_top;
         expects[id][item.status[ST_EPOCH]] = item;
       end
     end
+    foreach (lines[i]) begin
+      split(lines[i], fields);
+      if (fields.size() == 0 || fields[0] != "N") continue;
+      if (!parse_walk(fields)) begin
+        fail($sformatf("parse error, %s line %0d", stim_path, line_numbers[i]));
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // N <id> <epoch> <cut> <exception> <node,node,...|->
+  function automatic bit parse_walk(string fields[$]);
+    tb_walk walk = new();
+    int id;
+    int epoch;
+    string text;
+    int start = 0;
+    if (fields.size() != 6 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+        !is_decimal(fields[3]) || !is_hex(fields[4]))
+      return 0;
+    id = fields[1].atoi();
+    epoch = fields[2].atoi();
+    if (epoch > 1 || !expects.exists(id) || expects[id][epoch] == null) return 0;
+    walk.exc = fields[4].atohex();
+    if (walk.exc >= EXC_COUNTERS) return 0;
+    text = fields[5];
+    if (text != "-") begin
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i == text.len() || text[i] == ",") begin
+          string item = text.substr(start, i - 1);
+          if (!is_hex(item) || item.atohex() >= NODE_COUNTERS) return 0;
+          walk.nodes.push_back(item.atohex());
+          start = i + 1;
+        end
+      end
+    end
+    expects[id][epoch].walk[fields[3].atoi()] = walk;
     return 1;
   endfunction
 
@@ -271,6 +309,55 @@ module tb_top;
     u_axil.read(address, data, resp, accept_cycle);
     if (expect_resp >= 0 && resp != 2'(expect_resp))
       fail($sformatf("read %03h responded %0d, expected %0d", address, resp, expect_resp));
+  endtask
+
+  // low word first, because that read latches the high word
+  task automatic check_counter(string name, logic [11:0] address, longint expected_value,
+                               inout int mismatches);
+    logic [31:0] low;
+    logic [31:0] high;
+    longint value;
+    reg_read(address, low, RESP_OKAY);
+    reg_read(address + 12'h4, high, RESP_OKAY);
+    value = {16'(high), low};
+    if (value != (expected_value & 48'hffff_ffff_ffff) || high[31:16] != 0) begin
+      mismatches++;
+      $display("statistics: %s reads %0d (high word %08h), expected %0d", name, value, high,
+               expected_value);
+    end
+  endtask
+
+  task automatic check_counter_range(string name, logic [11:0] address, longint least,
+                                     longint most, inout int mismatches);
+    logic [31:0] low;
+    logic [31:0] high;
+    longint value;
+    reg_read(address, low, RESP_OKAY);
+    reg_read(address + 12'h4, high, RESP_OKAY);
+    value = {16'(high), low};
+    if (value < least || value > most || high[31:16] != 0) begin
+      mismatches++;
+      $display("statistics: %s reads %0d (high word %08h), expected %0d to %0d", name, value,
+               high, least, most);
+    end
+  endtask
+
+  task automatic check_statistics();
+    int mismatches = 0;
+    longint exc_total = 0;
+    foreach (stat_exc[c]) exc_total += stat_exc[c];
+    $display("statistics expected: in %0d out %0d exceptions %0d", stat_pkt_in, stat_pkt_out,
+             exc_total);
+    check_counter("PKT_IN", REG_STATS_PKT_IN, stat_pkt_in, mismatches);
+    check_counter("PKT_OUT", REG_STATS_PKT_OUT, stat_pkt_out, mismatches);
+    foreach (stat_exc[c])
+      check_counter($sformatf("EXC[%0d]", c), REG_STATS_EXC + 12'(8 * c), stat_exc[c],
+                    mismatches);
+    foreach (stat_node[n])
+      check_counter($sformatf("NODE[%0d]", n), REG_STATS_NODE + 12'(8 * n), stat_node[n],
+                    mismatches);
+    if (mismatches != 0) fail($sformatf("statistics: %0d counters differ", mismatches));
+    else $display("statistics: every counter matches");
   endtask
 
   // waits
@@ -353,6 +440,55 @@ module tb_top;
         if (after_reset && effect_cycle > reset_end_cycle + 1)
           fail($sformatf("write after reset accepted in cycle %0d, reset ended in cycle %0d",
                          effect_cycle, reset_end_cycle));
+        // a clear is only issued on an idle link, so every counted event is older
+        if (12'(fields[1].atohex()) == REG_STATS_CTRL && fields[2].atohex() % 2 == 1)
+          stats_clear();
+      end
+
+      "U": begin
+        logic [31:0] data;
+        logic [31:0] value;
+        logic [31:0] mask;
+        int limit;
+        int polls = 0;
+        bit matched = 0;
+        if (fields.size() != 5 || !is_hex(fields[1]) || !is_hex(fields[2]) ||
+            !is_hex(fields[3]) || !is_decimal(fields[4])) begin
+          ok = 0;
+          return;
+        end
+        value = 32'(fields[2].atohex());
+        mask = 32'(fields[3].atohex());
+        limit = fields[4].atoi();
+        for (int i = 0; i < limit && !matched; i++) begin
+          logic [1:0] resp;
+          longint accept_cycle;
+          u_axil.read(12'(fields[1].atohex()), data, resp, accept_cycle);
+          if (resp != RESP_OKAY) begin
+            fail($sformatf("read %s responded %0d while polling (%s)", fields[1], resp, where));
+            break;
+          end
+          polls++;
+          matched = (data & mask) == value;
+        end
+        if (!matched)
+          fail($sformatf("read %s gave %08h after %0d polls, expected %08h under mask %08h (%s)",
+                         fields[1], data, polls, value, mask, where));
+      end
+
+      "I": begin
+        if (fields.size() != 2 || (fields[1] != "0" && fields[1] != "1")) begin
+          ok = 0;
+          return;
+        end
+        if (irq !== (fields[1] == "1"))
+          fail($sformatf("irq is %b, expected %s (%s)", irq, fields[1], where));
+      end
+
+      "K": begin
+        wait_done();
+        wait_cycles(8);
+        check_statistics();
       end
 
       "R": begin
@@ -408,7 +544,7 @@ module tb_top;
         rx_queue.push_back(packet);
       end
 
-      "E": ;
+      "E", "N": ;
 
       "S": begin
         if (fields.size() != 2 || !is_decimal(fields[1])) begin
@@ -681,6 +817,89 @@ module tb_top;
                      truncated_after - truncated_before, cut_packets));
   endtask
 
+  // A clear under traffic. Packets admitted after the clear cycle c are counted and those that
+  // left by c are not. The walk report of a packet in flight at c lies between its admission and
+  // its output, in a cycle the ports do not show, so its exception and nodes give a range.
+  task automatic directed_stats_clear();
+    tb_packet pool[$];
+    longint c;
+    int mismatches = 0;
+    longint pkt_in = 0;
+    longint pkt_out = 0;
+    longint exc_least[EXC_COUNTERS];
+    longint exc_most[EXC_COUNTERS];
+    longint node_least[NODE_COUNTERS];
+    longint node_most[NODE_COUNTERS];
+    int epoch = active_epoch();
+    foreach (packets[i]) if (usable(packets[i], epoch)) pool.push_back(packets[i]);
+    if (pool.size() == 0) begin
+      fail("no packet of the stimulus can be sent again");
+      return;
+    end
+
+    idle_pct = 0;
+    bp_pct = 10;
+    bp_mode = 0;
+    rate_gbps = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      wait_done();
+      wait_cycles(16);
+      mismatches = 0;
+      stat_log.delete();
+      stat_log_enable = 1;
+      copy_pool(pool, 120, trial * 11);
+      wait_cycles(40 + 13 * trial);
+      u_axil.fast = 1;
+      reg_write(REG_STATS_CTRL, 1, RESP_OKAY, c);
+      u_axil.fast = 0;
+      wait_done();
+      wait_cycles(300);
+      stat_log_enable = 0;
+
+      pkt_in = 0;
+      pkt_out = 0;
+      foreach (exc_least[i]) begin
+        exc_least[i] = 0;
+        exc_most[i] = 0;
+      end
+      foreach (node_least[i]) begin
+        node_least[i] = 0;
+        node_most[i] = 0;
+      end
+      foreach (stat_log[i]) begin
+        tb_stat_record record = stat_log[i];
+        if (record.admit_cycle > c) pkt_in++;
+        if (record.out_cycle > c) pkt_out++;
+        if (record.out_cycle <= c) continue;
+        if (record.admit_cycle > c) begin
+          exc_least[record.walk.exc]++;
+          foreach (record.walk.nodes[j]) node_least[record.walk.nodes[j]]++;
+        end
+        exc_most[record.walk.exc]++;
+        foreach (record.walk.nodes[j]) node_most[record.walk.nodes[j]]++;
+      end
+      $display("clear under traffic in cycle %0d: %0d packets counted, %0d in flight", c, pkt_in,
+               pkt_out - pkt_in);
+      if (pkt_out == pkt_in) fail("no packet was in flight at the clear");
+      check_counter("PKT_IN", REG_STATS_PKT_IN, pkt_in, mismatches);
+      check_counter("PKT_OUT", REG_STATS_PKT_OUT, pkt_out, mismatches);
+      foreach (exc_least[i])
+        check_counter_range($sformatf("EXC[%0d]", i), REG_STATS_EXC + 12'(8 * i), exc_least[i],
+                            exc_most[i], mismatches);
+      foreach (node_least[i])
+        check_counter_range($sformatf("NODE[%0d]", i), REG_STATS_NODE + 12'(8 * i),
+                            node_least[i], node_most[i], mismatches);
+      if (mismatches != 0)
+        fail($sformatf("statistics after a clear under traffic: %0d counters differ", mismatches));
+    end
+
+    // the end-of-test check then starts from a clear on an idle link
+    reg_write(REG_STATS_CTRL, 1, RESP_OKAY, c);
+    stats_clear();
+    copy_pool(pool, 60, 5);
+    wait_done();
+  endtask
+
   // results
   task automatic check_rate_test();
     logic [31:0] dropped;
@@ -710,6 +929,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("stimdir=%s", stim_dir)) stim_dir = "build/tests";
     if ($value$plusargs("seed=%d", seed)) reseed_all(longint'(seed));
+    void'($value$plusargs("errors=%d", errors_shown));
     reset_cycles = 0;
     run_cycles = 0;
 
@@ -732,6 +952,7 @@ module tb_top;
       "commit_offsets": directed_commit_offsets();
       "drain": directed_drain();
       "overflow": directed_overflow();
+      "stats": directed_stats_clear();
       default: ;
     endcase
 
@@ -747,6 +968,7 @@ module tb_top;
       $display("latency not measured, no packet left");
     end
     if (test_name == "throughput" || test_name == "linerate") check_rate_test();
+    check_statistics();
     $display("packets in %0d out %0d, dropped by expectation %0d, truncated %0d", packets_in,
              packets_out, dropped_expected, truncated_out);
     finish("");
