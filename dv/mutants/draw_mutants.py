@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import fnmatch
 import hashlib
 import pathlib
 import re
@@ -192,11 +193,17 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--min-units", type=int, default=11)
     parser.add_argument("--dry-run", action="store_true")
+    parser.add_argument("--units", nargs="*", default=[],
+                        help="file name patterns of the units that get new rows (all units by default)")
     args = parser.parse_args()
 
     units = list(rtl_units())
     if len(units) < args.min_units:
         sys.exit(f"error: {len(units)} rtl units, at least {args.min_units} are needed before a draw")
+    if args.units:
+        units = [path for path in units if any(fnmatch.fnmatch(path.name, pattern) for pattern in args.units)]
+        if not units:
+            sys.exit(f"error: no rtl unit matches {' '.join(args.units)}")
 
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
