@@ -790,12 +790,16 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x080
      - ``PAR_STATUS``
      - RW1C
-     - 0 sticky parity error (write 1 to clear), 7:4 table, 11:8 stage,
-       20:16 index of the first error
+     - 0 error latched, 1 overflow, 7:4 table, 11:8 stage, 20:16 index of
+       the first error, see `Parity`_
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
      - 0 enables ``irq`` from the parity error bit
+   * - 0x088
+     - ``PAR_COUNT``
+     - RO
+     - parity errors reported since reset or the last clear, saturating
    * - 0x0a0
      - ``RX_DROPPED``
      - RO
@@ -808,11 +812,32 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``RX_STRAY``
      - RO
      - beats dropped because no segment belonged to a packet
+   * - 0x400
+     - ``STATS_CTRL``
+     - WO
+     - writing 1 in bit 0 clears every statistics counter
+   * - 0x480, 0x484
+     - ``PKT_IN``
+     - RO
+     - packets admitted, low and high word
+   * - 0x488, 0x48c
+     - ``PKT_OUT``
+     - RO
+     - start segments accepted on the transmit port, low and high word
+   * - 0x500 + 8c, +4
+     - ``EXC[c]``
+     - RO
+     - packets that ended with exception code c (c = 0 to 15)
+   * - 0x600 + 8n, +4
+     - ``NODE[n]``
+     - RO
+     - visits of node id n (n = 0 to 63)
 
 The three receive counters are 32 bits, wrap, and clear on reset. A read
 of an unmapped address returns zero with ``SLVERR``, and a write to an
-unmapped or read-only address is ignored with ``SLVERR``. Reads of
-``COMMIT`` and ``TBL_CMD`` return zero with ``OKAY``.
+unmapped or read-only address is ignored with ``SLVERR``. This holds for
+every unmapped word inside 0x080 to 0x09f and 0x400 to 0x7ff as well. Reads
+of ``COMMIT``, ``TBL_CMD`` and ``STATS_CTRL`` return zero with ``OKAY``.
 
 The port takes one read and one write at a time. The address and data of a
 write may arrive in either order or together, and the write takes effect in
@@ -886,9 +911,103 @@ Parity
 agreement of ``member`` with ``member_check``, on every entry it uses:
 every root entry and every match entry of its stage that is a member of the
 packet's epoch in either copy, the matched action, and every profile it
-names. An error ends the walk with ``PARITY`` and the parity status flag,
-latches the first failing table, stage and index in ``PAR_STATUS``, and
-raises ``irq`` while ``IRQ_ENABLE`` is set.
+names. An error ends the walk with ``PARITY`` and the parity status flag.
+
+A walk meets at most one such error, because the error ends it. The walk
+reports it to ``PAR_STATUS`` as a table, stage and index:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - entry that failed
+     - table
+     - stage
+     - index
+   * - root entry
+     - 1
+     - 0
+     - the lowest-indexed failing root entry
+   * - match entry in the lookup
+     - 0
+     - k
+     - the lowest-indexed failing entry that takes part in the lookup
+   * - matched action
+     - 0
+     - k
+     - the hit entry
+   * - flag-field profile
+     - 2
+     - k
+     - the profile index
+   * - TLV profile
+     - 3
+     - k
+     - the profile index
+
+Here k is the stage of the node that met the error. The flag-field profile
+is checked before the TLV profile, so a node whose two profiles both fail
+reports the flag-field profile. A report is made even when a TLV exception
+at an earlier node later takes the walk's outcome, because the entry was
+read.
+
+A packet's report cycle is the unstalled cycle that lies two unstalled
+cycles before its start beat is first presented with ``m_axis_tvalid``
+(cycle w + 49 for window close w with ``m_axis_tready`` held high). Its
+report is taken in that cycle and shows in the registers and ``irq`` from
+the next cycle on. The first report after reset or a clear sets ``PAR_STATUS`` bit 0 and
+latches its table, stage and index. Every report adds one to
+``PAR_COUNT``, which stops at 0xffffffff. Bit 1 (overflow) is set by a
+report that arrives while bit 0 is set, and by two reports in one cycle.
+When both lanes report in one cycle, lane 0's report is the older one and
+is latched. Writing 1 to bit 0 of ``PAR_STATUS`` clears bits 0 and 1, the
+table, stage and index fields and ``PAR_COUNT``. A clear and a report in
+the same cycle take effect in that order, so the report is latched as a new
+first error and ``PAR_COUNT`` becomes 1, or 2 when both lanes report.
+``irq`` is high while ``PAR_STATUS`` bit 0 and ``IRQ_ENABLE`` bit 0 are
+both set.
+
+Statistics
+----------
+
+Each counter is 48 bits wide, wraps, and is cleared by reset and by
+``STATS_CTRL``. It is read as two words. A read of the low word returns bits
+31:0 and copies bits 47:32 of the same value into a hold register that all
+counters share. A read of any high word returns the hold register in bits
+15:0, so a driver reads the low word first. Writing ``STATS_CTRL`` leaves
+the hold register unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - counter
+     - counts
+   * - ``PKT_IN``
+     - packets admitted (window close), both segments
+   * - ``PKT_OUT``
+     - start segments accepted on the transmit port (``m_axis_tvalid``,
+       ``m_axis_tready`` and ``m_axis_tsop`` high)
+   * - ``EXC[c]``
+     - packets whose status word carries exception code c, counted once
+       per packet in its report cycle. Codes 13 to 15 are never produced
+       and read as 0.
+   * - ``NODE[n]``
+     - visits of node id n by either lane
+
+A walk visits every node it processed up to and including its stop node.
+The stop node counts even when it failed its checks. After a TLV exception
+at the node of stage k, only the nodes of stages 0 to k count. A packet
+with ``NO_ROOT`` or a root parity error visits no node. The visits of a walk
+are counted in its report cycle (see `Parity`_), and both lanes can each
+deliver a walk of twelve visits in every cycle without loss. An admission
+is counted in its window close cycle and a start segment in the cycle it
+is accepted.
+
+A read returns counts that include every event at least 4 cycles older
+than the cycle in which the read is accepted. A write of 1 to bit 0 of
+``STATS_CTRL`` that takes effect in cycle c clears every event of cycle c
+and earlier, and every event from cycle c+1 on is counted.
 
 Reset
 =====
@@ -925,6 +1044,15 @@ Requests that meet
      - both take the same epoch
    * - a receive beat while the skid FIFO is full and the pipeline frozen
      - the beat is dropped by normalisation rule 3
+   * - parity reports from both lanes in one cycle
+     - lane 0's report is latched if none is, ``PAR_COUNT`` adds 2 and the
+       overflow bit is set
+   * - a ``PAR_STATUS`` clear and a parity report in one cycle
+     - the clear acts first and the report is latched as a new first error
+   * - a ``STATS_CTRL`` clear and a counted event in one cycle
+     - the event is cleared, an event of the next cycle is counted
+   * - a counter read and a ``STATS_CTRL`` clear accepted in one cycle
+     - the read returns the count from before the clear
 
 Verification observation points
 ===============================

@@ -34,6 +34,7 @@ rtl/rpe_rule_records.sv
 rtl/rpe_rx_normalise.sv
 rtl/rpe_skid_fifo.sv
 rtl/rpe_stats.sv
+rtl/rpe_stats_counter.sv
 rtl/rpe_status_build.sv
 rtl/rpe_table_ctrl.sv
 rtl/rpe_tlv.sv

@@ -36,6 +36,8 @@ module rpe_head_capture
     input  root_entry_t [SEGMENTS-1:0]             root_entry,
     input  logic                                   root_parity_err,
 
+    input logic [ROOT_IDX_W-1:0] root_par_index,
+
     output head_t [SEGMENTS-1:0] head
 );
 
@@ -232,6 +234,7 @@ module rpe_head_capture
         head[s].epoch           <= p2_epoch;
         head[s].root_hit        <= root_hit[s];
         head[s].root_parity_err <= root_parity_err;
+        head[s].root_par_index  <= root_par_index;
         head[s].root            <= root_entry[s];
       end
     end

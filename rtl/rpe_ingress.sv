@@ -129,6 +129,8 @@ module rpe_ingress
       .full         (full)
   );
 
+  logic [ROOT_IDX_W-1:0] root_par_index;
+
   rpe_head_capture #(
       .LEVEL_W(LEVEL_W)
   ) u_capture (
@@ -156,6 +158,7 @@ module rpe_ingress
       .root_hit       (root_hit),
       .root_entry     (root_entry),
       .root_parity_err(root_parity_err),
+      .root_par_index (root_par_index),
       .head           (head)
   );
 
@@ -165,7 +168,8 @@ module rpe_ingress
       .port      (lookup_port),
       .hit       (root_hit),
       .entry     (root_entry),
-      .parity_err(root_parity_err)
+      .parity_err(root_parity_err),
+      .par_index (root_par_index)
   );
 
   assign beat_out.beat     = beat;

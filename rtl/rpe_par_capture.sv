@@ -1,4 +1,3 @@
-/* verilator lint_off UNUSEDSIGNAL */
 module rpe_par_capture
   import rpe_pkg::*;
 (
@@ -16,34 +15,94 @@ module rpe_par_capture
 
   localparam logic [REG_WORD_W-1:0] WORD_PAR_STATUS = REG_PAR_STATUS[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_PAR_COUNT = REG_PAR_COUNT[11:2];
+  localparam int COUNT_W = 32;
 
-  logic sticky;
-  logic irq_enable;
+  par_report_t [   SEGMENTS-1:0] report;
+  logic        [   SEGMENTS-1:0] event_seen;
+  logic                          clear;
+
+  logic                          error;
+  logic                          overflow;
+  table_e                        first_table;
+  logic        [    STAGE_W-1:0] first_stage;
+  logic        [ENTRY_IDX_W-1:0] first_index;
+  logic        [    COUNT_W-1:0] count;
+  logic                          irq_enable;
+
+  logic                          error_base;
+  logic                          overflow_base;
+  logic        [    COUNT_W-1:0] count_base;
+  logic        [            1:0] events;
+  logic        [      COUNT_W:0] count_sum;
+
+  // reports of this cycle, lane 0 is the older
+  assign report[0] = report_0.report.par;
+  assign report[1] = report_1.report.par;
+  assign event_seen[0] = advance && report_0.report.valid && report[0].valid;
+  assign event_seen[1] = advance && report_1.report.valid && report[1].valid;
+
+  // a clear acts ahead of the reports of its own cycle
+  assign clear = regs.wr_en && (regs.wr_word == WORD_PAR_STATUS) && regs.wr_data[0];
+  assign error_base = error && !clear;
+  assign overflow_base = overflow && !clear;
+  assign count_base = clear ? '0 : count;
+  assign events = 2'(event_seen[0]) + 2'(event_seen[1]);
+  assign count_sum = {1'b0, count_base} + (COUNT_W + 1)'(events);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sticky     <= 1'b0;
-      irq_enable <= 1'b0;
+      error       <= 1'b0;
+      overflow    <= 1'b0;
+      first_table <= TBL_MATCH;
+      first_stage <= '0;
+      first_index <= '0;
+      count       <= '0;
+      irq_enable  <= 1'b0;
     end else begin
-      if (regs.wr_en && (regs.wr_word == WORD_PAR_STATUS) && regs.wr_data[0]) begin
-        sticky <= 1'b0;
+      error <= error_base || (|event_seen);
+      overflow <= overflow_base || (error_base && (|event_seen)) || (&event_seen);
+      if (clear) begin
+        first_table <= TBL_MATCH;
+        first_stage <= '0;
+        first_index <= '0;
       end
+      if (!error_base) begin
+        if (event_seen[0]) begin
+          first_table <= report[0].table_id;
+          first_stage <= report[0].stage;
+          first_index <= report[0].index;
+        end else if (event_seen[1]) begin
+          first_table <= report[1].table_id;
+          first_stage <= report[1].stage;
+          first_index <= report[1].index;
+        end
+      end
+      count <= count_sum[COUNT_W] ? '1 : count_sum[COUNT_W-1:0];
       if (regs.wr_en && (regs.wr_word == WORD_IRQ_ENABLE)) begin
         irq_enable <= regs.wr_data[0];
       end
     end
   end
 
-  assign irq = sticky && irq_enable;
+  assign irq = error && irq_enable;
 
+  // register port
   assign regs.wr_error = (regs.wr_word != WORD_PAR_STATUS) && (regs.wr_word != WORD_IRQ_ENABLE);
 
   always_comb begin
     regs.rd_data  = '0;
     regs.rd_error = 1'b0;
     unique case (regs.rd_word)
-      WORD_PAR_STATUS: regs.rd_data = {31'd0, sticky};
+      WORD_PAR_STATUS: begin
+        regs.rd_data[0]     = error;
+        regs.rd_data[1]     = overflow;
+        regs.rd_data[7:4]   = first_table;
+        regs.rd_data[11:8]  = first_stage;
+        regs.rd_data[20:16] = first_index;
+      end
       WORD_IRQ_ENABLE: regs.rd_data = {31'd0, irq_enable};
+      WORD_PAR_COUNT: regs.rd_data = count;
       default: regs.rd_error = 1'b1;
     endcase
   end

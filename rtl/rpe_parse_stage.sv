@@ -68,6 +68,27 @@ module rpe_parse_stage
   assign prof_config_c1 = (slot_in.desc.flag_enable && !flag_sel_c1.tag.member[slot_in.epoch]) ||
       (slot_in.desc.tlv_enable && !tlv_sel_c1.tag.member[slot_in.epoch]);
 
+  // parity report
+  table_e                        prof_table_c1;
+  logic        [ENTRY_IDX_W-1:0] prof_index_c1;
+  table_e                        prof_table_1;
+  logic        [ENTRY_IDX_W-1:0] prof_index_1;
+  table_e                        prof_table_2;
+  logic        [ENTRY_IDX_W-1:0] prof_index_2;
+  logic        [ENTRY_IDX_W-1:0] lookup_index_2;
+  par_report_t                   par_c3;
+
+  // failing profile, flag profile first
+  always_comb begin
+    if (slot_in.desc.flag_enable && flag_bad_c1) begin
+      prof_table_c1 = TBL_FLAG;
+      prof_index_c1 = ENTRY_IDX_W'(slot_in.desc.flag_prof);
+    end else begin
+      prof_table_c1 = TBL_TLV;
+      prof_index_c1 = ENTRY_IDX_W'(slot_in.desc.tlv_prof);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_1.valid   <= 1'b0;
@@ -86,6 +107,8 @@ module rpe_parse_stage
       flag_profile_1 <= flag_sel_c1.entry;
       prof_parity_1  <= prof_parity_c1;
       prof_config_1  <= prof_config_c1;
+      prof_table_1   <= prof_table_c1;
+      prof_index_1   <= prof_index_c1;
     end
   end
 
@@ -265,6 +288,8 @@ module rpe_parse_stage
       region_offset_2 <= 8'(slot_1.cursor + CURSOR_W'(slot_1.desc.tlv_off));
       prof_parity_2   <= prof_parity_1;
       prof_config_2   <= prof_config_1;
+      prof_table_2    <= prof_table_1;
+      prof_index_2    <= prof_index_1;
       min_fail_2      <= min_fail_c2;
       cond_fail_2     <= cond_fail_c2;
       cond_code_2     <= cond_code_c2;
@@ -276,6 +301,7 @@ module rpe_parse_stage
       hit_2           <= match_rsp.hit;
       index_2         <= match_rsp.index;
       lookup_parity_2 <= match_req.valid && match_rsp.parity_err;
+      lookup_index_2  <= match_rsp.parity_index;
       take_action_2   <= match_req.valid && match_rsp.hit;
     end
   end
@@ -363,6 +389,23 @@ module rpe_parse_stage
     end
   end
 
+  // parity report, in the order the node checks take them
+  always_comb begin
+    par_c3 = '0;
+    par_c3.valid = 1'b1;
+    par_c3.stage = STAGE_W'(STAGE);
+    if (prof_parity_2) begin
+      par_c3.table_id = prof_table_2;
+      par_c3.index    = prof_index_2;
+    end else if (lookup_parity_2) begin
+      par_c3.table_id = TBL_MATCH;
+      par_c3.index    = lookup_index_2;
+    end else begin
+      par_c3.table_id = TBL_MATCH;
+      par_c3.index    = index_2;
+    end
+  end
+
   // Desc and cursor are loaded on every hit, ahead of the late checks and
   // the action parity, because nothing reads them once the walk has ended.
   // Only running, exc and the stop point wait for proceed.
@@ -392,6 +435,7 @@ module rpe_parse_stage
         slot_c3.stop_cursor = slot_2.cursor;
         if (parity_c3) begin
           slot_c3.parity_err = 1'b1;
+          slot_c3.par        = par_c3;
         end
       end
     end

@@ -412,6 +412,7 @@ package rpe_pkg;
     logic                   hit;
     logic [ENTRY_IDX_W-1:0] index;
     logic                   parity_err;
+    logic [ENTRY_IDX_W-1:0] parity_index;
     desc_t                  action;
     logic                   action_parity_err;
   } match_rsp_t;

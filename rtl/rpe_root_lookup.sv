@@ -6,9 +6,10 @@ module rpe_root_lookup
     input logic                            epoch,
     input logic [SEGMENTS-1:0][PORT_W-1:0] port,
 
-    output logic        [SEGMENTS-1:0] hit,
-    output root_entry_t [SEGMENTS-1:0] entry,
-    output logic                       parity_err
+    output logic        [  SEGMENTS-1:0] hit,
+    output root_entry_t [  SEGMENTS-1:0] entry,
+    output logic                         parity_err,
+    output logic        [ROOT_IDX_W-1:0] par_index
 );
 
   localparam logic [ROOTS-1:0] LOWEST = ROOTS'(1);
@@ -45,5 +46,15 @@ module rpe_root_lookup
   end
 
   assign parity_err = |entry_bad;
+
+  // lowest failing entry, for the parity report
+  always_comb begin
+    par_index = '0;
+    for (int i = ROOTS - 1; i >= 0; i--) begin
+      if (entry_bad[i]) begin
+        par_index = ROOT_IDX_W'(i);
+      end
+    end
+  end
 
 endmodule

@@ -1,4 +1,3 @@
-/* verilator lint_off UNUSEDSIGNAL */
 module rpe_stats
   import rpe_pkg::*;
 (
@@ -15,8 +14,242 @@ module rpe_stats
     rpe_reg_if.block regs
 );
 
-  assign regs.wr_error = 1'b1;
-  assign regs.rd_data = '0;
-  assign regs.rd_error = 1'b1;
+  localparam int VISITS = SEGMENTS * STAGES;
+  localparam int VISIT_COUNT_W = $clog2(VISITS + 1);
+  localparam int TREE_LEVELS = $clog2(VISITS);
+  localparam int TREE_LEAVES = 1 << TREE_LEVELS;
+  localparam int EXC_COUNTERS = int'(EXC_TLV_LIMIT) + 1;
+  localparam int PACKET_W = $clog2(SEGMENTS + 1);
+
+  // counter index: nodes, then exception codes, then packets in and out
+  localparam int EXC_FIRST = NODES;
+  localparam int PKT_IN_INDEX = EXC_FIRST + EXC_COUNTERS;
+  localparam int PKT_OUT_INDEX = PKT_IN_INDEX + 1;
+  localparam int TOTAL = PKT_OUT_INDEX + 1;
+  localparam int INDEX_W = $clog2(TOTAL);
+
+  localparam logic [REG_WORD_W-1:0] WORD_CTRL = REG_STATS_CTRL[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_PKT_IN = REG_STATS_PKT_IN[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_PKT_OUT = REG_STATS_PKT_OUT[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_EXC = REG_STATS_EXC[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_NODE = REG_STATS_NODE[11:2];
+
+  walk_report_t [SEGMENTS-1:0] report;
+  logic                        clear;
+
+  assign report[0] = report_0.report;
+  assign report[1] = report_1.report;
+
+  // A clear empties the pipeline registers as well as the counters, because the events of the
+  // clear cycle and of the two cycles before it are still in flight and must be dropped.
+  assign clear = regs.wr_en && (regs.wr_word == WORD_CTRL) && regs.wr_data[0];
+
+  // event capture
+  logic [  VISITS-1:0]             visit_valid;
+  logic [  VISITS-1:0][NODE_W-1:0] visit_node;
+  logic [SEGMENTS-1:0]             walk_valid;
+  exc_e [SEGMENTS-1:0]             walk_exc;
+  logic [SEGMENTS-1:0]             admit_seen;
+  logic [SEGMENTS-1:0]             start_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      visit_valid <= '0;
+      walk_valid  <= '0;
+      admit_seen  <= '0;
+      start_seen  <= '0;
+    end else begin
+      for (int s = 0; s < SEGMENTS; s++) begin
+        for (int k = 0; k < STAGES; k++) begin
+          visit_valid[s*STAGES+k] <= advance && report[s].valid && report[s].node_valid[k];
+        end
+        walk_valid[s] <= advance && report[s].valid;
+      end
+      admit_seen <= admit;
+      start_seen <= tx_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      for (int k = 0; k < STAGES; k++) begin
+        visit_node[s*STAGES+k] <= report[s].node_trail[k];
+      end
+      walk_exc[s] <= report[s].status.exc;
+    end
+  end
+
+  // per-cycle increments
+  function automatic logic [VISIT_COUNT_W-1:0] tally(input logic [VISITS-1:0] bits);
+    logic [TREE_LEVELS:0][TREE_LEAVES-1:0][VISIT_COUNT_W-1:0] level_sum;
+    level_sum = '0;
+    for (int i = 0; i < VISITS; i++) begin
+      level_sum[0][i] = VISIT_COUNT_W'(bits[i]);
+    end
+    for (int level = 1; level <= TREE_LEVELS; level++) begin
+      for (int i = 0; i < (TREE_LEAVES >> level); i++) begin
+        level_sum[level][i] = level_sum[level-1][2*i] + level_sum[level-1][2*i+1];
+      end
+    end
+    return level_sum[TREE_LEVELS][0];
+  endfunction
+
+  logic [NODES-1:0][VISIT_COUNT_W-1:0] node_inc_next;
+  logic [NODES-1:0][VISIT_COUNT_W-1:0] node_inc;
+  logic [EXC_COUNTERS-1:0][PACKET_W-1:0] exc_inc_next;
+  logic [EXC_COUNTERS-1:0][PACKET_W-1:0] exc_inc;
+  logic [PACKET_W-1:0] in_inc;
+  logic [PACKET_W-1:0] out_inc;
+
+  // compare and count, one tree per node id
+  for (genvar n = 0; n < NODES; n++) begin : g_tally
+    logic [VISITS-1:0] hit;
+
+    always_comb begin
+      for (int v = 0; v < VISITS; v++) begin
+        hit[v] = visit_valid[v] && (visit_node[v] == NODE_W'(n));
+      end
+    end
+
+    assign node_inc_next[n] = tally(hit);
+  end
+
+  always_comb begin
+    for (int c = 0; c < EXC_COUNTERS; c++) begin
+      exc_inc_next[c] = '0;
+      for (int s = 0; s < SEGMENTS; s++) begin
+        if (walk_valid[s] && (walk_exc[s] == exc_e'(c))) begin
+          exc_inc_next[c] = exc_inc_next[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      node_inc <= '0;
+      exc_inc  <= '0;
+      in_inc   <= '0;
+      out_inc  <= '0;
+    end else begin
+      node_inc <= node_inc_next;
+      exc_inc  <= exc_inc_next;
+      in_inc   <= PACKET_W'(admit_seen[0]) + PACKET_W'(admit_seen[1]);
+      out_inc  <= PACKET_W'(start_seen[0]) + PACKET_W'(start_seen[1]);
+    end
+  end
+
+  // counters
+  logic [TOTAL-1:0][31:0] low;
+  logic [TOTAL-1:0][15:0] high;
+  logic [TOTAL-1:0]       carry;
+
+  for (genvar n = 0; n < NODES; n++) begin : g_node
+    rpe_stats_counter #(
+        .INC_W(VISIT_COUNT_W)
+    ) u_counter (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .increment(node_inc[n]),
+        .low      (low[n]),
+        .high     (high[n]),
+        .carry    (carry[n])
+    );
+  end
+
+  for (genvar c = 0; c < EXC_COUNTERS; c++) begin : g_exc
+    rpe_stats_counter #(
+        .INC_W(PACKET_W)
+    ) u_counter (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .increment(exc_inc[c]),
+        .low      (low[EXC_FIRST+c]),
+        .high     (high[EXC_FIRST+c]),
+        .carry    (carry[EXC_FIRST+c])
+    );
+  end
+
+  rpe_stats_counter #(
+      .INC_W(PACKET_W)
+  ) u_pkt_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(in_inc),
+      .low      (low[PKT_IN_INDEX]),
+      .high     (high[PKT_IN_INDEX]),
+      .carry    (carry[PKT_IN_INDEX])
+  );
+
+  rpe_stats_counter #(
+      .INC_W(PACKET_W)
+  ) u_pkt_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(out_inc),
+      .low      (low[PKT_OUT_INDEX]),
+      .high     (high[PKT_OUT_INDEX]),
+      .carry    (carry[PKT_OUT_INDEX])
+  );
+
+  // read decode, every counter is a low word and a high word
+  logic               rd_counter;
+  logic               rd_zero;
+  logic               rd_ctrl;
+  logic [INDEX_W-1:0] rd_index;
+  logic [       31:0] rd_low;
+  logic [       15:0] rd_high;
+  logic [       15:0] hold;
+
+  always_comb begin
+    rd_counter = 1'b0;
+    rd_zero    = 1'b0;
+    rd_ctrl    = (regs.rd_word == WORD_CTRL);
+    rd_index   = '0;
+    if (regs.rd_word[REG_WORD_W-1:1] == WORD_PKT_IN[REG_WORD_W-1:1]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(PKT_IN_INDEX);
+    end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_PKT_OUT[REG_WORD_W-1:1]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(PKT_OUT_INDEX);
+    end else if (regs.rd_word[REG_WORD_W-1:5] == WORD_EXC[REG_WORD_W-1:5]) begin
+      if (int'(regs.rd_word[4:1]) < EXC_COUNTERS) begin
+        rd_counter = 1'b1;
+        rd_index   = INDEX_W'(EXC_FIRST) + INDEX_W'(regs.rd_word[4:1]);
+      end else begin
+        rd_zero = 1'b1;
+      end
+    end else if (regs.rd_word[REG_WORD_W-1:7] == WORD_NODE[REG_WORD_W-1:7]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(regs.rd_word[6:1]);
+    end
+  end
+
+  assign rd_low  = rd_counter ? low[rd_index] : '0;
+  assign rd_high = rd_counter ? high[rd_index] + 16'(carry[rd_index]) : '0;
+
+  // a low word read copies the high half of the same value
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (regs.rd_en && (rd_counter || rd_zero) && !regs.rd_word[0]) begin
+      hold <= rd_high;
+    end
+  end
+
+  always_comb begin
+    regs.rd_data  = '0;
+    regs.rd_error = !(rd_counter || rd_zero || rd_ctrl);
+    if (rd_counter || rd_zero) begin
+      regs.rd_data = regs.rd_word[0] ? {16'd0, hold} : rd_low;
+    end
+  end
+
+  // only the clear word is writable
+  assign regs.wr_error = (regs.wr_word != WORD_CTRL);
 
 endmodule

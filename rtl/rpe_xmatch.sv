@@ -23,6 +23,27 @@ module rpe_xmatch
   match_store_t [ENTRIES-1:0] store;
   logic         [ENTRIES-1:0] entry_bad;
 
+  // lowest set bit, as a tree of pairwise selects
+  function automatic logic [ENTRY_IDX_W:0] lowest(input logic [ENTRIES-1:0] bits);
+    logic [LEVELS:0][ENTRIES-1:0] level_hit;
+    logic [LEVELS:0][ENTRIES-1:0][ENTRY_IDX_W-1:0] level_index;
+    level_hit = '0;
+    level_index = '0;
+    level_hit[0] = bits;
+    for (int level = 1; level <= LEVELS; level++) begin
+      for (int node = 0; node < (ENTRIES >> level); node++) begin
+        level_hit[level][node] = level_hit[level-1][2*node] || level_hit[level-1][2*node+1];
+        if (level_hit[level-1][2*node]) begin
+          level_index[level][node] = level_index[level-1][2*node];
+        end else begin
+          level_index[level][node] = level_index[level-1][2*node+1];
+          level_index[level][node][level-1] = 1'b1;
+        end
+      end
+    end
+    return {level_hit[LEVELS][0], level_index[LEVELS][0]};
+  endfunction
+
   // entry storage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -36,22 +57,20 @@ module rpe_xmatch
 
   assign rd_store = store[rd_index];
 
-  // The check flag lags the stored bits by one cycle. Only an entry outside every epoch in flight
-  // is written, so no walk can use it in that cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_bad <= '0;
-    end else begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        entry_bad[i] <= ((^store[i].entry) != store[i].tag.parity) ||
-            (store[i].tag.member != store[i].tag.member_check);
-      end
+  // The check is taken from the stored bits, so it is current in the cycle after a write and
+  // also sees an upset of a stored bit.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_bad[i] = ((^store[i].entry) != store[i].tag.parity) ||
+          (store[i].tag.member != store[i].tag.member_check);
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [ENTRIES-1:0] match;
-    logic [ENTRIES-1:0] in_use;
+    logic [  ENTRIES-1:0] match;
+    logic [  ENTRIES-1:0] in_use;
+    logic [ENTRY_IDX_W:0] first_hit;
+    logic [ENTRY_IDX_W:0] first_bad;
 
     // comparators
     always_comb begin
@@ -64,32 +83,16 @@ module rpe_xmatch
       end
     end
 
-    // lowest index wins, as a tree of pairwise selects
-    logic [LEVELS:0][ENTRIES-1:0] level_hit;
-    logic [LEVELS:0][ENTRIES-1:0][ENTRY_IDX_W-1:0] level_index;
-
-    always_comb begin
-      level_hit = '0;
-      level_index = '0;
-      level_hit[0] = match;
-      for (int level = 1; level <= LEVELS; level++) begin
-        for (int node = 0; node < (ENTRIES >> level); node++) begin
-          level_hit[level][node] = level_hit[level-1][2*node] || level_hit[level-1][2*node+1];
-          if (level_hit[level-1][2*node]) begin
-            level_index[level][node] = level_index[level-1][2*node];
-          end else begin
-            level_index[level][node] = level_index[level-1][2*node+1];
-            level_index[level][node][level-1] = 1'b1;
-          end
-        end
-      end
-    end
+    // lowest index wins, for the hit and for the reported parity error
+    assign first_hit = lowest(match);
+    assign first_bad = lowest(in_use & entry_bad);
 
     always_comb begin
       rsp[lane] = '0;
-      rsp[lane].hit = level_hit[LEVELS][0];
-      rsp[lane].index = level_index[LEVELS][0];
-      rsp[lane].parity_err = |(in_use & entry_bad);
+      rsp[lane].hit = first_hit[ENTRY_IDX_W];
+      rsp[lane].index = first_hit[ENTRY_IDX_W-1:0];
+      rsp[lane].parity_err = first_bad[ENTRY_IDX_W];
+      rsp[lane].parity_index = first_bad[ENTRY_IDX_W-1:0];
       rsp[lane].action = store[req[lane].act_index].entry.action;
       rsp[lane].action_parity_err = entry_bad[req[lane].act_index];
     end

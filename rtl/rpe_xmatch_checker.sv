@@ -15,23 +15,16 @@ module rpe_xmatch_checker
 );
 
   // shadow of the entries, filled from the write port
-  match_store_t [    ENTRIES-1:0] shadow;
-  logic         [    ENTRIES-1:0] shadow_bad;
-  logic                           written;
-  logic         [ENTRY_IDX_W-1:0] written_index;
+  match_store_t [ENTRIES-1:0] shadow;
+  logic         [ENTRIES-1:0] shadow_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < ENTRIES; i++) begin
         shadow[i] <= '0;
       end
-      written <= 1'b0;
-    end else begin
-      if (wr_en) begin
-        shadow[wr_index] <= wr_store;
-      end
-      written       <= wr_en;
-      written_index <= wr_index;
+    end else if (wr_en) begin
+      shadow[wr_index] <= wr_store;
     end
   end
 
@@ -54,12 +47,14 @@ module rpe_xmatch_checker
     logic                   expect_hit;
     logic [ENTRY_IDX_W-1:0] expect_index;
     logic                   expect_parity;
+    logic [ENTRY_IDX_W-1:0] expect_parity_index;
 
     // first matching member in index order, field bits compared one at a time
     always_comb begin
       expect_hit    = 1'b0;
       expect_index  = '0;
       expect_parity = 1'b0;
+      expect_parity_index = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         logic candidate;
         candidate = shadow[i].tag.member[req[lane].epoch];
@@ -79,8 +74,9 @@ module rpe_xmatch_checker
           expect_index = ENTRY_IDX_W'(i);
         end
         if ((shadow[i].tag.member[req[lane].epoch] || shadow[i].tag.member_check[req[lane].epoch]) &&
-            shadow_bad[i]) begin
+            shadow_bad[i] && !expect_parity) begin
           expect_parity = 1'b1;
+          expect_parity_index = ENTRY_IDX_W'(i);
         end
       end
     end
@@ -108,10 +104,13 @@ module rpe_xmatch_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         rsp[lane].action == shadow[req[lane].act_index].entry.action);
 
-    // the action check flag lags a write by one cycle
+    a_parity_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[lane].valid && rsp[lane].parity_err |-> rsp[lane].parity_index == expect_parity_index);
+
+    // exact in every cycle, the one right after a write included
     a_action_parity :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(written && (written_index == req[lane].act_index)) |->
         rsp[lane].action_parity_err == shadow_bad[req[lane].act_index]);
 
     c_hit :

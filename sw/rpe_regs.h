@@ -14,9 +14,15 @@
 #define RPE_REG_TBL_DATA(word) (RPE_REG_TBL_DATA0 + 4u * (unsigned)(word))
 #define RPE_REG_PAR_STATUS 0x080u
 #define RPE_REG_IRQ_ENABLE 0x084u
+#define RPE_REG_PAR_COUNT 0x088u
 #define RPE_REG_RX_DROPPED 0x0a0u
 #define RPE_REG_RX_TRUNCATED 0x0a4u
 #define RPE_REG_RX_STRAY 0x0a8u
+#define RPE_REG_STATS_CTRL 0x400u
+#define RPE_REG_STATS_PKT_IN 0x480u
+#define RPE_REG_STATS_PKT_OUT 0x488u
+#define RPE_REG_STATS_EXC(code) (0x500u + 8u * (unsigned)(code))
+#define RPE_REG_STATS_NODE(node) (0x600u + 8u * (unsigned)(node))
 
 #define RPE_ID_VALUE 0x52504531u
 #define RPE_TBL_DATA_WORDS 16u
@@ -93,6 +99,8 @@
 /* PAR_STATUS and IRQ_ENABLE */
 #define RPE_PAR_STATUS_ERROR_SHIFT 0u
 #define RPE_PAR_STATUS_ERROR_MASK 0x1u
+#define RPE_PAR_STATUS_OVERFLOW_SHIFT 1u
+#define RPE_PAR_STATUS_OVERFLOW_MASK 0x1u
 #define RPE_PAR_STATUS_TABLE_SHIFT 4u
 #define RPE_PAR_STATUS_TABLE_MASK 0xfu
 #define RPE_PAR_STATUS_STAGE_SHIFT 8u
@@ -100,6 +108,14 @@
 #define RPE_PAR_STATUS_INDEX_SHIFT 16u
 #define RPE_PAR_STATUS_INDEX_MASK 0x1fu
 #define RPE_IRQ_ENABLE_PARITY 0x1u
+#define RPE_PAR_COUNT_MAX 0xffffffffu
+
+/* statistics, each counter is a low word and a high word */
+#define RPE_STATS_CTRL_CLEAR 0x1u
+#define RPE_STATS_HIGH_OFFSET 0x4u
+#define RPE_STATS_HIGH_BITS 16u
+#define RPE_STATS_EXC_COUNTERS 16u
+#define RPE_STATS_NODE_COUNTERS 64u
 
 /* exception codes */
 #define RPE_EXC_NONE 0u

@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rpe_ingress.sv" -match "*'look_ahead'"
 
 // package constants are shared with testbenches and the register header
 lint_off -rule UNUSEDPARAM -file "*rtl/rpe_pkg.sv"
+
+// every register block decodes a single control bit from its write data
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rpe_reg_if.sv" -match "*'wr_data'*"

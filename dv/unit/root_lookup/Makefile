@@ -1,0 +1,14 @@
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/root_lookup
+
+.PHONY: run clean
+
+run:
+	mkdir -p $(BUILD)/obj
+	cd $(ROOT) && verilator --binary --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
+	  --top-module tb_root_lookup \
+	  -Mdir $(BUILD)/obj -f dv/unit/root_lookup/files.f
+	cd $(ROOT) && $(BUILD)/obj/Vtb_root_lookup +verilator+rand+reset+2 +verilator+seed+1
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,14 @@
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/stats
+
+.PHONY: run clean
+
+run:
+	mkdir -p $(BUILD)/obj
+	cd $(ROOT) && verilator --binary --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
+	  --top-module tb_stats \
+	  -Mdir $(BUILD)/obj -f dv/unit/stats/files.f
+	cd $(ROOT) && $(BUILD)/obj/Vtb_stats +verilator+rand+reset+2 +verilator+seed+1
+
+clean:
+	rm -rf $(BUILD)
