@@ -52,7 +52,9 @@ FLAG_STORE = [("tag", TAG), ("entry", FLAG_PROF)]
 TLV_STORE = [("tag", TAG), ("entry", TLV_PROF)]
 RECORD = [("valid", 1), ("frame", 1), ("depth", 2), ("md_off", 5), ("len_m1", 4),
           ("immediate", 1), ("source", 16)]
-REGION = [("valid", 1), ("prof", 2), ("offset", 8), ("length", 9), ("node_id", 6), ("depth", 2)]
+REGION = [("valid", 1), ("prof", 2), ("offset", 8), ("length", 9), ("node_id", 6), ("cursor", 9),
+          ("depth", 2)]
+PAR = [("valid", 1), ("table_id", 4), ("stage", 4), ("index", 5)]
 SLOT = [
     ("valid", 1), ("window", 8 * WINDOW_BYTES), ("win_len", 9), ("whole", 1), ("full", 1),
     ("trunc", 1), ("gap", 1), ("mac_err", 1), ("port", 4), ("epoch", 1), ("running", 1),
@@ -60,6 +62,7 @@ SLOT = [
     ("desc", DESC), ("cursor", 9), ("depth", 2), ("hdr_count", 4), ("count", ("arr", 4, 8)),
     ("header_limit", 4), ("encap_limit", 2), ("count_limit", ("arr", 4, 8)),
     ("records", ("arr", STAGES, ("arr", RULES, RECORD))), ("regions", ("arr", STAGES, REGION)),
+    ("node_valid", STAGES), ("node_trail", ("arr", STAGES, 6)), ("par", PAR),
 ]
 TB_ENTRY = [("member", 2), ("action_bad", 1), ("node_value", 6), ("node_mask", 6),
             ("key_value", 32), ("key_mask", 32), ("action", DESC)]
@@ -187,8 +190,10 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
     bound_code = LENGTH if slot["whole"] else TRUNCATED
     out["records"][stage] = zero(("arr", RULES, RECORD))
     out["regions"][stage] = zero(REGION)
+    out["node_valid"] |= 1 << stage
+    out["node_trail"][stage] = desc["node_id"]
 
-    def stop(code, cond_code=0):
+    def stop(code, cond_code=0, par=None):
         out["running"] = 0
         out["exc"] = code
         out["cond_code"] = cond_code
@@ -196,20 +201,22 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
         out["stop_cursor"] = cursor
         if code == PARITY:
             out["parity_err"] = 1
+            table_id, index = par
+            out["par"] = {"valid": 1, "table_id": table_id, "stage": stage, "index": index}
         return out
 
     named = []
     if desc["flag_enable"]:
-        named.append((FLAG_PROF, flag_profiles[desc["flag_prof"]]))
+        named.append((FLAG_PROF, flag_profiles[desc["flag_prof"]], 2, desc["flag_prof"]))
     if desc["tlv_enable"]:
-        named.append((TLV_PROF, tlv_profiles[desc["tlv_prof"]]))
+        named.append((TLV_PROF, tlv_profiles[desc["tlv_prof"]], 3, desc["tlv_prof"]))
 
     # parity, then configuration
-    for spec, store in named:
+    for spec, store, table_id, index in named:
         tag = store["tag"]
         if parity(spec, store["entry"]) != tag["parity"] or tag["member"] != tag["member_check"]:
-            return stop(PARITY)
-    for spec, store in named:
+            return stop(PARITY, par=(table_id, index))
+    for spec, store, _, _ in named:
         if not (store["tag"]["member"] >> slot["epoch"]) & 1:
             return stop(CONFIG)
 
@@ -295,7 +302,8 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
     if desc["tlv_enable"] and desc["tlv_off"] < header_len:
         out["regions"][stage] = {
             "valid": 1, "prof": desc["tlv_prof"], "offset": cursor + desc["tlv_off"],
-            "length": header_len - desc["tlv_off"], "node_id": desc["node_id"], "depth": depth}
+            "length": header_len - desc["tlv_off"], "node_id": desc["node_id"], "cursor": cursor,
+            "depth": depth}
 
     if desc["leaf"]:
         return stop(NONE)
@@ -304,7 +312,7 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
     key_bytes = min(desc["next_bytes"], 4)
     key = big_endian(slot, cursor + desc["next_off"], key_bytes)
     if table["lookup_bad"]:
-        return stop(PARITY)
+        return stop(PARITY, par=(0, 0))
     hit = lookup(table, slot["epoch"], desc["node_id"], key)
     if hit is None:
         return stop(NO_TRANSITION)
@@ -314,7 +322,7 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
     if out["hdr_count"] >= header_limit or stage == STAGES - 1:
         return stop(HEADER_LIMIT)
     if table["entry"][hit]["action_bad"]:
-        return stop(PARITY)
+        return stop(PARITY, par=(0, hit))
     out["desc"] = copy.deepcopy(table["entry"][hit]["action"])
     if not desc["overlay"]:
         out["cursor"] = cursor + header_len
