@@ -42,7 +42,7 @@ need_file = test -f $(1) || { echo "error: $(1) missing"; exit 1; }
 # run a command into a result log and append its exit code
 record = set +e; ( set -e; $(2) ) > $(RESULTS)/$(1).log 2>&1; echo "EXIT $$?" >> $(RESULTS)/$(1).log
 
-.PHONY: all lint lint-lists elab test summary mutants draw-mutants clean FORCE
+.PHONY: all lint lint-lists elab test test-small formal summary mutants draw-mutants clean FORCE
 
 all: lint elab test
 
@@ -59,6 +59,9 @@ lint: lint-lists
 	run verilator_checkers verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F) -f $(CHECKERS_F); \
 	run slang slang --top $(TOP) -Werror -f $(RTL_F); \
 	run slang_checkers slang --top $(TOP) -Werror -f $(RTL_F) -f $(CHECKERS_F); \
+	run verilator_small verilator --lint-only -Wall +define+RPE_CONFIG_SMALL --top-module $(TOP) $(VLT) \
+		-f $(RTL_F) -f $(CHECKERS_F); \
+	run slang_small slang --top $(TOP) -Werror -DRPE_CONFIG_SMALL -f $(RTL_F) -f $(CHECKERS_F); \
 	exit $$status
 
 # every rtl source is listed once, and every listed file exists
@@ -235,6 +238,57 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUI
 			|| { tail -40 $(BUILD)/top/logs/$*.log; false; })
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
+# small configuration, with its own stimulus and testbench build
+
+SMALL := $(BUILD)/small
+SMALL_TESTS ?= five_tuple
+SMALL_RUN := env RPE_CONFIG=small VERILATOR_JOBS=$(VERILATOR_JOBS) TB_BUILD=$(abspath $(SMALL)/top) \
+	STIM_DIR=$(abspath $(SMALL)/tests) sh dv/tb/run_top.sh
+
+test-small:
+	@$(call need,verilator $(PYTHON))
+	@rm -rf $(SMALL)/tests
+	@mkdir -p $(SMALL)/tests
+	@RPE_CONFIG=small $(PYTHON) dv/model/gen_tests.py --out $(SMALL)/tests $(addprefix --test ,$(SMALL_TESTS)) \
+		> $(SMALL)/gen_tests.log 2>&1 || { tail -20 $(SMALL)/gen_tests.log; echo "TEST gen_tests FAIL"; exit 1; }
+	@timeout $(TOP_TIMEOUT) $(SMALL_RUN) build > $(SMALL)/build.out 2>&1 \
+		|| { tail -40 $(SMALL)/build.out; echo "BUILD-ERROR small testbench"; exit 1; }
+	@status=0; for test in $(SMALL_TESTS); do \
+		timeout $(TOP_TIMEOUT) $(SMALL_RUN) $$test $(SIM_SEED) || status=1; \
+	done; exit $$status
+
+# proofs, every dv/formal/<proof>/<name>.sby run from its own folder into build/formal
+
+FORMAL_SBY := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_TIMEOUT ?= 900
+FORMAL_MEMORY_KB ?= 6000000
+
+formal:
+	@$(call need,sby yosys yosys-smtbmc yices-smt2)
+	@test -n "$(FORMAL_SBY)" || { echo "error: no proofs under dv/formal"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@status=0; \
+	for file in $(FORMAL_SBY); do \
+		name=$$(basename $$(dirname $$file))_$$(basename $$file .sby); \
+		work=$(abspath $(BUILD)/formal)/$$name; \
+		start=$$(date +%s); \
+		( cd $$(dirname $$file) && ulimit -v $(FORMAL_MEMORY_KB) \
+			&& timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$file) ) > $(BUILD)/formal/$$name.log 2>&1; \
+		result=$$(grep -o -E 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
+		mode=$$(awk '$$1 == "mode" { print $$2; exit }' $$file); \
+		depth=$$(awk '$$1 == "depth" { print $$2; exit }' $$file); \
+		case "$$mode" in bmc) bound="bounded, depth $$depth";; prove) bound="unbounded";; *) bound="$$mode";; esac; \
+		seconds=$$(( $$(date +%s) - start )); \
+		if test "$$result" = PASS; then \
+			echo "formal: $$name PASS ($$bound, $$seconds s)"; \
+		else \
+			echo "formal: $$name FAILED ($${result:-no result}, $$bound, $$seconds s), see $(BUILD)/formal/$$name.log"; \
+			grep -E 'Assert failed|summary|counterexample' $(BUILD)/formal/$$name.log | head -10; \
+			status=1; \
+		fi; \
+	done; \
+	exit $$status
+
 # mutants, each applied to a copy under build/mutants
 
 mutants:
@@ -244,6 +298,7 @@ draw-mutants:
 	$(PYTHON) dv/mutants/draw_mutants.py --count $(or $(COUNT),30)
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw \
+		$(BUILD)/small $(BUILD)/formal
 
 FORCE:

@@ -107,3 +107,71 @@ A beat on ``beat_if`` reaches ``m_axis`` 51 unstalled cycles later,
 through the payload delay line and the output register. It is one write and one read per unstalled cycle into SRAM
 (``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops beside
 it.
+
+Configurations
+==============
+
+Every size that drives area is a constant of ``rtl/rpe_pkg.sv``, and one
+configuration is chosen for each build. The full configuration is the
+default. Defining ``RPE_CONFIG_SMALL`` when the package is compiled selects
+the small configuration, which the proofs use. The
+register map, ``sw/rpe_regs.h`` and the interface specification describe
+the full configuration only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - size
+     - constant
+     - full
+     - small
+   * - parse stages per lane
+     - ``STAGES``
+     - 12
+     - 2
+   * - transition entries per stage
+     - ``ENTRIES``
+     - 32
+     - 4
+   * - window bytes
+     - ``WINDOW_BYTES``
+     - 256
+     - 256
+   * - rules per node
+     - ``RULES``
+     - 4
+     - 4
+   * - TLV region bytes
+     - ``TLV_REGION_BYTES``
+     - 64
+     - 16
+   * - TLV records per region
+     - ``TLV_RECORDS``
+     - 16
+     - 16
+   * - skid FIFO depth (default of ``SKID_DEPTH``)
+     - ``DEFAULT_SKID_DEPTH``
+     - 64
+     - 64
+   * - latency L in unstalled cycles
+     - ``LATENCY``
+     - 51
+     - 21
+
+The index widths (``ENTRY_IDX_W``, ``TABLE_IDX_W``), the cursor and window
+length widths, and the latency follow from these constants, with
+L = ``LAT_HEAD`` + 3 × ``STAGES`` + ``LAT_TLV`` + ``LAT_ASSEMBLE`` +
+``LAT_EGRESS``. ``PARAMS`` reads the values that were built, so the small
+configuration reads 0x15042840.
+
+The window stays at 256 bytes, because head capture builds it from the two
+segments of one start beat, or from segment 1 and the next beat's
+segment 0. A smaller window would change the segment format of both stream
+ports. Rules per node stays at four, because it sets the width of the node
+descriptor and so the layout of every table image. The status word keeps
+twelve TLV region slots in every configuration, so the transmit port has
+the same width, and slots of stages that are not built read as zero. The
+skid FIFO keeps 64 beats in the small configuration, because the top-level
+tests stream at line rate into a receiver that stalls. ``SKID_DEPTH`` and
+``HOLD_WAIT`` remain top-level parameters in both configurations.

@@ -164,6 +164,116 @@ packets from that file, with their own ``E`` lines.
        window length when the cut lies in its window. Every other packet
        must match its ``E`` line.
 
+Small configuration
+===================
+
+``make test-small`` runs the ``five_tuple`` test on the small
+configuration (two stages, four entries per stage, 16-byte TLV regions,
+L = 21). The generator and the model run with ``RPE_CONFIG=small``, so
+their stage count, table sizes, ``PARAMS`` value and TLV region limit are
+those of the build. With two stages every walk of the tuple parser ends
+after IPv4 with ``HEADER_LIMIT`` or ``NO_TRANSITION``, and the model
+predicts exactly that. The testbench is built with
+``+define+RPE_CONFIG_SMALL``, which also sets its latency figure to 21.
+
+Proofs
+======
+
+``make formal`` runs every ``dv/formal/<proof>/<name>.sby`` with
+SymbiYosys, each from its own folder into ``build/formal``, and prints one
+line per proof with its result and depth. A failed or undecided proof, a
+missing tool and a run past 15 minutes all fail the target. The proofs
+build the small configuration (``-DRPE_CONFIG_SMALL``). Their properties
+are written as immediate assertions or as one-expression ``assert
+property``, which is what Yosys reads. The same properties are written as
+concurrent assertions in ``rtl/rpe_top_checker.sv`` and
+``rtl/rpe_bounds_checker.sv``, which are bound in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 16 26
+
+   * - proof
+     - property
+     - depth
+     - concurrent form
+   * - ``frame/order``
+     - every start segment leaves as the next packet in arrival order, so
+       none is lost, repeated or reordered, and nothing leaves that has not
+       arrived
+     - bounded, 30 cycles
+     - ``a_start_is_due_packet``, ``a_start_once``,
+       ``a_admission_leaves``
+   * - ``frame/latency``
+     - the start beat of a freely chosen admission is first presented
+       exactly L (21 at this size) unstalled cycles after its window
+       close, with ``m_axis_tready`` free
+     - bounded, 28 cycles
+     - ``a_start_at_latency``, ``a_admission_leaves``
+   * - ``epoch/epoch``
+     - a table store never changes an entry, or its membership or parity,
+       for an epoch that has packets in the lanes, admits packets or is the
+       register's active epoch, across commits and table commands
+     - bounded, 16 cycles
+     - ``a_epoch_entry_stable``
+   * - ``bounds/minimum``
+     - a node whose minimum length passes the window of a packet not held
+       whole ends the walk with ``TRUNCATED`` and writes nothing, and one
+       of a packet held whole gets ``LENGTH``
+     - bounded, 6 cycles
+     - ``a_minimum_past_window``, ``a_whole_minimum_length``
+   * - ``bounds/header``
+     - a node whose header passes the window of a packet not held whole,
+       after its minimum and length function have passed, ends the walk
+       with ``TRUNCATED``, and a node that passes never reads past the
+       window
+     - bounded, 6 cycles, not decided
+     - ``a_header_past_window``, ``a_passed_inside_window``
+
+The ``bounds/header`` proof is undecided: yices and bitwuzla both run
+past 15 minutes on the first cycle in which a node leaves the stage, so
+``make formal`` fails on it. Its concurrent form runs in every top-level
+test.
+
+The harnesses abstract the design as follows.
+
+- ``frame``: the whole ``rpe_top`` at the small sizes, with
+  ``SKID_DEPTH`` 4 and ``HOLD_WAIT`` 4. Reset is applied in the first
+  cycle only. Receive valid, start and end flags and ``m_axis_tready`` are
+  free in every cycle. Count, MAC error and port are held at zero, because
+  they do not steer framing. The data is zero except the first byte of
+  each start segment, which carries the packet's arrival number, and the
+  register port is idle. Yosys removes the logic that reaches only the
+  metadata and status outputs, so the lanes and the register block are
+  cut out. The order proof leaves out traces in which normalisation rule
+  3 drops a packet whole (``RX_DROPPED`` stays zero), because such a drop
+  is specified. Truncation by rules 2 to 4 remains.
+- ``epoch``: ``rpe_cfg`` and ``rpe_match_bank`` at the small sizes. The
+  register port is driven by a master that holds each write until it is
+  accepted and writes only ``COMMIT``, ``TBL_CMD`` (any command word) and
+  ``TBL_DATA0``. Admissions are free in unstalled cycles, and each packet
+  leaves its lane exactly ``LAT_HEAD`` + ``LAT_LANE`` unstalled cycles
+  later, as the pipeline table gives it. ``frame/latency`` proves the
+  end-to-end figure that this timing is part of. The lanes, the digest and
+  the statistics are not included. The read side (every lookup uses the
+  packet's stamped epoch and matches member entries only) is left to the
+  transition match checker.
+- ``bounds``: one ``rpe_parse_stage`` with every input free, including
+  the 256-byte window and the match response. Walks are assumed to reach
+  the stage with the cursor inside the window, as the header bound of the
+  stage before guarantees, and the length field inside the minimum
+  length, as the driver must keep it. Flag-field and TLV nodes are left
+  out. The header proof also restricts length fields to one byte, as in
+  IPv4, TCP, IPv6 extension headers and Geneve. The header length is
+  recomputed from the length function of the interface specification at
+  full width.
+
+A depth of N cycles covers reset in the first cycle and every input
+sequence over the next N - 1 cycles. At depth 30 the framing proofs see
+the packets that arrive in the first few cycles leave, with backpressure.
+At depth 6 the bound proofs see every node that can enter the stage,
+because the stage holds no state from one node to the next.
+
 Test plan
 =========
 

@@ -9,23 +9,43 @@ package rpe_pkg;
   localparam int PORTS = 1 << PORT_W;
   localparam int SEG_COUNT_W = 8;
 
+  // build configuration
+  // The window stays two segments wide in every configuration, because capture builds it from
+  // one start beat or from segment 1 and the next beat's segment 0.
+`ifdef RPE_CONFIG_SMALL
+  localparam int CONFIG_STAGES = 2;
+  localparam int CONFIG_ENTRIES = 4;
+  localparam int CONFIG_RULES = 4;
+  localparam int CONFIG_TLV_REGION_BYTES = 16;
+  localparam int CONFIG_TLV_RECORDS = 16;
+  localparam int CONFIG_SKID_DEPTH = 64;
+`else
+  localparam int CONFIG_STAGES = 12;
+  localparam int CONFIG_ENTRIES = 32;
+  localparam int CONFIG_RULES = 4;
+  localparam int CONFIG_TLV_REGION_BYTES = 64;
+  localparam int CONFIG_TLV_RECORDS = 16;
+  localparam int CONFIG_SKID_DEPTH = 64;
+`endif
+  localparam int CONFIG_WINDOW_BYTES = 2 * SEG_BYTES;
+
   // head window
-  localparam int WINDOW_BYTES = 256;
+  localparam int WINDOW_BYTES = CONFIG_WINDOW_BYTES;
   localparam int WINDOW_W = WINDOW_BYTES * 8;
-  localparam int WIN_LEN_W = 9;
-  localparam int CURSOR_W = 9;
+  localparam int WIN_LEN_W = $clog2(WINDOW_BYTES + 1);
+  localparam int CURSOR_W = $clog2(WINDOW_BYTES + 1);
   localparam int VIEW_BYTES = 64;
   localparam int VIEW_W = VIEW_BYTES * 8;
 
   // walk
-  localparam int STAGES = 12;
+  localparam int STAGES = CONFIG_STAGES;
   localparam int STAGE_W = 4;
-  localparam int ENTRIES = 32;
-  localparam int ENTRY_IDX_W = 5;
+  localparam int ENTRIES = CONFIG_ENTRIES;
+  localparam int ENTRY_IDX_W = $clog2(ENTRIES);
   localparam int NODE_W = 6;
   localparam int NODES = 1 << NODE_W;
   localparam int KEY_W = 32;
-  localparam int RULES = 4;
+  localparam int RULES = CONFIG_RULES;
   localparam int COUNTERS = 4;
   localparam int COUNTER_W = 8;
   localparam int CONDITIONS = 2;
@@ -43,9 +63,12 @@ package rpe_pkg;
   localparam int TLV_PROFILES = 4;
   localparam int TLV_PROF_W = 2;
   localparam int TLV_TYPES = 16;
-  localparam int TLV_REGION_BYTES = 64;
-  localparam int TLV_RECORDS = 16;
+  localparam int TLV_REGION_BYTES = CONFIG_TLV_REGION_BYTES;
+  localparam int TLV_RECORDS = CONFIG_TLV_RECORDS;
   localparam int TLV_ENGINES = 2;
+
+  // widest index of any table
+  localparam int TABLE_IDX_W = (ENTRY_IDX_W > ROOT_IDX_W) ? ENTRY_IDX_W : ROOT_IDX_W;
 
   // metadata
   localparam int MD_BYTES = 128;
@@ -69,7 +92,7 @@ package rpe_pkg;
   localparam int LATENCY = LAT_HEAD + LAT_LANE + LAT_EGRESS;
 
   // ingress
-  localparam int DEFAULT_SKID_DEPTH = 64;
+  localparam int DEFAULT_SKID_DEPTH = CONFIG_SKID_DEPTH;
   localparam int DEFAULT_HOLD_WAIT = 16;
 
   // exception codes, listed in the order a node checks them
@@ -318,7 +341,7 @@ package rpe_pkg;
     logic                   valid;
     table_e                 table_id;
     logic [STAGE_W-1:0]     stage;
-    logic [ENTRY_IDX_W-1:0] index;
+    logic [TABLE_IDX_W-1:0] index;
   } par_report_t;
 
   // walk state carried from stage to stage
@@ -355,6 +378,10 @@ package rpe_pkg;
   } slot_t;
 
   // status word beside every start segment
+  // Keep twelve region slots in every build, so that the transmit port and the status layout do
+  // not depend on the number of stages. Slots of stages that are not built read as zero.
+  localparam int STATUS_REGIONS = 12;
+
   typedef struct packed {
     logic [2:0] reserved;
     logic [8:0] length;
@@ -362,9 +389,9 @@ package rpe_pkg;
   } region_slot_t;
 
   typedef struct packed {
-    region_slot_t [STAGES-1:0] region;
+    region_slot_t [STATUS_REGIONS-1:0] region;
     logic [3:0]                reserved_hi;
-    logic [STAGES-1:0]         region_valid;
+    logic [STATUS_REGIONS-1:0] region_valid;
     logic [17:0]               reserved;
     logic [WIN_LEN_W-1:0]      win_len;
     logic [CURSOR_W-1:0]       stop_cursor;

@@ -79,7 +79,7 @@ module rpe_table_ctrl
   cmd_e                         code_q;
   table_e                       table_q;
   logic       [    STAGE_W-1:0] stage_q;
-  logic       [ENTRY_IDX_W-1:0] index_q;
+  logic       [TABLE_IDX_W-1:0] index_q;
   logic                         execute_q;
   logic       [    IMAGE_W-1:0] old_image_q;
   entry_tag_t                   old_tag_q;
@@ -100,7 +100,7 @@ module rpe_table_ctrl
         code_q  <= cmd_e'(field_code);
         table_q <= table_e'(field_table);
         stage_q <= field_stage;
-        index_q <= field_index[ENTRY_IDX_W-1:0];
+        index_q <= field_index[TABLE_IDX_W-1:0];
       end
     end
   end
@@ -120,7 +120,7 @@ module rpe_table_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tbl.rd_stage = read_share ? share_stage : stage_q;
-  assign tbl.rd_index = read_share ? share_index : index_q;
+  assign tbl.rd_index = read_share ? share_index : index_q[ENTRY_IDX_W-1:0];
   assign staging_flat = staging;
 
   always_comb begin
@@ -196,7 +196,7 @@ module rpe_table_ctrl
   // match tables live in the bank
   assign tbl.wr_en          = store && (table_q == TBL_MATCH);
   assign tbl.wr_stage       = stage_q;
-  assign tbl.wr_index       = index_q;
+  assign tbl.wr_index       = index_q[ENTRY_IDX_W-1:0];
   assign tbl.wr_store.tag   = new_tag;
   assign tbl.wr_store.entry = new_image[MATCH_W-1:0];
 

@@ -2,8 +2,8 @@ import json
 from dataclasses import dataclass, field
 from pathlib import Path
 
-STAGES = 12
-RULES = 4
+from rpe_config import RULES, STAGES
+
 FLAGS = 8
 CONDITIONS = 2
 COUNTERS = 4

@@ -4,6 +4,7 @@ import sys
 sys.dont_write_bytecode = True
 
 from cpl import SOURCES, COUNT_OPS, STAGES, load_graph
+from rpe_config import ENTRIES
 from rpe_model import Faults
 
 REG_COMMIT = 0x014
@@ -23,7 +24,7 @@ TBL_ROOT = 1
 TBL_FLAG = 2
 TBL_TLV = 3
 
-TABLE_SIZE = {TBL_MATCH: 32, TBL_ROOT: 8, TBL_FLAG: 8, TBL_TLV: 4}
+TABLE_SIZE = {TBL_MATCH: ENTRIES, TBL_ROOT: 8, TBL_FLAG: 8, TBL_TLV: 4}
 
 
 class Image:

@@ -18,6 +18,7 @@ from scapy.contrib.geneve import GENEVE, GeneveOptions  # noqa: E402
 from scapy.layers.vxlan import VXLAN  # noqa: E402
 
 import cpl  # noqa: E402
+import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
 from cpl_regs import Loader, REG_COMMIT, REG_TBL_CMD, table_command, CMD_CLEAR_IDLE, TBL_MATCH  # noqa: E402
 
@@ -25,7 +26,8 @@ REG_ID = 0x000
 REG_PARAMS = 0x004
 REG_EPOCH = 0x010
 ID_VALUE = 0x52504531
-PARAMS_VALUE = 51 << 24 | 32 << 16 | 12 << 12 | 8 << 8 | 64
+PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config.STAGES << 12 | 8 << 8
+                | rpe_config.SKID_DEPTH)
 
 
 class Stim:

@@ -1,5 +1,6 @@
 from dataclasses import dataclass, field
 
+import rpe_config
 from cpl import STAGES
 
 WINDOW_BYTES = 256
@@ -8,7 +9,7 @@ MD_BYTES = 128
 AREA_BYTES = 32
 MAX_DEPTH = 2
 HOLD_WAIT = 16
-TLV_REGION_BYTES = 64
+TLV_REGION_BYTES = rpe_config.TLV_REGION_BYTES
 TLV_ENGINES = 2
 
 NONE = 0

@@ -3,7 +3,11 @@ package rpe_tb_pkg;
   localparam int SEG_BYTES = 128;
   localparam int MD_BITS = 1024;
   localparam int STATUS_BITS = 320;
+`ifdef RPE_CONFIG_SMALL
+  localparam int LATENCY = 21;
+`else
   localparam int LATENCY = 51;
+`endif
   localparam int LATENCY_LIMIT = 56;
   localparam int COMMIT_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 200000;

@@ -1,12 +1,23 @@
 #!/bin/sh
 # Build the top-level testbench once with "run_top.sh build", then run a test
-# with "run_top.sh <test> [seed]". RTL_F overrides the RTL file list.
+# with "run_top.sh <test> [seed]". RTL_F overrides the RTL file list, RPE_CONFIG=small
+# builds the small configuration and VERILATOR_JOBS sets the build parallelism.
 set -e
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${TB_BUILD:-$root/build/tb}
 stim_dir=${STIM_DIR:-$root/build/tests}
 seed=${2:-1}
+jobs=${VERILATOR_JOBS:-4}
+defines=
+case "${RPE_CONFIG:-full}" in
+  full) ;;
+  small) defines=+define+RPE_CONFIG_SMALL ;;
+  *)
+    echo "unknown RPE_CONFIG $RPE_CONFIG" >&2
+    exit 2
+    ;;
+esac
 
 rtl_list() {
   if [ -n "$RTL_F" ]; then
@@ -26,7 +37,7 @@ if [ "$1" = build ]; then
   mkdir -p "$build"
   rtl_list > "$build/rtl.f"
   sed -e "s|^dv/|$root/dv/|" "$root/dv/tb/tb.f" > "$build/tb.f"
-  verilator --binary -j 4 --top-module tb_top \
+  verilator --binary -j "$jobs" --top-module tb_top $defines \
     --x-assign unique --x-initial unique --assert \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
     -CFLAGS -O1 \

@@ -1,0 +1,25 @@
+[options]
+mode bmc
+depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_ORDER -f rtl/rpe.f rpe_frame_formal.sv --top rpe_frame_formal
+hierarchy -top rpe_frame_formal
+proc
+opt_clean
+splitcells
+opt_clean
+opt_dff
+splitcells
+opt_clean
+memory_collect
+opt_mem
+opt_clean
+prep -top rpe_frame_formal
+
+[files]
+rtl ../../../rtl
+rpe_frame_formal.sv

@@ -1,0 +1,198 @@
+module rpe_frame_formal
+  import rpe_pkg::*;
+(
+    input logic clk,
+
+    // receive framing, free
+    input logic                in_valid,
+    input logic [SEGMENTS-1:0] in_sop,
+    input logic [SEGMENTS-1:0] in_eop,
+
+    // transmit ready, free
+    input logic out_ready,
+
+    // latency: the admission to follow and its segment
+    input logic watch_pick,
+    input logic watch_segment
+);
+
+  localparam int SEG_W = SEG_BYTES * 8;
+  localparam int TAG_W = 8;
+  localparam int SKID_DEPTH = 4;
+  localparam int HOLD_WAIT = 4;
+  localparam int COUNT_W = $clog2(LATENCY + 2);
+
+  // reset in the first cycle only
+  logic started = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  assign rst_n = started;
+
+  // each start segment carries its arrival number in its first byte
+  logic [   TAG_W-1:0] in_next;
+  logic [  BEAT_W-1:0] in_data;
+  logic [SEGMENTS-1:0] in_start;
+  logic                s_axis_tready;
+
+  assign in_start = (in_valid && s_axis_tready) ? in_sop : '0;
+
+  always_comb begin
+    in_data = '0;
+    in_data[TAG_W-1:0] = in_next;
+    in_data[SEG_W+:TAG_W] = in_next + TAG_W'(in_sop[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_next <= '0;
+    end else begin
+      in_next <= in_next + TAG_W'(in_start[0]) + TAG_W'(in_start[1]);
+    end
+  end
+
+  // design
+  logic                            m_axis_tvalid;
+  logic [              BEAT_W-1:0] m_axis_tdata;
+  logic [            SEGMENTS-1:0] m_axis_tsop;
+  logic [            SEGMENTS-1:0] m_axis_teop;
+  logic [SEGMENTS*SEG_COUNT_W-1:0] m_axis_tcount;
+  logic [            SEGMENTS-1:0] m_axis_terr;
+  logic [     SEGMENTS*PORT_W-1:0] m_axis_tport;
+  logic [            SEGMENTS-1:0] m_axis_ttrunc;
+  logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta;
+  logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus;
+  logic                            s_axil_awready;
+  logic                            s_axil_wready;
+  logic                            s_axil_bvalid;
+  logic [                     1:0] s_axil_bresp;
+  logic                            s_axil_arready;
+  logic                            s_axil_rvalid;
+  logic [                    31:0] s_axil_rdata;
+  logic [                     1:0] s_axil_rresp;
+  logic                            irq;
+
+  rpe_top #(
+      .SKID_DEPTH(SKID_DEPTH),
+      .HOLD_WAIT (HOLD_WAIT)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (in_valid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (in_data),
+      .s_axis_tsop   (in_sop),
+      .s_axis_teop   (in_eop),
+      .s_axis_tcount ('0),
+      .s_axis_terr   ('0),
+      .s_axis_tport  ('0),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (out_ready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tsop   (m_axis_tsop),
+      .m_axis_teop   (m_axis_teop),
+      .m_axis_tcount (m_axis_tcount),
+      .m_axis_terr   (m_axis_terr),
+      .m_axis_tport  (m_axis_tport),
+      .m_axis_ttrunc (m_axis_ttrunc),
+      .m_axis_tmeta  (m_axis_tmeta),
+      .m_axis_tstatus(m_axis_tstatus),
+      .s_axil_awvalid(1'b0),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr ('0),
+      .s_axil_wvalid (1'b0),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  ('0),
+      .s_axil_wstrb  ('0),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (1'b1),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(1'b0),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr ('0),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (1'b1),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+
+  // start segments leaving, and their numbers
+  logic [SEGMENTS-1:0]            out_start;
+  logic [SEGMENTS-1:0][TAG_W-1:0] out_tag;
+  logic [   TAG_W-1:0]            out_next;
+
+  assign out_start  = (m_axis_tvalid && out_ready) ? m_axis_tsop : '0;
+  assign out_tag[0] = m_axis_tdata[TAG_W-1:0];
+  assign out_tag[1] = m_axis_tdata[SEG_W+:TAG_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_next <= '0;
+    end else begin
+      out_next <= out_next + TAG_W'(out_start[0]) + TAG_W'(out_start[1]);
+    end
+  end
+
+`ifdef RPE_PROVE_ORDER
+  // rule 3 drops whole packets by specification, so those traces are left out
+  assume property (@(posedge clk) !started || (dut.rx_dropped == '0));
+
+  // every start leaves as the next arrival, so none is lost, repeated or reordered
+  assert property (@(posedge clk) !started || !out_start[0] || (out_tag[0] == out_next));
+  assert property (@(posedge clk) !started || !out_start[1] ||
+                   (out_tag[1] == out_next + TAG_W'(out_start[0])));
+
+  // nothing leaves that has not arrived
+  assert property (@(posedge clk) !started || !out_start[0] || (out_next != in_next));
+`endif
+
+`ifdef RPE_PROVE_LATENCY
+  // one admission is followed, picked freely
+  logic               watching;
+  logic               watch_lane;
+  logic               presented;
+  logic [  TAG_W-1:0] watch_tag;
+  logic [COUNT_W-1:0] unstalled;
+  logic [COUNT_W-1:0] unstalled_now;
+  logic               watch_start;
+  logic               watch_seen;
+  logic               watch_tag_out;
+
+  assign watch_start = watch_pick && !watching && dut.admit[watch_segment];
+  assign unstalled_now = unstalled + COUNT_W'(dut.advance && watching);
+  assign watch_tag_out = watch_lane ? (out_tag[1] == watch_tag) : (out_tag[0] == watch_tag);
+  assign watch_seen = watching && !presented && m_axis_tvalid && m_axis_tsop[watch_lane] &&
+      watch_tag_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watching   <= 1'b0;
+      watch_lane <= 1'b0;
+      presented  <= 1'b0;
+      unstalled  <= '0;
+      watch_tag  <= '0;
+    end else begin
+      if (watch_start) begin
+        watching <= 1'b1;
+        watch_lane <= watch_segment;
+        watch_tag  <= watch_segment ? dut.beat_if.beat.data[SEG_W+:TAG_W] :
+            dut.beat_if.beat.data[TAG_W-1:0];
+      end
+      if (watching && (unstalled_now <= COUNT_W'(LATENCY + 1))) begin
+        unstalled <= unstalled_now;
+      end
+      if (watch_seen) begin
+        presented <= 1'b1;
+      end
+    end
+  end
+
+  // the start beat is first presented exactly LATENCY unstalled cycles after its admission
+  assert property (@(posedge clk) !started || !watch_seen || (unstalled_now == COUNT_W'(LATENCY)));
+  assert property (@(posedge clk) !started || !watching || presented ||
+                   (unstalled_now <= COUNT_W'(LATENCY)));
+`endif
+
+endmodule

@@ -1,0 +1,23 @@
+import os
+
+# build configuration, the same choice as RPE_CONFIG_SMALL in rtl/rpe_pkg.sv
+CONFIG = os.environ.get("RPE_CONFIG", "full")
+if CONFIG not in ("full", "small"):
+    raise ValueError(f"RPE_CONFIG = {CONFIG}, expected full or small")
+
+SMALL = CONFIG == "small"
+
+STAGES = 2 if SMALL else 12
+ENTRIES = 4 if SMALL else 32
+RULES = 4
+WINDOW_BYTES = 256
+TLV_REGION_BYTES = 16 if SMALL else 64
+TLV_RECORDS = 16
+SKID_DEPTH = 64
+
+LAT_HEAD = 2
+LAT_STAGE = 3
+LAT_TLV = 8
+LAT_ASSEMBLE = 3
+LAT_EGRESS = 2
+LATENCY = LAT_HEAD + STAGES * LAT_STAGE + LAT_TLV + LAT_ASSEMBLE + LAT_EGRESS

@@ -1,0 +1,117 @@
+module rpe_bounds_checker
+  import rpe_pkg::*;
+#(
+    parameter int FLAG_SUM_W = 8
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the node's window, cursor and descriptor are read in part
+    input slot_t                       node,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        node_process,
+    input logic                        profile_error,
+    input logic  [1:0][FLAG_SUM_W-1:0] flag_total,
+    input logic                        passed,
+    input logic                        proceed,
+    input exc_e                        exc
+);
+
+  localparam int WIDE_W = 48;
+
+  function automatic int unsigned length_bytes(logic [2:0] field_bytes);
+    if (field_bytes == 3'd0) return 1;
+    if (field_bytes > 3'd4) return 4;
+    return int'(field_bytes);
+  endfunction
+
+  // base length by the specification's length function, at full width
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WIDE_W-1:0] base_length(slot_t slot);
+    logic        [31:0] field;
+    logic        [31:0] masked;
+    logic        [31:0] swapped;
+    int unsigned        bytes;
+    int unsigned        shift;
+    int unsigned        position;
+
+    if (!slot.desc.len_enable) return WIDE_W'(slot.desc.min_len);
+
+    bytes = length_bytes(slot.desc.len_bytes);
+    field = '0;
+    for (int field_byte = 0; field_byte < 4; field_byte++) begin
+      position = int'(slot.cursor) + int'(slot.desc.len_off) + field_byte;
+      if (field_byte < bytes && position < WINDOW_BYTES) begin
+        field[field_byte*8+:8] = slot.window[position*8+:8];
+      end
+    end
+
+    shift = 0;
+    for (int mask_bit = 31; mask_bit >= 0; mask_bit--) begin
+      if (slot.desc.len_mask[mask_bit]) shift = mask_bit;
+    end
+    masked  = (field & slot.desc.len_mask) >> shift;
+
+    swapped = masked;
+    if (slot.desc.len_swap) begin
+      swapped = '0;
+      for (int swap_byte = 0; swap_byte < 4; swap_byte++) begin
+        if (swap_byte < bytes) swapped[swap_byte*8+:8] = masked[(bytes-1-swap_byte)*8+:8];
+      end
+    end
+
+    return WIDE_W'(swapped) * WIDE_W'(slot.desc.len_mult) + WIDE_W'(slot.desc.len_add);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [WIDE_W-1:0] base_len;
+  logic [WIDE_W-1:0] min_end;
+  logic [WIDE_W-1:0] header_end;
+  logic [WIDE_W-1:0] window_end;
+  logic              short_length;
+  logic              checked;
+
+  assign base_len = base_length(node);
+  assign min_end = WIDE_W'(node.cursor) + WIDE_W'(node.desc.min_len);
+  assign header_end = WIDE_W'(node.cursor) + base_len +
+      (node.desc.flag_enable ? WIDE_W'(flag_total[0]) + WIDE_W'(flag_total[1]) : '0);
+  assign window_end = WIDE_W'(node.win_len);
+  assign short_length = node.desc.len_enable && (base_len < WIDE_W'(node.desc.min_len));
+  assign checked = node_process && !profile_error;
+
+  // a read past the window of a packet not held whole ends the walk with truncation
+  a_minimum_past_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && !node.whole && (min_end > window_end) |->
+      (exc == EXC_TRUNCATED) && !passed && !proceed);
+
+  a_header_past_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && !node.whole && (min_end <= window_end) && !short_length &&
+      (header_end > window_end) |->
+      (exc == EXC_TRUNCATED) && !passed && !proceed);
+
+  a_passed_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_process && passed |-> (min_end <= window_end) && (header_end <= window_end));
+
+  a_whole_minimum_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && node.whole && (min_end > window_end) |->
+      (exc == EXC_LENGTH) && !passed && !proceed);
+
+endmodule
+
+bind rpe_parse_stage rpe_bounds_checker #(
+    .FLAG_SUM_W(FLAG_SUM_W)
+) u_bounds_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .node         (slot_2),
+    .node_process (process_2),
+    .profile_error(prof_parity_2 || prof_config_2),
+    .flag_total   (flag_total_2),
+    .passed       (passed_c3),
+    .proceed      (proceed_c3),
+    .exc          (exc_c3)
+);

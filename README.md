@@ -54,14 +54,31 @@ record `doc/design_review.rst`. Software sees the block through
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file lists |
+| `make lint` | Verilator `-Wall` and slang on the shipped file lists, in the full and the small configuration |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests |
 | `make mutants` | the planted-fault table in `dv/mutants` |
+| `make test-small` | the small configuration's top-level test (`five_tuple`), with its own stimulus and expected values from the model at the same sizes |
+| `make formal` | every SymbiYosys proof under `dv/formal`, printing each result and depth |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, and then `make mutants`, which must catch every
-row of the table but the two waived equivalent ones.
+row of the table but the two waived equivalent ones. `make formal` and
+`make test-small` run outside CI. A proof that fails, is undecided or runs
+out of time fails `make formal`.
+
+## Configurations
+
+One configuration is chosen per build by a define, not by parameters at
+`rpe_top`. Without a define the package builds the full sizes (12 stages, 32
+entries per stage, 64-byte TLV regions, 51-cycle latency). Compiling
+`rtl/rpe_pkg.sv` with `RPE_CONFIG_SMALL` (Verilator `+define+RPE_CONFIG_SMALL`,
+slang and Yosys `-DRPE_CONFIG_SMALL`) builds 2 stages, 4 entries per stage and
+16-byte TLV regions, with the derived widths and a 21-cycle latency. The window
+stays at 256 bytes in both, because it is made of two 128-byte segments. The
+model and stimulus generator take the same choice from `RPE_CONFIG=small`,
+and `dv/tb/run_top.sh` builds the testbench for it from the same variable.
+`doc/design.rst` lists every size of both configurations.
 
 ## Measured results
 
@@ -83,8 +100,10 @@ synthesis or layout figure is claimed yet.
 | parity error capture not wired | A walk that meets a parity error ends with `PARITY` and the status flag, but `PAR_STATUS` never latches and `irq` never rises, because no unit reports the failing table and index to `rpe_cfg`. |
 | membership upset not tested | Membership is stored twice and a mismatch is checked as a parity error, but no test flips one copy, since the ports cannot do it. |
 | digest and statistics not built | `rpe_digest` and `rpe_stats` do not exist. `EPOCH` bit 2 reads 0 and the commit refusal during a digest cannot occur. |
-| no synthesis, layout or formal targets | `make synth`, `make pnr`, `make formal` and `make coverage` are not written. No timing figure has been measured by a make target, so meeting 384 MHz is not shown. |
-| sizes are package constants | Only `SKID_DEPTH` and `HOLD_WAIT` are parameters. Window bytes, stages, entries, rules and TLV sizes are fixed in `rpe_pkg`, so the reduced layout configuration does not exist yet. |
+| no synthesis or layout targets | `make synth`, `make pnr` and `make coverage` are not written. No timing figure has been measured by a make target, so meeting 384 MHz is not shown. |
+| header bound proof undecided | `bounds/header` (a header past the window gets the truncation code, and no passing node reads past the window) does not finish within the 15-minute limit, so `make formal` fails. The same property runs as a concurrent assertion in every top-level test, and `bounds/minimum` proves the minimum-length half. |
+| proofs are bounded | Every proof under `dv/formal` is a bounded check (30 cycles for order, 28 for latency, 16 for epochs, 6 for the bound checks), run at the small configuration with the abstractions listed in `doc/verification.rst`. No cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time (4 and 7 minutes of processor time), so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. |
+| one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | ASAP7 macro path not simulated | `rpe_ram_1r1w` maps to `fakeregfile_64x64` under `RPE_ASAP7_MACROS`, but that branch has not been simulated. |
 | elab splits the design | A fully flat Yosys check takes about 640 s, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
