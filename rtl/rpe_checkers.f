@@ -8,3 +8,5 @@ rtl/rpe_tlv_checker.sv
 rtl/rpe_stats_checker.sv
 rtl/rpe_xmatch_checker.sv
 rtl/rpe_digest_checker.sv
+rtl/rpe_top_checker.sv
+rtl/rpe_bounds_checker.sv
