@@ -38,12 +38,12 @@ module rpe_digest_image
   scan_state_e                   state;
   table_e                        table_q;
   logic        [    STAGE_W-1:0] stage_q;
-  logic        [ENTRY_IDX_W-1:0] index_q;
+  logic        [TABLE_IDX_W-1:0] index_q;
   logic                          last_index;
   logic                          load;
 
   assign rd_stage = stage_q;
-  assign rd_index = index_q;
+  assign rd_index = index_q[ENTRY_IDX_W-1:0];
 
   // entry at the pointer
   logic                  read_member;
@@ -57,25 +57,25 @@ module rpe_digest_image
         read_member = root[index_q[ROOT_IDX_W-1:0]].tag.member[idle_epoch];
         read_image  = STAGING_W'(root[index_q[ROOT_IDX_W-1:0]].entry);
         read_words  = WORD_IDX_W'(ROOT_WORDS);
-        last_index  = (index_q == ENTRY_IDX_W'(ROOTS - 1));
+        last_index  = (index_q == TABLE_IDX_W'(ROOTS - 1));
       end
       TBL_FLAG: begin
         read_member = flag[index_q[FLAG_PROF_W-1:0]].tag.member[idle_epoch];
         read_image  = STAGING_W'(flag[index_q[FLAG_PROF_W-1:0]].entry);
         read_words  = WORD_IDX_W'(FLAG_WORDS);
-        last_index  = (index_q == ENTRY_IDX_W'(FLAG_PROFILES - 1));
+        last_index  = (index_q == TABLE_IDX_W'(FLAG_PROFILES - 1));
       end
       TBL_TLV: begin
         read_member = tlv[index_q[TLV_PROF_W-1:0]].tag.member[idle_epoch];
         read_image  = STAGING_W'(tlv[index_q[TLV_PROF_W-1:0]].entry);
         read_words  = WORD_IDX_W'(TLV_WORDS);
-        last_index  = (index_q == ENTRY_IDX_W'(TLV_PROFILES - 1));
+        last_index  = (index_q == TABLE_IDX_W'(TLV_PROFILES - 1));
       end
       default: begin
         read_member = rd_store.tag.member[idle_epoch];
         read_image  = STAGING_W'(rd_store.entry);
         read_words  = WORD_IDX_W'(MATCH_WORDS);
-        last_index  = (index_q == ENTRY_IDX_W'(ENTRIES - 1));
+        last_index  = (index_q == TABLE_IDX_W'(ENTRIES - 1));
       end
     endcase
   end

@@ -26,7 +26,7 @@ module rpe_par_capture
   logic                          overflow;
   table_e                        first_table;
   logic        [    STAGE_W-1:0] first_stage;
-  logic        [ENTRY_IDX_W-1:0] first_index;
+  logic        [TABLE_IDX_W-1:0] first_index;
   logic        [    COUNT_W-1:0] count;
   logic                          irq_enable;
 
@@ -99,7 +99,7 @@ module rpe_par_capture
         regs.rd_data[1]     = overflow;
         regs.rd_data[7:4]   = first_table;
         regs.rd_data[11:8]  = first_stage;
-        regs.rd_data[20:16] = first_index;
+        regs.rd_data[20:16] = 5'(first_index);
       end
       WORD_IRQ_ENABLE: regs.rd_data = {31'd0, irq_enable};
       WORD_PAR_COUNT: regs.rd_data = count;

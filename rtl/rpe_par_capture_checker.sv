@@ -12,7 +12,7 @@ module rpe_par_capture_checker
     input logic                          overflow,
     input table_e                        first_table,
     input logic        [    STAGE_W-1:0] first_stage,
-    input logic        [ENTRY_IDX_W-1:0] first_index,
+    input logic        [TABLE_IDX_W-1:0] first_index,
     input logic        [    COUNT_W-1:0] count,
     input logic                          irq_enable,
     input logic                          irq

@@ -70,11 +70,11 @@ module rpe_parse_stage
 
   // parity report
   table_e                        prof_table_c1;
-  logic        [ENTRY_IDX_W-1:0] prof_index_c1;
+  logic        [TABLE_IDX_W-1:0] prof_index_c1;
   table_e                        prof_table_1;
-  logic        [ENTRY_IDX_W-1:0] prof_index_1;
+  logic        [TABLE_IDX_W-1:0] prof_index_1;
   table_e                        prof_table_2;
-  logic        [ENTRY_IDX_W-1:0] prof_index_2;
+  logic        [TABLE_IDX_W-1:0] prof_index_2;
   logic        [ENTRY_IDX_W-1:0] lookup_index_2;
   par_report_t                   par_c3;
 
@@ -82,10 +82,10 @@ module rpe_parse_stage
   always_comb begin
     if (slot_in.desc.flag_enable && flag_bad_c1) begin
       prof_table_c1 = TBL_FLAG;
-      prof_index_c1 = ENTRY_IDX_W'(slot_in.desc.flag_prof);
+      prof_index_c1 = TABLE_IDX_W'(slot_in.desc.flag_prof);
     end else begin
       prof_table_c1 = TBL_TLV;
-      prof_index_c1 = ENTRY_IDX_W'(slot_in.desc.tlv_prof);
+      prof_index_c1 = TABLE_IDX_W'(slot_in.desc.tlv_prof);
     end
   end
 
@@ -399,10 +399,10 @@ module rpe_parse_stage
       par_c3.index    = prof_index_2;
     end else if (lookup_parity_2) begin
       par_c3.table_id = TBL_MATCH;
-      par_c3.index    = lookup_index_2;
+      par_c3.index    = TABLE_IDX_W'(lookup_index_2);
     end else begin
       par_c3.table_id = TBL_MATCH;
-      par_c3.index    = index_2;
+      par_c3.index    = TABLE_IDX_W'(index_2);
     end
   end
 
