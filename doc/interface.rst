@@ -222,8 +222,12 @@ The 128-byte block is a 32-byte base area (bytes 0 to 31) followed by three
 32-byte frames (frame f occupies bytes 32(f+1) to 32(f+1)+31). Byte 0 of the
 block is in bits 7:0 of the packet's segment of ``m_axis_tmeta``. The block
 starts as zeros and the records of the walk are written into it in walk
-order, each node's rules in rule order, so a later record wins byte by byte.
-A frame is selected by the encapsulation depth (see `Encapsulation`_).
+order, so a later record wins byte by byte. The order is the records of the
+node at stage 0 in rule order, then the TLV records of the region that node
+registered, when that region is parsed, in region order, then the records of
+the node at stage 1, and so on up to the stop point. A frame is selected by
+the encapsulation depth (see `Encapsulation`_). The block of a packet
+without a root is all zero.
 
 Status word
 ===========
@@ -243,7 +247,8 @@ Status word
      - node id of the last node the walk processed, 0 for no root
    * - 14:11
      - headers
-     - number of nodes that passed all their checks
+     - number of nodes that passed all their checks, k + 1 after a TLV
+       exception in the region of the node at stage k
    * - 16:15
      - depth
      - encapsulation depth at the end of the walk
@@ -270,7 +275,7 @@ Status word
      - a parity error ended the walk
    * - 27
      - TLV unparsed
-     - at least one TLV region slot below is valid
+     - at least one region slot below is valid
    * - 36:28
      - stop cursor
      - window offset of the last node the walk processed
@@ -282,7 +287,7 @@ Status word
      - zero
    * - 75:64
      - region valid
-     - bit k: slot k holds an unparsed TLV region
+     - bit k: slot k holds a TLV region that was not parsed
    * - 79:76
      - reserved
      - zero
@@ -295,6 +300,9 @@ Status word
    * - 80+20k+19 : 80+20k+17
      - reserved
      - zero
+
+A slot that is not valid is zero. A region slot is valid only for a stage
+below the header count.
 
 Parse semantics
 ===============
@@ -462,26 +470,56 @@ second are zero. A 2-byte ``OFFSET`` rule at ``md_off`` 0 is the
 TLV regions
 -----------
 
-A node with ``tlv_enable`` set registers the region from
-c + ``tlv_off`` to the end of its header, when that is not empty. The TLV
-engines parse the first two regions of a walk that are at most 64 bytes
-long, using the TLV profile named by the node. Every other region is
-reported in the status word, in the slot of the stage whose node
-registered it.
+A node with ``tlv_enable`` set that passes its checks registers the region
+from c + ``tlv_off`` to the end of its header, when that is not empty. The
+region's depth is the node's depth after its own encapsulation increment.
+The first two regions of a walk, in walk order, go to TLV engines 0 and 1,
+and an engine parses its region with the node's TLV profile when the region
+is at most 64 bytes long. Every region that is not parsed (longer than 64
+bytes, or third or later) is reported in the status word, in the slot of
+the stage whose node registered it. A parsed region never appears in a
+slot.
 
-A TLV engine walks the region with the profile's rules. A byte equal to
-``pad1_type`` (when enabled) is a one-byte TLV. A byte equal to
-``end_type`` (when enabled) ends the list. Any other TLV has the type
-``(byte[type_off] & type_mask)`` and the length
-``(byte[len_off] & len_mask) * len_mult + len_add``. A TLV whose header
-(the larger of ``type_off`` and ``len_off`` plus one) does not fit in the
-rest of the region, whose length is below ``min_tlv``, or whose end passes
-the region end gives ``TLV_LENGTH``. More than ``count_limit`` TLVs give
-``TLV_LIMIT``. A TLV whose type matches an enabled type entry writes
-``len_m1`` + 1 bytes from its offset ``src_off`` at ``md_off`` of the base
-or of the frame at the region's depth. A TLV exception ends the walk at
-the region's node, after that node's records and the records of the TLVs
-before the failing one.
+The TLVs of a region are found by the walk below, where byte[i] is window
+byte region offset + i, len is the region length, limit is ``count_limit``
+(0 and values above 16 mean 16) and min is ``min_tlv`` (0 means 1). It
+starts with p = 0 and n = 0 and runs while p < len.
+
+1. n = n + 1. When n exceeds limit, the region fails with ``TLV_LIMIT``.
+2. When ``pad1_enable`` is set and byte[p] equals ``pad1_type``, the TLV is
+   one byte long and the walk goes on at p + 1.
+3. When ``end_enable`` is set and byte[p] equals ``end_type``, the walk
+   ends without an exception.
+4. The header is the larger of ``type_off`` and ``len_off`` plus one byte.
+   When p plus the header passes len, the region fails with
+   ``TLV_LENGTH``.
+5. The length is (byte[p + ``len_off``] & ``len_mask``) × ``len_mult`` +
+   ``len_add``, as an exact integer. When it is below min, or p plus the
+   length passes len, the region fails with ``TLV_LENGTH``.
+6. The type is byte[p + ``type_off``] & ``type_mask``. The lowest-indexed
+   enabled type entry whose ``tlv_type`` equals it makes a record, and the
+   walk goes on at p plus the length.
+
+Pads and the end-of-list byte count toward the limit and make no record,
+and neither does a TLV that fails. A record writes ``len_m1`` + 1 bytes
+from window offset region offset + p + ``src_off`` at ``md_off`` of the
+base area, or of the frame at the region's depth when the type entry's
+``frame`` is set. Window bytes at or past offset 256 read as zero, and
+bytes past the end of the 32-byte area are not written.
+
+A failing region ends the walk at the node that registered it, the node at
+stage k. The status word then holds the failing code, that node's id and
+cursor as stop node and stop cursor, header count k + 1, the region's depth
+as the depth, and a clear condition code and parity flag. The records of
+the nodes at stages 0 to k stay, and so do the records of the TLVs before
+the failing one and, when the second region fails, all records of the
+first. Every record of a later stage, every TLV record of a later region
+and every region slot of a later stage are discarded. This outcome replaces
+whatever ended the stage walk, whether a leaf, ``NO_TRANSITION``,
+``HEADER_LIMIT``, a parity error of the same node's action or any exception
+at a later node. When both regions fail, the first one's exception stands.
+The truncated, MAC error, head gap and full window flags, the epoch and the
+window length do not change.
 
 Exception codes
 ===============

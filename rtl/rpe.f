@@ -19,10 +19,12 @@ rtl/rpe_hdr_view.sv
 rtl/rpe_head_capture.sv
 rtl/rpe_ingress.sv
 rtl/rpe_lane.sv
+rtl/rpe_lane_tail.sv
 rtl/rpe_len_fn.sv
 rtl/rpe_match_bank.sv
 rtl/rpe_md_assemble.sv
 rtl/rpe_md_extract.sv
+rtl/rpe_md_merge.sv
 rtl/rpe_node_checks.sv
 rtl/rpe_node_ops.sv
 rtl/rpe_out_buffer.sv
@@ -37,5 +39,6 @@ rtl/rpe_stats.sv
 rtl/rpe_status_build.sv
 rtl/rpe_table_ctrl.sv
 rtl/rpe_tlv.sv
+rtl/rpe_tlv_merge.sv
 rtl/rpe_xmatch.sv
 rtl/rpe_top.sv

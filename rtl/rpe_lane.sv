@@ -12,11 +12,6 @@ module rpe_lane
     rpe_report_if.lane     report
 );
 
-  localparam int EXTRACT_LAT = 3;
-  localparam int EXTRACT_AT = LAT_TLV - EXTRACT_LAT - 1;
-  localparam int AREA_W = $clog2(MD_FRAMES + 1);
-  localparam int RECORDS = STAGES * RULES;
-
   // entry slot
   slot_t [STAGES:0] stage_slot;
 
@@ -66,80 +61,36 @@ module rpe_lane
     );
   end
 
-  // status of the finished walk
-  status_t walk_status;
+  // tlv engines, then extraction, merge and status
+  region_t     [TLV_ENGINES-1:0]                       engine_region;
+  tlv_result_t [TLV_ENGINES-1:0]                       engine_result;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the tlv starts are read only by the bound checker
+  logic        [TLV_ENGINES-1:0][TLV_REGION_BYTES-1:0] engine_starts;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  rpe_status_build u_status_build (
-      .slot  (stage_slot[STAGES]),
-      .status(walk_status)
-  );
-
-  // tail cycles of the TLV budget hold the walk result, the extractor runs in the last three
-  logic    [ LAT_TLV-1:0]                          tail_valid;
-  status_t [ LAT_TLV-1:0]                          tail_status;
-  logic    [EXTRACT_AT:0][WINDOW_W-1:0]            tail_window;
-  record_t [EXTRACT_AT:0][  STAGES-1:0][RULES-1:0] tail_records;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_valid <= '0;
-    end else if (advance) begin
-      tail_valid <= {tail_valid[LAT_TLV-2:0], stage_slot[STAGES].valid};
-    end
+  for (genvar e = 0; e < TLV_ENGINES; e++) begin : g_engine
+    rpe_tlv u_tlv (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .advance(advance),
+        .window (stage_slot[STAGES].window),
+        .region (engine_region[e]),
+        .prof   (prof.tlv[engine_region[e].prof].entry),
+        .result (engine_result[e]),
+        .starts (engine_starts[e])
+    );
   end
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      tail_status <= {tail_status[LAT_TLV-2:0], walk_status};
-      tail_window[0] <= stage_slot[STAGES].window;
-      tail_records[0] <= stage_slot[STAGES].records;
-      for (int i = 1; i <= EXTRACT_AT; i++) begin
-        tail_window[i]  <= tail_window[i-1];
-        tail_records[i] <= tail_records[i-1];
-      end
-    end
-  end
-
-  // metadata
-  logic [RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] area_data;
-  logic [RECORDS-1:0][MD_AREA_BYTES-1:0]      area_enable;
-  logic [RECORDS-1:0][       AREA_W-1:0]      area_select;
-
-  rpe_md_extract #(
-      .RECORDS(RECORDS),
-      .AREA_W (AREA_W)
-  ) u_md_extract (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .window     (tail_window[EXTRACT_AT]),
-      .records    (tail_records[EXTRACT_AT]),
-      .area_data  (area_data),
-      .area_enable(area_enable),
-      .area_select(area_select)
+  rpe_lane_tail u_tail (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .advance      (advance),
+      .slot         (stage_slot[STAGES]),
+      .engine_region(engine_region),
+      .engine_result(engine_result),
+      .out          (out.out),
+      .report       (report.report)
   );
-
-  rpe_md_assemble #(
-      .GROUPS       (STAGES),
-      .GROUP_RECORDS(RULES),
-      .AREA_W       (AREA_W)
-  ) u_md_assemble (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .valid_in   (tail_valid[LAT_TLV-1]),
-      .status_in  (tail_status[LAT_TLV-1]),
-      .area_data  (area_data),
-      .area_enable(area_enable),
-      .area_select(area_select),
-      .out        (out.out)
-  );
-
-  // walk report beside the lane output
-  always_comb begin
-    report.report        = '0;
-    report.report.valid  = out.out.valid;
-    report.report.status = out.out.status;
-  end
 
 endmodule

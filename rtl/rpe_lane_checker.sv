@@ -1,19 +1,24 @@
 module rpe_lane_checker
   import rpe_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      advance,
-    input logic                      head_valid,
-    input logic                      head_epoch,
-    input logic      [WIN_LEN_W-1:0] head_win_len,
-    input logic                      head_trunc,
-    input logic                      head_mac_err,
-    input logic                      head_gap,
-    input logic                      head_full,
-    input logic                      walk_valid,
-    input logic                      walk_running,
-    input lane_out_t                 out
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         advance,
+    input logic                         head_valid,
+    input logic                         head_epoch,
+    input logic         [WIN_LEN_W-1:0] head_win_len,
+    input logic                         head_trunc,
+    input logic                         head_mac_err,
+    input logic                         head_gap,
+    input logic                         head_full,
+    input logic                         walk_valid,
+    input logic                         walk_running,
+    input lane_out_t                    out,
+    input walk_report_t                 report,
+
+    input region_t     [TLV_ENGINES-1:0]                       engine_region,
+    input tlv_result_t [TLV_ENGINES-1:0]                       engine_result,
+    input logic        [TLV_ENGINES-1:0][TLV_REGION_BYTES-1:0] engine_starts
 );
 
   typedef struct packed {
@@ -93,6 +98,75 @@ module rpe_lane_checker
       (out.md == '0) && (out.status.stop_node == '0) && (out.status.stop_cursor == '0) &&
       (out.status.hdr_count == '0) && (out.status.depth == '0) && (out.status.region_valid == '0));
 
+  // a region slot above the header count would belong to a node that failed or was discarded
+  a_region_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out.valid |-> (out.status.region_valid >> out.status.hdr_count) == '0);
+
+  a_tlv_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out.valid && ((out.status.exc == EXC_TLV_LENGTH) || (out.status.exc == EXC_TLV_LIMIT)) |->
+      (out.status.hdr_count != '0) && (report.node_valid ==
+      STAGES'((1 << out.status.hdr_count) - 1)));
+
+  // walk report
+  function automatic logic [NODE_W-1:0] last_node(input logic [STAGES-1:0] node_valid,
+                                                  input logic [STAGES-1:0][NODE_W-1:0] node_trail);
+    logic [NODE_W-1:0] node;
+    node = '0;
+    for (int k = 0; k < STAGES; k++) begin
+      if (node_valid[k]) begin
+        node = node_trail[k];
+      end
+    end
+    return node;
+  endfunction
+
+  a_report_beside_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (report.valid == out.valid) && (report.status == out.status));
+
+  a_report_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !report.valid |-> (report.node_valid == '0) && (report.node_trail == '0) &&
+      (report.par == '0));
+
+  a_report_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (report.node_valid & (report.node_valid + 1'b1)) == '0);
+
+  a_report_stop_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report.valid && (report.node_valid != '0) |->
+      last_node(
+      report.node_valid, report.node_trail
+  ) == report.status.stop_node);
+
+  // tlv engines
+  logic [TLV_ENGINES-1:0][LAT_TLV_ENGINE-1:0] requested;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requested <= '0;
+    end else if (advance) begin
+      for (int e = 0; e < TLV_ENGINES; e++) begin
+        requested[e] <= {requested[e][LAT_TLV_ENGINE-2:0], engine_region[e].valid};
+      end
+    end
+  end
+
+  for (genvar e = 0; e < TLV_ENGINES; e++) begin : g_engine
+    a_region_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        engine_region[e].valid |-> (engine_region[e].length != '0) &&
+        (engine_region[e].length <= 9'(TLV_REGION_BYTES)));
+
+    // every region starts with a tlv at its first byte
+    a_result_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        engine_result[e].valid |-> requested[e][LAT_TLV_ENGINE-1] && engine_starts[e][0]);
+  end
+
   for (genvar k = 0; k < STAGES; k++) begin : g_region
     a_region_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,17 +177,21 @@ module rpe_lane_checker
 endmodule
 
 bind rpe_lane rpe_lane_checker u_lane_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .advance     (advance),
-    .head_valid  (head.head.valid),
-    .head_epoch  (head.head.epoch),
-    .head_win_len(head.head.win_len),
-    .head_trunc  (head.head.trunc),
-    .head_mac_err(head.head.mac_err),
-    .head_gap    (head.head.gap),
-    .head_full   (head.head.full),
-    .walk_valid  (stage_slot[STAGES].valid),
-    .walk_running(stage_slot[STAGES].running),
-    .out         (out.out)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .advance      (advance),
+    .head_valid   (head.head.valid),
+    .head_epoch   (head.head.epoch),
+    .head_win_len (head.head.win_len),
+    .head_trunc   (head.head.trunc),
+    .head_mac_err (head.head.mac_err),
+    .head_gap     (head.head.gap),
+    .head_full    (head.head.full),
+    .walk_valid   (stage_slot[STAGES].valid),
+    .walk_running (stage_slot[STAGES].running),
+    .out          (out.out),
+    .report       (report.report),
+    .engine_region(engine_region),
+    .engine_result(engine_result),
+    .engine_starts(engine_starts)
 );

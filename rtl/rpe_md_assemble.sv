@@ -4,6 +4,8 @@ module rpe_md_assemble
     parameter int GROUPS = STAGES,
     parameter int GROUP_RECORDS = RULES,
     parameter int PARTS = 4,
+    parameter int ENGINES = TLV_ENGINES,
+    parameter int ENGINE_RECORDS = TLV_RECORDS,
     parameter int AREA_W = $clog2(MD_FRAMES + 1)
 ) (
     input logic clk,
@@ -13,91 +15,159 @@ module rpe_md_assemble
     input logic    valid_in,
     input status_t status_in,
 
-    // records in walk order, group k holds the rules of the node at stage k
-    input logic [GROUPS*GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] area_data,
-    input logic [GROUPS*GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0]      area_enable,
-    input logic [GROUPS*GROUP_RECORDS-1:0][       AREA_W-1:0]      area_select,
+    // stop point and region order
+    input logic [ GROUPS-1:0]             group_keep,
+    input logic [ENGINES-1:0][GROUPS-1:0] group_after,
+    input logic [ENGINES-1:0]             engine_keep,
+
+    // rule records in walk order, group k holds the rules of the node at stage k
+    input logic [GROUPS*GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] rule_data,
+    input logic [GROUPS*GROUP_RECORDS-1:0][MD_AREA_BYTES-1:0]      rule_enable,
+    input logic [GROUPS*GROUP_RECORDS-1:0][       AREA_W-1:0]      rule_select,
+
+    // tlv records of each engine in region order
+    input logic [ENGINES*ENGINE_RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] tlv_data,
+    input logic [ENGINES*ENGINE_RECORDS-1:0][MD_AREA_BYTES-1:0]      tlv_enable,
+    input logic [ENGINES*ENGINE_RECORDS-1:0][       AREA_W-1:0]      tlv_select,
 
     output lane_out_t out
 );
 
   localparam int RECORDS = GROUPS * GROUP_RECORDS;
   localparam int PART_RECORDS = (RECORDS + PARTS - 1) / PARTS;
-  localparam int TREE_LEVELS = $clog2(PART_RECORDS);
-  localparam int TREE_LEAVES = 1 << TREE_LEVELS;
-  localparam int AREAS = MD_BYTES / MD_AREA_BYTES;
 
   typedef logic [MD_BYTES-1:0][7:0] block_t;
   typedef logic [MD_BYTES-1:0] mask_t;
 
-  // first cycle, merge within each part
-  block_t  [PARTS-1:0] part_data;
-  mask_t   [PARTS-1:0] part_enable;
-  logic                part_valid;
-  status_t             part_status;
+  // first cycle, merge within each part of the rule records and within each region
+  block_t  [  PARTS-1:0]              part_data;
+  mask_t   [  PARTS-1:0]              part_enable;
+  mask_t   [  PARTS-1:0][ENGINES-1:0] part_after;
+  block_t  [ENGINES-1:0]              region_data;
+  mask_t   [ENGINES-1:0]              region_enable;
+  logic                               part_valid;
+  status_t                            part_status;
 
   for (genvar p = 0; p < PARTS; p++) begin : g_part
-    block_t [TREE_LEVELS:0][TREE_LEAVES-1:0] tree_data;
-    mask_t  [TREE_LEVELS:0][TREE_LEAVES-1:0] tree_enable;
+    logic   [PART_RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] leaf_data;
+    logic   [PART_RECORDS-1:0][MD_AREA_BYTES-1:0]      leaf_enable;
+    logic   [PART_RECORDS-1:0][       AREA_W-1:0]      leaf_select;
+    logic   [PART_RECORDS-1:0]                         leaf_keep;
+    logic   [PART_RECORDS-1:0][        ENGINES:0]      leaf_mark;
+    block_t                                            merged;
+    mask_t  [       ENGINES:0]                         marked;
 
-    // a later record wins, so the right-hand side of every merge takes precedence
+    // mark 0 collects every written byte, mark e + 1 those written after region e
     always_comb begin
-      for (int i = 0; i < TREE_LEAVES; i++) begin
-        tree_data[0][i]   = '0;
-        tree_enable[0][i] = '0;
-        if ((i < PART_RECORDS) && (p * PART_RECORDS + i < RECORDS)) begin
-          for (int a = 0; a < AREAS; a++) begin
-            for (int j = 0; j < MD_AREA_BYTES; j++) begin
-              tree_data[0][i][a*MD_AREA_BYTES+j] = area_data[p*PART_RECORDS+i][j];
-              tree_enable[0][i][a*MD_AREA_BYTES+j] = area_enable[p*PART_RECORDS+i][j] &&
-                  (area_select[p*PART_RECORDS+i] == AREA_W'(a));
-            end
-          end
-        end
-      end
-      for (int level = 1; level <= TREE_LEVELS; level++) begin
-        for (int node = 0; node < TREE_LEAVES; node++) begin
-          tree_data[level][node]   = '0;
-          tree_enable[level][node] = '0;
-          if (node < (TREE_LEAVES >> level)) begin
-            for (int b = 0; b < MD_BYTES; b++) begin
-              tree_enable[level][node][b] = tree_enable[level-1][2*node][b] ||
-                  tree_enable[level-1][2*node+1][b];
-              tree_data[level][node][b] = tree_enable[level-1][2*node+1][b] ?
-                  tree_data[level-1][2*node+1][b] : tree_data[level-1][2*node][b];
-            end
+      for (int i = 0; i < PART_RECORDS; i++) begin
+        leaf_data[i]   = '0;
+        leaf_enable[i] = '0;
+        leaf_select[i] = '0;
+        leaf_keep[i]   = 1'b0;
+        leaf_mark[i]   = '0;
+        if (p * PART_RECORDS + i < RECORDS) begin
+          leaf_data[i]    = rule_data[p*PART_RECORDS+i];
+          leaf_enable[i]  = rule_enable[p*PART_RECORDS+i];
+          leaf_select[i]  = rule_select[p*PART_RECORDS+i];
+          leaf_keep[i]    = group_keep[(p*PART_RECORDS+i)/GROUP_RECORDS];
+          leaf_mark[i][0] = 1'b1;
+          for (int e = 0; e < ENGINES; e++) begin
+            leaf_mark[i][e+1] = group_after[e][(p*PART_RECORDS+i)/GROUP_RECORDS];
           end
         end
       end
     end
 
+    rpe_md_merge #(
+        .LEAVES(PART_RECORDS),
+        .MARKS (ENGINES + 1),
+        .AREA_W(AREA_W)
+    ) u_merge (
+        .area_data  (leaf_data),
+        .area_enable(leaf_enable),
+        .area_select(leaf_select),
+        .leaf_keep  (leaf_keep),
+        .leaf_mark  (leaf_mark),
+        .data       (merged),
+        .marked     (marked)
+    );
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         part_enable[p] <= '0;
+        part_after[p]  <= '0;
       end else if (advance) begin
-        part_enable[p] <= tree_enable[TREE_LEVELS][0];
+        part_enable[p] <= marked[0];
+        part_after[p]  <= marked[ENGINES:1];
       end
     end
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        part_data[p] <= tree_data[TREE_LEVELS][0];
+        part_data[p] <= merged;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_region
+    block_t merged;
+    mask_t  marked;
+
+    rpe_md_merge #(
+        .LEAVES(ENGINE_RECORDS),
+        .MARKS (1),
+        .AREA_W(AREA_W)
+    ) u_merge (
+        .area_data  (tlv_data[e*ENGINE_RECORDS+:ENGINE_RECORDS]),
+        .area_enable(tlv_enable[e*ENGINE_RECORDS+:ENGINE_RECORDS]),
+        .area_select(tlv_select[e*ENGINE_RECORDS+:ENGINE_RECORDS]),
+        .leaf_keep  ({ENGINE_RECORDS{engine_keep[e]}}),
+        .leaf_mark  ('1),
+        .data       (merged),
+        .marked     (marked)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        region_enable[e] <= '0;
+      end else if (advance) begin
+        region_enable[e] <= marked;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        region_data[e] <= merged;
       end
     end
   end
 
   // second cycle, merge the parts over a zeroed block
   block_t  merged;
+  mask_t   [ENGINES-1:0] later;
   block_t  block_data;
   logic    block_valid;
   status_t block_status;
 
+  // A region's record takes a byte unless a rule record of a later stage wrote it. Regions lie
+  // in walk order, so checking them in turn leaves the latest writer.
   always_comb begin
     merged = '0;
+    later  = '0;
     for (int p = 0; p < PARTS; p++) begin
       for (int b = 0; b < MD_BYTES; b++) begin
         if (part_enable[p][b]) begin
           merged[b] = part_data[p][b];
+        end
+        for (int e = 0; e < ENGINES; e++) begin
+          later[e][b] = later[e][b] || part_after[p][e][b];
+        end
+      end
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      for (int b = 0; b < MD_BYTES; b++) begin
+        if (region_enable[e][b] && !later[e][b]) begin
+          merged[b] = region_data[e][b];
         end
       end
     end

@@ -35,13 +35,6 @@ module rpe_md_extract
   logic   [RECORDS-1:0][MD_LEN_W-1:0] coarse_len;
   logic   [RECORDS-1:0][  AREA_W-1:0] coarse_area;
 
-  // fine step
-  logic   [RECORDS-1:0]               fine_valid;
-  chunk_t [RECORDS-1:0]               fine_data;
-  logic   [RECORDS-1:0][MD_OFF_W-1:0] fine_off;
-  logic   [RECORDS-1:0][MD_LEN_W-1:0] fine_len;
-  logic   [RECORDS-1:0][  AREA_W-1:0] fine_area;
-
   assign blocks = {chunk_t'('0), window};
 
   // The window is selected in two steps, a 16-byte block pair and then the byte within it, to
@@ -93,23 +86,6 @@ module rpe_md_extract
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        fine_valid[r] <= 1'b0;
-      end else if (advance) begin
-        fine_valid[r] <= coarse_valid[r];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        fine_data[r] <= aligned;
-        fine_off[r]  <= coarse_off[r];
-        fine_len[r]  <= coarse_len[r];
-        fine_area[r] <= coarse_area[r];
-      end
-    end
-
     // placement in the area, clipped at its end
     logic [MD_AREA_BYTES-1:0][7:0] placed;
     logic [MD_AREA_BYTES-1:0]      placed_enable;
@@ -117,10 +93,10 @@ module rpe_md_extract
     always_comb begin
       for (int j = 0; j < MD_AREA_BYTES; j++) begin
         logic [MD_OFF_W-1:0] distance;
-        distance = MD_OFF_W'(j) - fine_off[r];
-        placed[j] = fine_data[r][distance[CHUNK_W-1:0]];
-        placed_enable[j] = fine_valid[r] && (MD_OFF_W'(j) >= fine_off[r]) &&
-            (distance <= MD_OFF_W'(fine_len[r]));
+        distance = MD_OFF_W'(j) - coarse_off[r];
+        placed[j] = aligned[distance[CHUNK_W-1:0]];
+        placed_enable[j] = coarse_valid[r] && (MD_OFF_W'(j) >= coarse_off[r]) &&
+            (distance <= MD_OFF_W'(coarse_len[r]));
       end
     end
 
@@ -135,7 +111,7 @@ module rpe_md_extract
     always_ff @(posedge clk) begin
       if (advance) begin
         area_data[r]   <= placed;
-        area_select[r] <= fine_area[r];
+        area_select[r] <= coarse_area[r];
       end
     end
   end

@@ -1,5 +1,8 @@
 rtl/rpe_pkg.sv
-rtl/rpe_md_extract.sv
 rtl/rpe_status_build.sv
+rtl/rpe_md_extract.sv
+rtl/rpe_md_merge.sv
 rtl/rpe_md_assemble.sv
+rtl/rpe_tlv_merge.sv
+rtl/rpe_lane_tail.sv
 dv/unit/md_assemble/tb_md_assemble.sv

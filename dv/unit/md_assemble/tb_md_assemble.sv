@@ -2,120 +2,138 @@ module tb_md_assemble;
   timeunit 1ns; timeprecision 1ps;
   import rpe_pkg::*;
 
-  localparam int RECORDS = STAGES * RULES;
-  localparam int AREA_W = $clog2(MD_FRAMES + 1);
-  localparam int EXTRACT_LAT = 3;
-  localparam int PIPE_LATENCY = EXTRACT_LAT + LAT_ASSEMBLE;
+  localparam int PIPE_LATENCY = LAT_TLV + LAT_ASSEMBLE;
   localparam int RANDOM_PACKETS = 3000;
-  localparam int WATCHDOG = 40000;
+  localparam int WATCHDOG = 60000;
 
-  logic                                                clk;
-  logic                                                rst_n;
-  logic                                                advance;
+  typedef tlv_result_t [TLV_ENGINES-1:0] answer_t;
 
-  slot_t                                               stim;
-  status_t                                             walk_status;
-  lane_out_t                                           out;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           advance;
 
-  logic      [    RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] area_data;
-  logic      [    RECORDS-1:0][MD_AREA_BYTES-1:0]      area_enable;
-  logic      [    RECORDS-1:0][       AREA_W-1:0]      area_select;
+  slot_t                          stim;
+  region_t      [TLV_ENGINES-1:0] engine_region;
+  answer_t                        engine_result;
+  lane_out_t                      out;
+  walk_report_t                   report;
 
-  logic      [EXTRACT_LAT-1:0]                         delay_valid;
-  status_t   [EXTRACT_LAT-1:0]                         delay_status;
-
-  // device under test, arranged as in the lane tail
-  rpe_md_extract #(
-      .RECORDS(RECORDS),
-      .AREA_W (AREA_W)
-  ) u_md_extract (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .window     (stim.window),
-      .records    (stim.records),
-      .area_data  (area_data),
-      .area_enable(area_enable),
-      .area_select(area_select)
-  );
-
-  rpe_status_build u_status_build (
-      .slot  (stim),
-      .status(walk_status)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      delay_valid <= '0;
-    end else if (advance) begin
-      delay_valid <= {delay_valid[EXTRACT_LAT-2:0], stim.valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      delay_status <= {delay_status[EXTRACT_LAT-2:0], walk_status};
-    end
-  end
-
-  rpe_md_assemble #(
-      .GROUPS       (STAGES),
-      .GROUP_RECORDS(RULES),
-      .AREA_W       (AREA_W)
-  ) u_md_assemble (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .valid_in   (delay_valid[EXTRACT_LAT-1]),
-      .status_in  (delay_status[EXTRACT_LAT-1]),
-      .area_data  (area_data),
-      .area_enable(area_enable),
-      .area_select(area_select),
-      .out        (out)
+  // device under test, the lane after its last stage, with the engines played by the testbench
+  rpe_lane_tail u_tail (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .advance      (advance),
+      .slot         (stim),
+      .engine_region(engine_region),
+      .engine_result(engine_result),
+      .out          (out),
+      .report       (report)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // reference model, written from the metadata and status rules
+  // reference model, written from the metadata, status and tlv rules
   typedef struct {
-    logic         valid;
-    logic [7:0]   md[MD_BYTES];
-    logic [319:0] status;
-    int           id;
+    logic                          valid;
+    logic [7:0]                    md[MD_BYTES];
+    logic [319:0]                  status;
+    logic [STAGES-1:0]             node_valid;
+    logic [STAGES-1:0][NODE_W-1:0] node_trail;
+    par_report_t                   par;
+    int                            id;
   } expect_t;
+
+  typedef struct {
+    logic    present[TLV_ENGINES];
+    int      stage[TLV_ENGINES];
+    region_t region[TLV_ENGINES];
+  } pick_t;
 
   function automatic logic [7:0] window_byte(input slot_t s, input int offset);
     if (offset >= WINDOW_BYTES) return 8'h00;
     return s.window[8*offset+:8];
   endfunction
 
-  function automatic expect_t model(input slot_t s, input int id);
+  // the first two regions in walk order go to the engines
+  function automatic pick_t pick_regions(input slot_t s);
+    pick_t p;
+    int n;
+    n = 0;
+    for (int e = 0; e < TLV_ENGINES; e++) begin
+      p.present[e] = 1'b0;
+      p.stage[e]   = -1;
+      p.region[e]  = '0;
+    end
+    if (!s.valid) return p;
+    for (int k = 0; k < STAGES; k++) begin
+      if (s.regions[k].valid && n < TLV_ENGINES) begin
+        p.present[n] = 1'b1;
+        p.stage[n]   = k;
+        p.region[n]  = s.regions[k];
+        n++;
+      end
+    end
+    return p;
+  endfunction
+
+  function automatic logic parse_request(input pick_t p, input int e);
+    return p.present[e] && (int'(p.region[e].length) <= TLV_REGION_BYTES);
+  endfunction
+
+  function automatic void write_record(inout logic [7:0] md[MD_BYTES], input slot_t s,
+                                       input record_t rec);
+    int base;
+    if (!rec.valid) return;
+    base = rec.frame ? 32 * (1 + int'(rec.depth)) : 0;
+    for (int b = 0; b <= int'(rec.len_m1); b++) begin
+      int position;
+      logic [7:0] value;
+      position = int'(rec.md_off) + b;
+      if (position >= 32 || base + position >= MD_BYTES) continue;
+      if (rec.immediate) value = (b == 0) ? rec.source[7:0] : (b == 1) ? rec.source[15:8] : 8'h00;
+      else value = window_byte(s, int'(rec.source) + b);
+      md[base+position] = value;
+    end
+  endfunction
+
+  function automatic expect_t model(input slot_t s, input answer_t a, input int id);
     expect_t e;
+    pick_t p;
+    int fail;
+    int stop;
+    logic parsed_at[STAGES];
     e.valid = s.valid;
     e.id = id;
     e.status = '0;
+    e.node_valid = '0;
+    e.node_trail = '0;
+    e.par = '0;
     for (int i = 0; i < MD_BYTES; i++) e.md[i] = 8'h00;
     if (!s.valid) return e;
 
+    // engine 0 fails first, a failure in engine 1 counts only without one in engine 0
+    p = pick_regions(s);
+    fail = -1;
+    stop = STAGES - 1;
+    for (int k = 0; k < STAGES; k++) parsed_at[k] = 1'b0;
+    for (int n = 0; n < TLV_ENGINES; n++) begin
+      if (!a[n].valid) continue;
+      parsed_at[p.stage[n]] = 1'b1;
+      if (fail < 0 && a[n].exc != EXC_NONE) begin
+        fail = n;
+        stop = p.stage[n];
+      end
+    end
+
+    // node k's records, then its region's records in region order
     if (s.exc != EXC_NO_ROOT) begin
-      for (int k = 0; k < STAGES; k++) begin
-        for (int r = 0; r < RULES; r++) begin
-          record_t rec;
-          int base;
-          rec = s.records[k][r];
-          if (!rec.valid) continue;
-          base = rec.frame ? 32 * (1 + int'(rec.depth)) : 0;
-          for (int b = 0; b <= int'(rec.len_m1); b++) begin
-            int position;
-            logic [7:0] value;
-            position = int'(rec.md_off) + b;
-            if (position >= 32 || base + position >= MD_BYTES) continue;
-            if (rec.immediate)
-              value = (b == 0) ? rec.source[7:0] : (b == 1) ? rec.source[15:8] : 8'h00;
-            else value = window_byte(s, int'(rec.source) + b);
-            e.md[base+position] = value;
-          end
+      for (int k = 0; k <= stop; k++) begin
+        for (int r = 0; r < RULES; r++) write_record(e.md, s, s.records[k][r]);
+        for (int n = 0; n < TLV_ENGINES; n++) begin
+          if (!a[n].valid || p.stage[n] != k) continue;
+          if (fail >= 0 && n > fail) continue;
+          for (int r = 0; r < TLV_RECORDS; r++) write_record(e.md, s, a[n].records[r]);
         end
       end
     end
@@ -134,15 +152,30 @@ module tb_md_assemble;
       e.status[14:11] = s.hdr_count;
       e.status[16:15] = s.depth;
       e.status[36:28] = s.stop_cursor;
-      for (int k = 0; k < STAGES; k++) begin
-        if (s.regions[k].valid) begin
+      for (int k = 0; k <= stop; k++) begin
+        if (s.regions[k].valid && !parsed_at[k]) begin
           e.status[64+k] = 1'b1;
           e.status[80+20*k+:8] = s.regions[k].offset;
           e.status[80+20*k+8+:9] = s.regions[k].length;
         end
       end
     end
+    if (fail >= 0) begin
+      e.status[4:0] = a[fail].exc;
+      e.status[10:5] = p.region[fail].node_id;
+      e.status[14:11] = 4'(stop + 1);
+      e.status[16:15] = p.region[fail].depth;
+      e.status[21:18] = '0;
+      e.status[26] = 1'b0;
+      e.status[36:28] = p.region[fail].cursor;
+    end
     e.status[27] = |e.status[75:64];
+
+    for (int k = 0; k <= stop; k++) begin
+      e.node_valid[k] = s.node_valid[k];
+      e.node_trail[k] = s.node_trail[k];
+    end
+    e.par = s.par;
     return e;
   endfunction
 
@@ -229,25 +262,81 @@ module tb_md_assemble;
         s.records[k][r] = rec;
       end
       s.regions[k] = region_t'({$urandom(), $urandom()});
-      s.regions[k].valid = (k < stop) && ($urandom_range(0, 3) == 0);
+      s.regions[k].valid = (k < stop) && ($urandom_range(0, 2) == 0);
+      s.regions[k].length = 9'($urandom_range(1, 100));
+      s.node_trail[k] = NODE_W'($urandom());
     end
+    s.node_valid = STAGES'((1 << stop) - 1);
+    s.par = par_report_t'($urandom());
     return s;
   endfunction
 
+  // Engine answers as the engine contract allows them. Records at and after a failing tlv are
+  // invalid. The stub answers nothing, and an invalid answer may carry any fields.
+  function automatic answer_t random_answer(input slot_t s, input logic stub);
+    answer_t a;
+    pick_t   p;
+    p = pick_regions(s);
+    for (int n = 0; n < TLV_ENGINES; n++) begin
+      int failing;
+      a[n] = '0;
+      if (!parse_request(p, n) || stub) begin
+        if ($urandom_range(0, 3) == 0) a[n] = tlv_result_t'({$urandom(), $urandom(), $urandom()});
+        for (int r = 0; r < TLV_RECORDS; r++) begin
+          a[n].records[r] = record_t'($urandom());
+        end
+        a[n].valid = 1'b0;
+        continue;
+      end
+      a[n].valid = 1'b1;
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1: a[n].exc = EXC_TLV_LENGTH;
+        2: a[n].exc = EXC_TLV_LIMIT;
+        default: a[n].exc = EXC_NONE;
+      endcase
+      failing = (a[n].exc == EXC_NONE) ? TLV_RECORDS : $urandom_range(0, TLV_RECORDS);
+      for (int r = 0; r < TLV_RECORDS; r++) begin
+        record_t rec;
+        int depth;
+        int source;
+        int md_off;
+        int length;
+        depth  = ($urandom_range(0, 39) == 0) ? 3 : int'(p.region[n].depth);
+        source = int'(p.region[n].offset) + $urandom_range(0, 63);
+        source += ($urandom_range(0, 3) == 0) ? $urandom_range(0, 255) : $urandom_range(0, 15);
+        md_off = $urandom_range(0, 31);
+        length = $urandom_range(1, 16);
+        rec = make_record(1'($urandom()), depth, md_off, length, 1'b0, MD_IMM_W'(source));
+        rec.valid = (r < failing) && ($urandom_range(0, 2) != 0);
+        a[n].records[r] = rec;
+      end
+    end
+    return a;
+  endfunction
+
   // scoreboard
-  expect_t shadow    [PIPE_LATENCY];
+  expect_t shadow    [  PIPE_LATENCY];
   int      errors;
   int      checked;
   int      cycle;
   int      packet_id;
 
+  answer_t answers   [LAT_TLV_ENGINE];
+
   task automatic clear_shadow();
     for (int i = 0; i < PIPE_LATENCY; i++) begin
       shadow[i].valid = 1'b0;
       shadow[i].status = '0;
+      shadow[i].node_valid = '0;
+      shadow[i].node_trail = '0;
+      shadow[i].par = '0;
       shadow[i].id = -1;
       for (int b = 0; b < MD_BYTES; b++) shadow[i].md[b] = 8'h00;
     end
+    for (int i = 0; i < LAT_TLV_ENGINE; i++) answers[i] = '0;
+    engine_result = '0;
   endtask
 
   task automatic check_output();
@@ -271,11 +360,50 @@ module tb_md_assemble;
       $display("cycle %0d packet %0d: status %h, expected %h", cycle, e.id, out.status, e.status);
       return;
     end
+    if (report.valid !== e.valid || report.status !== e.status ||
+        report.node_valid !== e.node_valid || report.node_trail !== e.node_trail ||
+        report.par !== e.par) begin
+      errors++;
+      $display("cycle %0d packet %0d: report %h, expected nodes %h trail %h par %h", cycle, e.id,
+               report, e.node_valid, e.node_trail, e.par);
+      return;
+    end
     if (e.valid) checked++;
   endtask
 
+  // engine requests follow the slot in the same cycle
+  task automatic check_requests(input slot_t s);
+    pick_t p;
+    p = pick_regions(s);
+    for (int n = 0; n < TLV_ENGINES; n++) begin
+      region_t want;
+      want = p.region[n];
+      want.valid = parse_request(p, n);
+      if (engine_region[n].valid !== want.valid || (want.valid && engine_region[n] !== want)) begin
+        errors++;
+        $display("cycle %0d: engine %0d request %h, expected %h", cycle, n, engine_region[n], want);
+      end
+    end
+  endtask
+
+  // drive the next input, the answer for a slot follows it by the engine latency
+  task automatic drive(input slot_t s, input answer_t a, input logic go);
+    stim = s;
+    advance = go;
+    #1;
+    check_requests(s);
+    if (go) begin
+      engine_result = answers[LAT_TLV_ENGINE-1];
+      for (int i = LAT_TLV_ENGINE - 1; i > 0; i--) answers[i] = answers[i-1];
+      answers[0] = a;
+      for (int i = PIPE_LATENCY - 1; i > 0; i--) shadow[i] = shadow[i-1];
+      shadow[0] = model(s, a, packet_id);
+      packet_id++;
+    end
+  endtask
+
   // one cycle: check what the last edge produced, then drive the next input
-  task automatic step(input slot_t s, input logic go);
+  task automatic step(input slot_t s, input answer_t a, input logic go);
     @(negedge clk);
     cycle++;
     if (cycle > WATCHDOG) begin
@@ -283,23 +411,21 @@ module tb_md_assemble;
       $fatal(1);
     end
     check_output();
-    stim = s;
-    advance = go;
-    if (go) begin
-      for (int i = PIPE_LATENCY - 1; i > 0; i--) shadow[i] = shadow[i-1];
-      shadow[0] = model(s, packet_id);
-      packet_id++;
-    end
+    drive(s, a, go);
   endtask
 
   task automatic send(input slot_t s);
-    step(s, 1'b1);
+    step(s, '0, 1'b1);
+  endtask
+
+  task automatic send_random(input slot_t s, input logic go);
+    step(s, random_answer(s, $urandom_range(0, 9) == 0), go);
   endtask
 
   task automatic flush();
     slot_t idle;
     idle = '0;
-    for (int i = 0; i < PIPE_LATENCY + 1; i++) step(idle, 1'b1);
+    for (int i = 0; i < PIPE_LATENCY + 1; i++) step(idle, '0, 1'b1);
   endtask
 
   // hand-computed bytes, independent of the model
@@ -313,24 +439,57 @@ module tb_md_assemble;
     end
   endtask
 
-  task automatic run_directed(input slot_t s, input int first, input logic [7:0] bytes[$]);
-    slot_t idle;
-    idle = '0;
-    send(s);
-    for (int i = 0; i < PIPE_LATENCY - 1; i++) step(idle, 1'b1);
-    @(negedge clk);
-    expect_bytes(first, bytes);
-    cycle++;
-    check_output();
-    for (int i = PIPE_LATENCY - 1; i > 0; i--) shadow[i] = shadow[i-1];
-    shadow[0].valid  = 1'b0;
-    shadow[0].status = '0;
-    for (int b = 0; b < MD_BYTES; b++) shadow[0].md[b] = 8'h00;
-    @(posedge clk);
+  // status fields by hand, -1 skips a field
+  task automatic expect_status(input int exc, input int hdr_count, input int region_valid);
+    if (exc >= 0 && int'(out.status.exc) != exc) begin
+      errors++;
+      $display("directed: exception %0d, expected %0d", out.status.exc, exc);
+    end
+    if (hdr_count >= 0 && int'(out.status.hdr_count) != hdr_count) begin
+      errors++;
+      $display("directed: header count %0d, expected %0d", out.status.hdr_count, hdr_count);
+    end
+    if (region_valid >= 0 && int'(out.status.region_valid) != region_valid) begin
+      errors++;
+      $display("directed: region valid %03x, expected %03x", out.status.region_valid, region_valid);
+    end
   endtask
 
+  task automatic run_tlv(input slot_t s, input answer_t a, input int first,
+                         input logic [7:0] bytes[$], input int exc, input int hdr_count,
+                         input int region_valid);
+    slot_t idle;
+    idle = '0;
+    step(s, a, 1'b1);
+    for (int i = 0; i < PIPE_LATENCY - 1; i++) step(idle, '0, 1'b1);
+    @(negedge clk);
+    expect_bytes(first, bytes);
+    expect_status(exc, hdr_count, region_valid);
+    cycle++;
+    check_output();
+    drive(idle, '0, 1'b1);
+  endtask
+
+  task automatic run_directed(input slot_t s, input int first, input logic [7:0] bytes[$]);
+    run_tlv(s, '0, first, bytes, -1, -1, -1);
+  endtask
+
+  function automatic region_t make_region(input int offset, input int length, input int node_id,
+                                          input int cursor, input int depth);
+    region_t region;
+    region = '0;
+    region.valid = 1'b1;
+    region.offset = 8'(offset);
+    region.length = 9'(length);
+    region.node_id = NODE_W'(node_id);
+    region.cursor = CURSOR_W'(cursor);
+    region.depth = DEPTH_W'(depth);
+    return region;
+  endfunction
+
   initial begin
-    slot_t s;
+    slot_t   s;
+    answer_t a;
     void'($urandom(32'd20261220));
     errors = 0;
     checked = 0;
@@ -437,13 +596,88 @@ module tb_md_assemble;
     s.regions[3].valid = 1'b1;
     run_directed(s, 0, '{8'h00, 8'h00, 8'h00, 8'h00});
 
+    // tlv records sit between their node's records and the next node's
+    s = base_slot();
+    s.hdr_count = 4'd6;
+    s.node_valid = 12'h03f;
+    s.records[0][0] = make_record(1'b0, 0, 0, 2, 1'b1, 16'h1111);
+    s.records[1][0] = make_record(1'b0, 0, 2, 1, 1'b1, 16'h2222);
+    s.records[5][0] = make_record(1'b0, 0, 4, 1, 1'b1, 16'h0033);
+    s.regions[0] = make_region(20, 8, 5, 0, 0);
+    s.regions[3] = make_region(40, 12, 7, 38, 0);
+    a = '0;
+    a[0].valid = 1'b1;
+    a[0].records[0] = make_record(1'b0, 0, 1, 2, 1'b0, 16);
+    a[0].records[1] = make_record(1'b0, 0, 8, 1, 1'b0, 16);
+    a[0].records[5] = make_record(1'b0, 0, 8, 1, 1'b0, 17);
+    a[1].valid = 1'b1;
+    a[1].records[0] = make_record(1'b0, 0, 2, 3, 1'b0, 32);
+    run_tlv(s, a, 0, '{8'h11, 8'h4a, 8'h7a, 8'h7b, 8'h33, 8'h00, 8'h00, 8'h00, 8'h4b}, EXC_NONE, 6,
+            0);
+
+    // a failing tlv in the first region drops later stages and the second region
+    a[0].exc = EXC_TLV_LENGTH;
+    a[0].records[1].valid = 1'b0;
+    a[0].records[5].valid = 1'b0;
+    run_tlv(s, a, 0, '{8'h11, 8'h4a, 8'h4b, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00},
+            EXC_TLV_LENGTH, 1, 0);
+
+    // a failing tlv in the second region keeps the first region whole
+    a[0].exc = EXC_NONE;
+    a[0].records[5].valid = 1'b1;
+    a[1].exc = EXC_TLV_LIMIT;
+    s.regions[7] = make_region(90, 80, 9, 88, 1);
+    s.records[4][1] = make_record(1'b0, 0, 5, 1, 1'b1, 16'h0044);
+    run_tlv(s, a, 0, '{8'h11, 8'h4a, 8'h7a, 8'h7b, 8'h78, 8'h00, 8'h00, 8'h00, 8'h4b},
+            EXC_TLV_LIMIT, 4, 0);
+
+    // both fail, the first engine's exception stands
+    a[0].exc = EXC_TLV_LIMIT;
+    a[1].exc = EXC_TLV_LENGTH;
+    run_tlv(s, a, 0, '{8'h11, 8'h4a, 8'h4b, 8'h00, 8'h00}, EXC_TLV_LIMIT, 1, 0);
+
+    // unanswered regions and a region past the engines stay in the status word
+    a = '0;
+    run_tlv(s, a, 0, '{8'h11, 8'h11, 8'h22, 8'h00, 8'h33, 8'h44}, EXC_NONE, 6, 12'h089);
+
+    // a long first region is not parsed, the second engine still takes the next one
+    s.regions[0].length = 9'd65;
+    a[1].valid = 1'b1;
+    a[1].records[0] = make_record(1'b0, 0, 2, 3, 1'b0, 32);
+    run_tlv(s, a, 0, '{8'h11, 8'h11, 8'h7a, 8'h7b, 8'h33, 8'h44}, EXC_NONE, 6, 12'h081);
+
+    // exceptions at every stage pair and in either engine
+    for (int first = 0; first < STAGES; first++) begin
+      for (int second = first; second <= STAGES; second++) begin
+        for (int failing = -1; failing < TLV_ENGINES; failing++) begin
+          int stop;
+          s = random_slot();
+          s.valid = 1'b1;
+          s.exc = EXC_NO_TRANSITION;
+          stop = (second < STAGES) ? second + 1 : first + 1;
+          for (int k = 0; k < STAGES; k++) begin
+            for (int r = 0; r < RULES; r++) s.records[k][r].valid = (k < stop);
+            s.regions[k].valid  = (k == first) || (k == second);
+            s.regions[k].length = 9'($urandom_range(1, 64));
+          end
+          s.node_valid = STAGES'((1 << stop) - 1);
+          a = random_answer(s, 1'b0);
+          for (int n = 0; n < TLV_ENGINES; n++) begin
+            if (a[n].valid) a[n].exc = (n == failing) ? EXC_TLV_LENGTH : EXC_NONE;
+          end
+          step(s, a, 1'b1);
+        end
+      end
+    end
+    flush();
+
     // random traffic with stalls
     for (int n = 0; n < RANDOM_PACKETS; n++) begin
-      step(random_slot(), ($urandom_range(0, 4) != 0));
+      send_random(random_slot(), ($urandom_range(0, 4) != 0));
     end
 
     // reset in mid-traffic, then traffic from the first cycle after it
-    for (int n = 0; n < 3; n++) send(random_slot());
+    for (int n = 0; n < 3; n++) send_random(random_slot(), 1'b1);
     @(negedge clk);
     rst_n = 1'b0;
     stim  = '0;
@@ -454,7 +688,7 @@ module tb_md_assemble;
       errors++;
       $display("output not cleared by reset");
     end
-    for (int n = 0; n < 200; n++) send(random_slot());
+    for (int n = 0; n < 200; n++) send_random(random_slot(), 1'b1);
     flush();
 
     if (errors == 0 && checked > RANDOM_PACKETS / 2) begin
