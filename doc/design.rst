@@ -115,7 +115,7 @@ through the payload delay line and the output register. It is one write and one 
 it.
 
 TLV engine
-===
+==========
 ``rpe_tlv`` parses one TLV region in ``LAT_TLV_ENGINE`` (6) unstalled
 cycles, with one register stage per cycle, and can take a new region in
 every unstalled cycle. Its size is set by ``REGION_BYTES`` (64, and 16 for the
