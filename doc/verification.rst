@@ -185,6 +185,15 @@ unstalled cycles.
        whole, length fields past the window, conditions, counters and their
        limit, overlay, encapsulation depth and limit, leaf, miss, hit, header
        limit, configuration and parity codes, random nodes, stalls and reset
+   * - ``unit_tlv``
+     - ``rpe_tlv`` against a serial walk written in the testbench, with
+       IPv6, TCP, Geneve and random profiles, a pad and an end-of-list at
+       every position, each length error at every position, 15 to 17 TLVs
+       under every count limit, random offsets and lengths of 1 to 64
+       bytes, 65-byte regions that are sent but not checked, records,
+       random stalls, idle inputs and two resets in mid-traffic. A
+       concurrent assertion checks ``starts`` against the serial walk on
+       every valid result.
    * - ``unit_ingress``
      - normalisation rules 1 to 4, overflow while frozen at several
        occupancies, the segment-1 hold and look-ahead with idle beats,
@@ -213,7 +222,21 @@ unstalled cycles.
      - Ethernet, IPv4, GRE, IPv6, TCP, and GRE with every combination of
        checksum, key and sequence
    * - ``qinq``, ``vxlan``, ``geneve``, ``ipv6_ext``, ``tcp_options``
-     - the remaining graphs, with their TLV regions in the status slots
+     - the remaining graphs, with their first two TLV regions parsed
+   * - ``tlv_options``
+     - Geneve, hop-by-hop, destination and TCP options built by scapy and
+       at random, Pad1 and PadN beside a zero-length Geneve option at the
+       region end, 16 and 17 TLVs, regions of 62, 64 and more than 64
+       bytes among the first two, a nine-header walk whose third and
+       fourth regions are reported in their status slots, and records
+       that overwrite those of their own node and are overwritten by later
+       nodes
+   * - ``tlv_errors``
+     - TCP option lengths 0 and 1, TLV headers cut by the region end and
+       TLVs passing it in all three formats, ``TLV_LIMIT``, an error in
+       the first region while the stage walk goes on, errors in the second
+       and in both regions, errors in unparsed regions, and an error
+       that replaces a later stage exception, a leaf or a truncation
    * - ``bounds``, ``runt``, ``exceptions``
      - headers ending at 256 and 257, a 13-byte runt with the MAC error, and
        every exception code the lanes produce
@@ -228,6 +251,18 @@ unstalled cycles.
    * - ``random``, ``throughput``, ``linerate``
      - random graphs features with backpressure, 20,000 back-to-back
        64-byte frames, and a 64- to 9,216-byte mix at 400 Gb/s
+
+The TLV proof in ``dv/formal/tlv`` runs ``rpe_tlv`` with 16-byte regions
+under SymbiYosys. It follows the first region taken after reset, with
+every profile field symbolic except the type entries (records are left to
+the unit test), 32 symbolic window bytes, any region offset from 0 to 16,
+any length from 1 to 16, and any pattern of stalls. It shows that no
+result leaves before that region, that the region leaves exactly six
+advancing cycles after it was taken, and that its ``starts`` and exception
+equal those of a serial walk of the same bytes. The proof is bounded at a
+depth of 8 cycles from reset, which leaves room for one stall, and its
+cover task reaches a result of each exception code. Longer stalls and
+back-to-back regions are left to the unit test.
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants each one in a copy of the tree and runs the test

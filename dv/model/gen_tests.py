@@ -863,6 +863,301 @@ def test_parity(folder):
     return stim.save(folder)
 
 
+# tlv regions
+
+def ipv6_option_bytes(rng, size):
+    """Random well-formed IPv6 options filling size bytes."""
+    out = bytearray()
+    while len(out) < size:
+        room = size - len(out)
+        kind = rng.randrange(6)
+        if room == 1 or kind == 0:
+            out.append(0)
+            continue
+        if kind == 1:
+            data = bytes(min(rng.randrange(0, 6), room - 2))
+            out += bytes([1, len(data)]) + data
+            continue
+        option = rng.choice([0x05, 0x05, 0xC2, 0x1E, 0x07, 0x3F])
+        data = bytes(rng.randrange(256) for _ in range(min(rng.choice([0, 1, 2, 4, 6, 10]), room - 2)))
+        out += bytes([option, len(data)]) + data
+    return bytes(out)
+
+
+def tcp_option_bytes(rng, size):
+    """Random TCP options filling size bytes, at times ended early by EOL and junk."""
+    out = bytearray()
+    while len(out) < size:
+        room = size - len(out)
+        kind = rng.randrange(9)
+        if room == 1 or kind == 0:
+            out.append(1)
+        elif kind == 1 and rng.randrange(3) == 0:
+            out.append(0)
+            out += bytes(rng.randrange(256) for _ in range(room - 1))
+        elif kind == 2 and room >= 4:
+            out += bytes([2, 4]) + rng.randrange(65536).to_bytes(2, "big")
+        elif kind == 3 and room >= 3:
+            out += bytes([3, 3, rng.randrange(15)])
+        elif kind == 4:
+            out += bytes([4, 2])
+        elif kind == 5 and room >= 10:
+            out += bytes([8, 10]) + bytes(rng.randrange(256) for _ in range(8))
+        elif kind == 6 and room >= 10:
+            blocks = rng.randrange(1, min(4, (room - 2) // 8) + 1)
+            out += bytes([5, 2 + 8 * blocks]) + bytes(rng.randrange(256) for _ in range(8 * blocks))
+        else:
+            length = rng.randrange(2, room + 1)
+            out += bytes([rng.choice([6, 30, 34, 254]), length]) + bytes(rng.randrange(256) for _ in range(length - 2))
+    return bytes(out)
+
+
+def geneve_option_bytes(rng, words):
+    """Random Geneve options filling words 4-byte words."""
+    out = bytearray()
+    while len(out) < 4 * words:
+        room = words - len(out) // 4 - 1
+        length = min(rng.choice([0, 0, 1, 1, 2, 3, 5, 31]), room)
+        kind = rng.choice([0x01, 0x81, 0x02, 0x82, 0x7F, 0x33])
+        out += rng.randrange(65536).to_bytes(2, "big") + bytes([kind, rng.randrange(8) << 5 | length])
+        out += bytes(rng.randrange(256) for _ in range(4 * length))
+    return bytes(out)
+
+
+def hbh_raw(region, nh):
+    return IPv6ExtHdrHopByHop(nh=nh, len=(len(region) + 2) // 8 - 1, autopad=0) / Raw(region)
+
+
+def dst_raw(region, nh):
+    return IPv6ExtHdrDestOpt(nh=nh, len=(len(region) + 2) // 8 - 1, autopad=0) / Raw(region)
+
+
+def tcp_raw(rng, region):
+    layer = tcp(rng, [])
+    layer.dataofs = 5 + len(region) // 4
+    return layer / Raw(region)
+
+
+def geneve_raw(rng, proto, region):
+    return GENEVE(vni=rng.randrange(1 << 24), proto=proto, optionlen=len(region) // 4) / Raw(region)
+
+
+def nine_headers(rng, hbh, dst, gen_region, tcp_region):
+    """Ethernet, IPv6, HBH, DST, UDP, Geneve, Ethernet, IPv4, TCP, with four TLV regions."""
+    return (ether(rng) / ipv6(rng, nh=0) / hbh_raw(hbh, 60) / dst_raw(dst, 17) / udp(rng, 6081)
+            / geneve_raw(rng, 0x6558, gen_region) / ether(rng) / ipv4(rng) / tcp_raw(rng, tcp_region))
+
+
+def corrupt(rng, region, starts):
+    """Region with one TLV start's length byte or type byte replaced."""
+    data = bytearray(region)
+    start = rng.choice(starts) if starts else 0
+    place = min(start + rng.randrange(4), len(data) - 1)
+    data[place] = rng.choice([0, 1, 0xFF, rng.randrange(256)])
+    return bytes(data)
+
+
+def test_tlv_options(folder):
+    stim = Stim("tlv_options", 119)
+    stim.knobs(idle_pct=10, bp_pct=5)
+    loader = Loader()
+    graph = cpl.case("tlv")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    expect = [(graph, epoch)]
+
+    def send(pkt, size=0, **kw):
+        data = bytes(pkt)
+        stim.packet(pad_to(rng, data, max(size, len(data))), expect, seg=rng.choice(["a", "a", 0, 1]),
+                    port=rng.randrange(16), **kw)
+
+    stim.comment("scapy options: geneve, hop-by-hop and destination options, tcp")
+    for index in range(60):
+        inner = ether(rng) / ipv4(rng) / tcp(rng, TCP_OPTION_SETS[index % len(TCP_OPTION_SETS)])
+        send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve(rng, 0x6558, geneve_options(rng, rng.randrange(5)))
+             / inner, size=rng.choice([0, 100]))
+        send(ether(rng) / ipv6(rng) / IPv6ExtHdrHopByHop(options=ip6_options(rng))
+             / IPv6ExtHdrDestOpt(options=ip6_options(rng)) / tcp(rng, TCP_OPTION_SETS[(index + 3) % 8]))
+        send(ether(rng) / ipv6(rng) / IPv6ExtHdrDestOpt(options=ip6_options(rng)) / ext_header(rng, "rt")
+             / IPv6ExtHdrDestOpt(options=ip6_options(rng)) / udp(rng))
+    for options in TCP_OPTION_SETS:
+        send(ether(rng) / ipv4(rng) / tcp(rng, options), size=64)
+        send(ether(rng) / ipv6(rng) / tcp(rng, options), size=64)
+
+    stim.comment("pad1 and padn beside a zero-length geneve option at the region end")
+    for lead in ([Pad1()], [PadN(optdata=b"")], [Pad1(), PadN(optdata=b"\x00\x00")], [PadN(optdata=bytes(3)), Pad1()]):
+        hbh = IPv6ExtHdrHopByHop(options=lead + [HBHOptUnknown(otype=5, optdata=b"\x5a\xa5")])
+        options = [GeneveOptions(classid=0x0102, type=1, length=1, data=b"\xca\xfe\xf0\x0d"),
+                   GeneveOptions(classid=0x0103, type=2, length=0, data=b"")]
+        send(ether(rng) / ipv6(rng) / hbh / udp(rng, 6081) / geneve(rng, 0x800, options) / ipv4(rng) / tcp(rng, []))
+        options = [GeneveOptions(classid=0x0104, type=0x81, length=0, data=b"")]
+        send(ether(rng) / ipv6(rng) / hbh / udp(rng, 6081) / geneve(rng, 0x800, options) / ipv4(rng) / udp(rng))
+    stim.comment("pad1 and padn ending a region, and a zero-length option ending it")
+    for region in ("0502abcd0000", "0502abcd0100", "000000000000", "010400000000", "000103050000",
+                   "0502abcd" "0500"):
+        send(ether(rng) / ipv6(rng) / hbh_raw(bytes.fromhex(region), 17) / udp(rng))
+
+    stim.comment("nine headers, four regions, the last two in status slots")
+    for _ in range(12):
+        hbh = ipv6_option_bytes(rng, rng.choice([6, 14, 22]))
+        dst = ipv6_option_bytes(rng, rng.choice([6, 14]))
+        gen_region = geneve_option_bytes(rng, rng.randrange(1, 5))
+        tcp_region = tcp_option_bytes(rng, 4 * rng.randrange(1, 6))
+        send(nine_headers(rng, hbh, dst, gen_region, tcp_region), size=rng.choice([0, 300]))
+
+    stim.comment("16 and 17 tlvs")
+    send(ether(rng) / ipv6(rng) / hbh_raw(bytes(15) + bytes.fromhex("01050000000000"), 17) / udp(rng))
+    send(ether(rng) / ipv6(rng) / hbh_raw(bytes(16) + bytes.fromhex("010400000000"), 17) / udp(rng))
+    send(ether(rng) / ipv6(rng) / hbh_raw(bytes(22), 17) / udp(rng))
+    send(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 16)))
+    send(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 15 + [0])))
+    send(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 16 + [0, 0, 0, 0])))
+    send(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 8 + [4, 2] * 4 + [1] * 4)))
+    send(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 8 + [4, 2] * 4 + [1] * 5 + [0] * 3)))
+    sixteen = bytes.fromhex("01010200") * 16
+    send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, sixteen) / ipv4(rng) / udp(rng))
+    send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, sixteen[:60]) / ipv4(rng) / udp(rng))
+    send(ether(rng) / ipv6(rng) / dst_raw(bytes(6), 17) / udp(rng))
+    send(ether(rng) / ipv6(rng) / dst_raw(bytes(7) + bytes.fromhex("01050000000000"), 17) / udp(rng))
+
+    stim.comment("regions of 62, 64 and over 64 bytes")
+    big = ipv6_option_bytes(rng, 62)
+    send(ether(rng) / ipv6(rng) / hbh_raw(big, 60) / dst_raw(bytes.fromhex("05023344" "0100"), 17) / udp(rng))
+    big = ipv6_option_bytes(rng, 70)
+    send(ether(rng) / ipv6(rng) / hbh_raw(big, 60) / dst_raw(bytes.fromhex("05023344" "0100"), 17) / udp(rng))
+    send(ether(rng) / ipv6(rng) / hbh_raw(bytes.fromhex("0502abcd0100"), 60) / dst_raw(big, 17) / udp(rng))
+    send(nine_headers(rng, big, bytes.fromhex("05023344" "0100"), geneve_option_bytes(rng, 2),
+                      tcp_option_bytes(rng, 12)))
+    send(nine_headers(rng, bytes.fromhex("0502abcd0100"), big, geneve_option_bytes(rng, 2),
+                      tcp_option_bytes(rng, 12)))
+    for words in (15, 16, 17, 20):
+        region = geneve_option_bytes(rng, words)
+        send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x6558, region) / ether(rng) / ipv4(rng)
+             / tcp_raw(rng, tcp_option_bytes(rng, 20)))
+
+    stim.comment("random options in every region kind")
+    for _ in range(300):
+        kind = rng.randrange(4)
+        if kind == 0:
+            pkt = (ether(rng) / ipv6(rng) / hbh_raw(ipv6_option_bytes(rng, 8 * rng.randrange(1, 9) - 2), 60)
+                   / dst_raw(ipv6_option_bytes(rng, 8 * rng.randrange(1, 4) - 2), 6)
+                   / tcp_raw(rng, tcp_option_bytes(rng, 4 * rng.randrange(0, 11))))
+        elif kind == 1:
+            pkt = (ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x6558, geneve_option_bytes(rng, rng.randrange(18)))
+                   / ether(rng) / ipv6(rng) / tcp_raw(rng, tcp_option_bytes(rng, 4 * rng.randrange(0, 11))))
+        elif kind == 2:
+            pkt = nine_headers(rng, ipv6_option_bytes(rng, 8 * rng.randrange(1, 4) - 2),
+                               ipv6_option_bytes(rng, 8 * rng.randrange(1, 4) - 2),
+                               geneve_option_bytes(rng, rng.randrange(6)), tcp_option_bytes(rng, 4 * rng.randrange(6)))
+        else:
+            pkt = ether(rng) / ipv4(rng) / tcp_raw(rng, tcp_option_bytes(rng, 4 * rng.randrange(0, 11)))
+        send(pkt, size=rng.choice([0, 0, 64, 400]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_tlv_errors(folder):
+    stim = Stim("tlv_errors", 120)
+    stim.knobs(idle_pct=10, bp_pct=10)
+    loader = Loader()
+    graph = cpl.case("tlv")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    expect = [(graph, epoch)]
+
+    def send(pkt, size=0, **kw):
+        data = bytes(pkt)
+        stim.packet(pad_to(rng, data, max(size, len(data))), expect, seg=rng.choice(["a", "a", 0, 1]),
+                    port=rng.randrange(16), **kw)
+
+    stim.comment("tcp option length 0 and 1, header cut by the region end, end past the region end")
+    for region in ("02000000", "01020005b4000000", "02010000", "01010301", "0101010101010102", "01010103",
+                   "020405b40308", "0303070101010810", "080a00000001000000020201", "01010404", "02050000"):
+        data = bytes.fromhex(region)
+        data += bytes(-len(data) % 4)
+        send(ether(rng) / ipv4(rng) / tcp_raw(rng, data), size=64)
+        send(ether(rng) / ipv6(rng) / tcp_raw(rng, data))
+    stim.comment("ipv6 option cut by the region end or passing it")
+    for region in ("0502abcd0005", "00000000000c", "050512345678", "0100000001ff", "0000c2040000", "000000000001"):
+        send(ether(rng) / ipv6(rng) / hbh_raw(bytes.fromhex(region), 17) / udp(rng))
+        send(ether(rng) / ipv6(rng) / dst_raw(bytes.fromhex(region), 6) / tcp(rng, []))
+    stim.comment("geneve option passing the region end")
+    for region in ("01020102" "00000000", "01020100" "01020102" "00000000", "0102011f" "00000000"):
+        send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, bytes.fromhex(region)) / ipv4(rng)
+             / udp(rng))
+
+    stim.comment("tlv limits")
+    send(ether(rng) / ipv6(rng) / dst_raw(bytes(6), 17) / udp(rng))
+    send(ether(rng) / ipv6(rng) / dst_raw(bytes(14), 17) / udp(rng))
+    send(ether(rng) / ipv6(rng) / dst_raw(bytes(6) + bytes.fromhex("0106000000000000"), 17) / udp(rng))
+    send(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 17 + [0] * 3)))
+    send(ether(rng) / ipv6(rng) / hbh_raw(bytes(17) + bytes.fromhex("0103000000"), 17) / udp(rng))
+    send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, bytes.fromhex("01010200") * 15
+                                                               + bytes.fromhex("01010200")) / ipv4(rng) / udp(rng))
+
+    stim.comment("error in the first region while the walk goes on")
+    good_dst = bytes.fromhex("05023344" "0100")
+    for bad in ("0502abcd0005", "0502abcd0503", "00" * 5 + "01", "c20501020304"):
+        hbh = bytes.fromhex(bad)
+        send(nine_headers(rng, hbh, good_dst, geneve_option_bytes(rng, 2), tcp_option_bytes(rng, 8)))
+        send(ether(rng) / ipv6(rng) / hbh_raw(hbh, 60) / dst_raw(good_dst, 43) / ext_header(rng, "rt") / udp(rng))
+    stim.comment("error in the second region, and in both")
+    for bad in ("05023344" "0005", "0000" "c20400"):
+        dst = bytes.fromhex(bad).ljust(6, b"\x00")
+        send(nine_headers(rng, bytes.fromhex("0502abcd0100"), dst, geneve_option_bytes(rng, 2),
+                          tcp_option_bytes(rng, 8)))
+        send(nine_headers(rng, bytes.fromhex("0502abcd0006"), dst, geneve_option_bytes(rng, 2),
+                          tcp_option_bytes(rng, 8)))
+    stim.comment("errors in the third and fourth regions are not parsed")
+    send(nine_headers(rng, bytes.fromhex("0502abcd0100"), good_dst, bytes.fromhex("01020103" "00000000"),
+                      bytes.fromhex("02000000")))
+    stim.comment("error at a node whose stage walk ends another way")
+    bad = bytes.fromhex("0502abcd0009")
+    send(ether(rng) / ipv6(rng) / hbh_raw(bad, 59) / payload(rng, 20))
+    send(ether(rng) / ipv6(rng) / hbh_raw(bad, 17) / payload(rng, 2))
+    send(ether(rng) / ipv6(rng) / hbh_raw(bad, 17) / udp(rng, 6081) / geneve_raw(rng, 0x6558, bytes(0))
+         / ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x6558, bytes(0)) / ether(rng) / ipv4(rng)
+         / udp(rng, 6081) / geneve_raw(rng, 0x800, bytes(0)) / ipv4(rng) / tcp(rng, []))
+    chain = ether(rng) / ipv6(rng) / hbh_raw(bad, 43)
+    for _ in range(10):
+        chain = chain / IPv6ExtHdrRouting(nh=43)
+    send(chain / IPv6ExtHdrRouting(nh=17) / udp(rng))
+    send(ether(rng) / ipv6(rng) / hbh_raw(bad, 17) / bytes(udp(rng))[:6], size=0)
+    send(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes.fromhex("0209000000000000")) / payload(rng, 10))
+    stim.comment("error with a truncated window, starting in both segments")
+    pkt = (ether(rng) / ipv6(rng) / hbh_raw(bytes(14) + bytes.fromhex("0107000000000000"), 60) / dst_raw(bytes.fromhex("05023344" "0500") + bytes(88), 60)
+           / dst_raw(ipv6_option_bytes(rng, 62), 6) / tcp(rng, []))
+    send(pkt, size=600)
+    stim.packet(pad_to(rng, bytes(pkt), 400), expect, seg=1, hold=30)
+
+    stim.comment("random corruption of every region kind")
+    for _ in range(400):
+        hbh = ipv6_option_bytes(rng, 8 * rng.randrange(1, 4) - 2)
+        dst = ipv6_option_bytes(rng, 8 * rng.randrange(1, 3) - 2)
+        gen_region = geneve_option_bytes(rng, rng.randrange(1, 6))
+        tcp_region = tcp_option_bytes(rng, 4 * rng.randrange(1, 10))
+        which = rng.randrange(5)
+        if which == 0:
+            hbh = corrupt(rng, hbh, rpe_model.tlv_walk(graph.nodes["hbh"].tlvs, hbh)[1])
+        elif which == 1:
+            dst = corrupt(rng, dst, rpe_model.tlv_walk(graph.nodes["dst"].tlvs, dst)[1])
+        elif which == 2:
+            gen_region = corrupt(rng, gen_region, rpe_model.tlv_walk(graph.nodes["geneve"].tlvs, gen_region)[1])
+        else:
+            tcp_region = corrupt(rng, tcp_region, rpe_model.tlv_walk(graph.nodes["tcp"].tlvs, tcp_region)[1])
+        shape = rng.randrange(3)
+        if shape == 0:
+            pkt = nine_headers(rng, hbh, dst, gen_region, tcp_region)
+        elif shape == 1:
+            pkt = (ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x6558, gen_region) / ether(rng)
+                   / ipv6(rng, nh=60) / dst_raw(dst, 6) / tcp_raw(rng, tcp_region))
+        else:
+            pkt = ether(rng) / ipv6(rng) / hbh_raw(hbh, 6) / tcp_raw(rng, tcp_region)
+        send(pkt, size=rng.choice([0, 0, 200]))
+    stim.drain()
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -882,6 +1177,8 @@ TESTS = {
     "hold": test_hold,
     "reset": test_reset,
     "parity": test_parity,
+    "tlv_options": test_tlv_options,
+    "tlv_errors": test_tlv_errors,
 }
 
 

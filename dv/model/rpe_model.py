@@ -96,6 +96,8 @@ class Result:
     trunc: bool
     exception: int
     trace: list = field(default_factory=list)
+    nodes: list = field(default_factory=list)
+    tlv: list = field(default_factory=list)
 
     def status_hex(self):
         return self.status.to_bytes(40, "little").hex()
@@ -128,12 +130,55 @@ def big_endian(window, start, count):
     return int.from_bytes(read(window, start, count), "big") if count else 0
 
 
+@dataclass
+class TlvOutcome:
+    stage: int
+    offset: int
+    length: int
+    exception: int = NONE
+    starts: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+
+
+def tlv_walk(prof, region):
+    """Serial walk of one region. Returns the exception, the TLV starts and (start, type entry) records."""
+    size = len(region)
+    limit = prof.count_limit if 1 <= prof.count_limit <= 16 else 16
+    least = prof.min_tlv if prof.min_tlv else 1
+    header = max(prof.type_off, prof.len_off) + 1
+    starts, records = [], []
+    position = 0
+    count = 0
+    while position < size:
+        starts.append(position)
+        count += 1
+        if count > limit:
+            return TLV_LIMIT, starts, records
+        byte = region[position]
+        if prof.pad1 is not None and byte == prof.pad1:
+            position += 1
+            continue
+        if prof.end is not None and byte == prof.end:
+            return NONE, starts, records
+        if position + header > size:
+            return TLV_LENGTH, starts, records
+        tlv_len = (region[position + prof.len_off] & prof.len_mask) * prof.len_mult + prof.len_add
+        if tlv_len < least or position + tlv_len > size:
+            return TLV_LENGTH, starts, records
+        tlv_type = region[position + prof.type_off] & prof.type_mask
+        for entry in prof.types:
+            if entry.tlv_type == tlv_type:
+                records.append((position, entry))
+                break
+        position += tlv_len
+    return NONE, starts, records
+
+
 class Walk:
-    def __init__(self, graph, head, port, tlv_engines=False, faults=None):
+    def __init__(self, graph, head, port, faults=None):
         self.graph = graph
         self.head = head
         self.port = port
-        self.tlv_engines = tlv_engines
         self.faults = faults or Faults()
         self.md = bytearray(MD_BYTES)
         self.exception = NONE
@@ -144,14 +189,46 @@ class Walk:
         self.depth = 0
         self.counters = [0] * 4
         self.regions = {}
-        self.parsed_regions = 0
+        self.registered = 0
+        self.engines = []
+        self.walk_exception = None
+        self.records = []
         self.trace = []
 
-    def write(self, frame, md_off, data):
-        base = AREA_BYTES * (self.depth + 1) if frame else 0
-        for i, byte in enumerate(data):
-            if md_off + i < AREA_BYTES:
-                self.md[base + md_off + i] = byte
+    # records wait for the stop point, which is final only once the regions are walked
+    def write(self, frame, md_off, data, stage=None):
+        stage = self.trace[-1].stage if stage is None else stage
+        self.records.append((stage, frame, self.depth, md_off, data))
+
+    def merge(self):
+        for _, frame, depth, md_off, data in self.records:
+            base = AREA_BYTES * (depth + 1) if frame else 0
+            for i, byte in enumerate(data):
+                if md_off + i < AREA_BYTES:
+                    self.md[base + md_off + i] = byte
+
+    def run(self):
+        self.stage_walk()
+        self.tlv_stop()
+        self.merge()
+
+    # a TLV exception ends the walk at the region's node, whatever ended the stage walk
+    def tlv_stop(self):
+        failed = [engine for engine in self.engines if engine.exception != NONE]
+        if not failed:
+            return
+        engine = failed[0]
+        self.walk_exception = self.exception
+        step = self.trace[engine.stage]
+        self.trace = self.trace[:engine.stage + 1]
+        self.records = [record for record in self.records if record[0] <= engine.stage]
+        self.regions = {slot: region for slot, region in self.regions.items() if slot <= engine.stage}
+        self.exception = engine.exception
+        self.cond_code = 0
+        self.stop_node = step.node_id
+        self.stop_cursor = step.cursor
+        self.headers = engine.stage + 1
+        self.depth = step.depth
 
     def root(self):
         for parser in self.graph.parsers:
@@ -162,7 +239,7 @@ class Walk:
     def fail_bound(self):
         return LENGTH if self.head.whole else TRUNCATED
 
-    def run(self):
+    def stage_walk(self):
         if self.faults.root:
             self.exception = PARITY
             return
@@ -260,8 +337,7 @@ class Walk:
                 start = cursor + node.tlv_off
                 end = cursor + length
                 if end > start:
-                    if self.tlv_region(stage, node, start, end - start, window):
-                        return
+                    self.tlv_region(stage, node, start, end - start, window)
 
             if node.leaf:
                 return
@@ -306,47 +382,17 @@ class Walk:
         return (value.to_bytes(2, "little") + bytes(14))[: rule.length]
 
     def tlv_region(self, stage, node, start, size, window):
-        parse = (self.tlv_engines and self.parsed_regions < TLV_ENGINES and size <= TLV_REGION_BYTES)
-        if not parse:
+        self.registered += 1
+        if self.registered > TLV_ENGINES or size > TLV_REGION_BYTES:
             self.regions[stage] = (start, size)
-            return False
-        self.parsed_regions += 1
-        code = self.tlv_walk(node.tlvs, start, size, window)
-        if code != NONE:
-            self.exception = code
-            return True
-        return False
-
-    def tlv_walk(self, prof, start, size, window):
-        region = read(window, start, size)
-        position = 0
-        count = 0
-        header = max(prof.type_off, prof.len_off) + 1
-        while position < size:
-            byte = region[position]
-            if prof.pad1 is not None and byte == prof.pad1:
-                count += 1
-                if count > prof.count_limit:
-                    return TLV_LIMIT
-                position += 1
-                continue
-            if prof.end is not None and byte == prof.end:
-                return NONE
-            if position + header > size:
-                return TLV_LENGTH
-            tlv_len = (region[position + prof.len_off] & prof.len_mask) * prof.len_mult + prof.len_add
-            if tlv_len < prof.min_tlv or position + tlv_len > size:
-                return TLV_LENGTH
-            count += 1
-            if count > prof.count_limit:
-                return TLV_LIMIT
-            tlv_type = region[position + prof.type_off] & prof.type_mask
-            for entry in prof.types:
-                if entry.tlv_type == tlv_type:
-                    self.write(entry.frame, entry.md_off, read(window, start + position + entry.src_off, entry.length))
-                    break
-            position += tlv_len
-        return NONE
+            return
+        engine = TlvOutcome(stage, start, size)
+        engine.exception, engine.starts, found = tlv_walk(node.tlvs, read(window, start, size))
+        self.engines.append(engine)
+        for position, entry in found:
+            data = read(window, start + position + entry.src_off, entry.length)
+            engine.records.append((position, entry.frame, entry.md_off, data))
+            self.write(entry.frame, entry.md_off, data, stage)
 
     def status(self, epoch):
         head = self.head
@@ -370,13 +416,14 @@ class Walk:
         return word
 
 
-def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, tlv_engines=False, faults=None):
+def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None):
     head = capture(data, err, seg, hold)
-    walk = Walk(graph, head, port, tlv_engines, faults)
+    walk = Walk(graph, head, port, faults)
     walk.run()
     md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
     return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.trunc,
-                  exception=walk.exception, trace=walk.trace)
+                  exception=walk.exception, trace=walk.trace, nodes=[step.node_id for step in walk.trace],
+                  tlv=walk.engines)
 
 
 def run_empty(data, err=0, seg=0, hold=0, epoch=0):

@@ -7,7 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import cpl
 import rpe_model
-from cpl import LengthFunction
+from cpl import LengthFunction, TlvProfile, TlvType
 
 
 def window_of(data):
@@ -76,11 +76,153 @@ def windows():
     assert head.window[128:] == bytes(128)
 
 
+TCP_OPTIONS = TlvProfile(pad1=1, end=0, type_off=0, type_mask=0xFF, len_off=1, len_mask=0xFF, len_mult=1,
+                         len_add=0, min_tlv=2, count_limit=16,
+                         types=(TlvType(2, False, 20, 2, 2), TlvType(8, False, 24, 8, 2)))
+IPV6_OPTIONS = TlvProfile(pad1=0, end=None, type_off=0, type_mask=0xFF, len_off=1, len_mask=0xFF, len_mult=1,
+                          len_add=2, min_tlv=2, count_limit=16, types=(TlvType(5, False, 28, 2, 2),))
+GENEVE_OPTIONS = TlvProfile(pad1=None, end=None, type_off=2, type_mask=0x7F, len_off=3, len_mask=0x1F, len_mult=4,
+                            len_add=4, min_tlv=4, count_limit=16,
+                            types=(TlvType(1, True, 24, 4, 4), TlvType(1, False, 0, 1, 0)))
+
+
+def tlv_serial():
+    walk = rpe_model.tlv_walk
+
+    # mss, nop, window scale, sack permitted, timestamps, eol and the bytes after it
+    region = bytes.fromhex("020405b4" "01" "030307" "0402" "080a0000000100000002" "00" "ffff")
+    assert walk(TCP_OPTIONS, region) == (rpe_model.NONE, [0, 4, 5, 8, 10, 20],
+                                         [(0, TCP_OPTIONS.types[0]), (10, TCP_OPTIONS.types[1])])
+    assert walk(TCP_OPTIONS, region[:20]) == (rpe_model.NONE, [0, 4, 5, 8, 10], walk(TCP_OPTIONS, region)[2])
+
+    # the length byte is the total length, so 0 and 1 never move the pointer past the header
+    assert walk(TCP_OPTIONS, bytes.fromhex("01020005b4"))[:2] == (rpe_model.TLV_LENGTH, [0, 1])
+    assert walk(TCP_OPTIONS, bytes.fromhex("0101")) == (rpe_model.NONE, [0, 1], [])
+    assert walk(TCP_OPTIONS, bytes.fromhex("01050000"))[:2] == (rpe_model.TLV_LENGTH, [0, 1])
+    assert walk(TCP_OPTIONS, bytes.fromhex("0501"))[:2] == (rpe_model.TLV_LENGTH, [0])
+    assert walk(TCP_OPTIONS, bytes.fromhex("01010102"))[:2] == (rpe_model.TLV_LENGTH, [0, 1, 2, 3])
+    assert walk(TCP_OPTIONS, bytes.fromhex("0206000000"))[:2] == (rpe_model.TLV_LENGTH, [0])
+    assert walk(TCP_OPTIONS, bytes.fromhex("020400000101"))[0] == rpe_model.NONE
+
+    # pads and the end-of-list byte count toward the limit
+    assert walk(TCP_OPTIONS, bytes([1] * 16)) == (rpe_model.NONE, list(range(16)), [])
+    assert walk(TCP_OPTIONS, bytes([1] * 16 + [0])) == (rpe_model.TLV_LIMIT, list(range(17)), [])
+    assert walk(TCP_OPTIONS, bytes([1] * 15 + [0, 5])) == (rpe_model.NONE, list(range(16)), [])
+    assert walk(TCP_OPTIONS, bytes([1] * 17))[0] == rpe_model.TLV_LIMIT
+
+    # count limit 0 and above 16 mean 16, minimum 0 means 1
+    for limit in (0, 16, 17, 31):
+        prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "count_limit": limit})
+        assert walk(prof, bytes([1] * 16))[0] == rpe_model.NONE
+        assert walk(prof, bytes([1] * 17))[0] == rpe_model.TLV_LIMIT
+    prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "count_limit": 3})
+    assert walk(prof, bytes.fromhex("01010102")) == (rpe_model.TLV_LIMIT, [0, 1, 2, 3], [])
+    prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "min_tlv": 0, "pad1": None})
+    assert walk(prof, bytes.fromhex("0201" "03ff")) == (rpe_model.NONE, [0, 1], [(0, prof.types[0])])
+    assert walk(prof, bytes.fromhex("0900"))[0] == rpe_model.TLV_LENGTH
+
+    # the pad test comes first when the pad and end types are equal
+    prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "end": 1})
+    assert walk(prof, bytes.fromhex("01010204aabb")) == (rpe_model.NONE, [0, 1, 2], [(2, prof.types[0])])
+
+    # pad1, padn and an option reaching the region end
+    region = bytes.fromhex("00" "0100" "05021234")
+    assert walk(IPV6_OPTIONS, region) == (rpe_model.NONE, [0, 1, 3], [(3, IPV6_OPTIONS.types[0])])
+    assert walk(IPV6_OPTIONS, region[:6])[:2] == (rpe_model.TLV_LENGTH, [0, 1, 3])
+    assert walk(IPV6_OPTIONS, region + b"\x05")[:2] == (rpe_model.TLV_LENGTH, [0, 1, 3, 7])
+    assert walk(IPV6_OPTIONS, bytes(15) + bytes.fromhex("01050000000000")) == (
+        rpe_model.NONE, list(range(16)), [])
+    assert walk(IPV6_OPTIONS, bytes(16) + bytes.fromhex("010400000000"))[:2] == (
+        rpe_model.TLV_LIMIT, list(range(17)))
+
+    # geneve, critical bit masked off the type, zero-length option at the end
+    region = bytes.fromhex("01020101" "deadbeef" "01038100" "0104ff02" "0000000000000000")
+    assert walk(GENEVE_OPTIONS, region) == (rpe_model.NONE, [0, 8, 12],
+                                            [(0, GENEVE_OPTIONS.types[0]), (8, GENEVE_OPTIONS.types[0])])
+    assert walk(GENEVE_OPTIONS, region[:15])[:2] == (rpe_model.TLV_LENGTH, [0, 8, 12])
+    assert walk(GENEVE_OPTIONS, region[:14])[:2] == (rpe_model.TLV_LENGTH, [0, 8, 12])
+
+
+def ipv6_ext_packet(hbh_words, hbh_options, dst_options=None):
+    frame = bytearray(bytes.fromhex("020000000001020000000002" "86dd"))
+    ipv6 = bytearray(40)
+    ipv6[0] = 0x60
+    ipv6[6] = 0
+    ipv6[8:40] = bytes(range(1, 33))
+    hbh = bytearray(8 * (hbh_words + 1))
+    hbh[0] = 0x3C if dst_options is not None else 0x11
+    hbh[1] = hbh_words
+    hbh[2:2 + len(hbh_options)] = hbh_options
+    frame += ipv6 + hbh
+    if dst_options is not None:
+        dst = bytearray(8)
+        dst[0] = 0x11
+        dst[2:2 + len(dst_options)] = dst_options
+        frame += dst
+    frame += bytes.fromhex("30393039000c0000")
+    return bytes(frame)
+
+
+def tlv_walks():
+    graph = cpl.case("ipv6_ext")
+    hbh_id = graph.nodes["hbh"].node_id
+    l4_id = graph.nodes["l4"].node_id
+
+    # records of the regions follow their node's records
+    data = ipv6_ext_packet(0, bytes.fromhex("0502abcd00" "00"), bytes.fromhex("05025678" "0100"))
+    result = rpe_model.run_packet(graph, data)
+    assert result.exception == rpe_model.NONE
+    assert result.md[28:30] == bytes.fromhex("5678")
+    assert result.md[10:16] == bytes.fromhex("4600" "30393039")
+    assert [engine.starts for engine in result.tlv] == [[0, 4, 5], [0, 4]]
+    assert result.status >> 64 == 0
+
+    # a length error in the first region ends the walk at hbh, after its own records
+    data = ipv6_ext_packet(0, bytes.fromhex("0502abcd" "0503"), bytes.fromhex("05025678" "0100"))
+    result = rpe_model.run_packet(graph, data)
+    status = result.status
+    assert result.exception == rpe_model.TLV_LENGTH
+    assert status & 0x1F == rpe_model.TLV_LENGTH
+    assert status >> 5 & 0x3F == hbh_id
+    assert status >> 11 & 0xF == 3
+    assert status >> 28 & 0x1FF == 54
+    assert status >> 26 & 1 == 0
+    assert result.md[28:30] == bytes.fromhex("abcd")
+    assert result.md[2:4] == bytes([54, 0]) and result.md[16:20] == bytes([1, 0, 8, 0])
+    assert result.md[6:8] == bytes(2) and result.md[10:16] == bytes(6)
+    assert result.nodes == [1, 2, hbh_id]
+    assert result.tlv[0].starts == [0, 4] and result.tlv[1].exception == rpe_model.NONE
+
+    # an error in the second region keeps the first region whole
+    data = ipv6_ext_packet(0, bytes.fromhex("0502abcd" "0100"), bytes.fromhex("05025678" "0109"))
+    result = rpe_model.run_packet(graph, data)
+    assert result.exception == rpe_model.TLV_LENGTH
+    assert result.md[28:30] == bytes.fromhex("5678")
+    assert result.nodes[-1] == graph.nodes["dst"].node_id and result.status >> 11 & 0xF == 4
+
+    # a region over 64 bytes takes an engine and is reported, the next one is parsed
+    data = ipv6_ext_packet(8, bytes.fromhex("0502abcd") + bytes(66), bytes.fromhex("05025678" "0100"))
+    result = rpe_model.run_packet(graph, data)
+    assert result.exception == rpe_model.NONE
+    assert result.md[28:30] == bytes.fromhex("5678")
+    assert result.status >> 64 & 0xFFF == 1 << 2
+    assert result.status >> 27 & 1 == 1
+    assert result.status >> (80 + 40) & 0xFFFFF == 56 | 70 << 8
+    assert [engine.stage for engine in result.tlv] == [3]
+
+    # a broken region left to the status word raises nothing
+    data = ipv6_ext_packet(8, bytes.fromhex("0599") + bytes(68), bytes.fromhex("05025678" "0100"))
+    result = rpe_model.run_packet(graph, data)
+    assert result.exception == rpe_model.NONE and result.nodes[-1] == l4_id
+
+
 def main():
     try:
         five_tuple()
         length_functions()
         windows()
+        tlv_serial()
+        tlv_walks()
     except AssertionError as error:
         print(f"TEST model_selftest FAIL {error!r}")
         return 1

@@ -1,0 +1,19 @@
+ROOT  ?= $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/tlv
+RTL_F ?= $(ROOT)/rtl/rpe.f
+
+.PHONY: run build lint clean
+
+run: build
+	cd $(ROOT) && $(BUILD)/obj/Vtb_tlv +verilator+rand+reset+2 +verilator+seed+1
+
+build:
+	mkdir -p $(BUILD)/obj
+	cd $(ROOT) && verilator --binary --assert --timing -j 2 -Wno-fatal --x-assign unique --x-initial unique \
+	  --top-module tb_tlv -Mdir $(BUILD)/obj -f $(RTL_F) dv/unit/tlv/tb_tlv.sv
+
+lint:
+	cd $(ROOT) && verilator --lint-only -Wall --timing --top-module tb_tlv -f $(RTL_F) dv/unit/tlv/tb_tlv.sv
+
+clean:
+	rm -rf $(BUILD)
