@@ -42,7 +42,7 @@ need_file = test -f $(1) || { echo "error: $(1) missing"; exit 1; }
 # run a command into a result log and append its exit code
 record = set +e; ( set -e; $(2) ) > $(RESULTS)/$(1).log 2>&1; echo "EXIT $$?" >> $(RESULTS)/$(1).log
 
-.PHONY: all lint lint-lists elab test summary mutants draw-mutants clean FORCE
+.PHONY: all lint lint-lists elab test summary synth macro-test mutants draw-mutants clean FORCE
 
 all: lint elab test
 
@@ -235,6 +235,44 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUI
 			|| { tail -40 $(BUILD)/top/logs/$*.log; false; })
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
+# synthesis at the ASAP7 slow corner and timing at 384 MHz, each unit alone at
+# full size and the top with its units as black boxes
+
+SYNTH_UNITS ?= rpe_cfg rpe_egress rpe_xmatch rpe_ingress rpe_parse_stage \
+	rpe_md_assemble rpe_md_extract rpe_tlv rpe_digest rpe_stats rpe_top
+SYNTH_TOP_BLACKBOXES := rpe_parse_stage rpe_xmatch rpe_md_extract rpe_md_assemble rpe_tlv
+
+synth:
+	@$(call need,yosys sta)
+	@test -d "$${FLOW_HOME:-}/platforms/asap7" || { echo "error: FLOW_HOME holds no asap7 platform"; exit 1; }
+	@SYNTH_BUILD=$(abspath $(BUILD)/synth) SYNTH_TOP_BLACKBOXES="$(SYNTH_TOP_BLACKBOXES)" \
+		bash syn/run_synth.sh $(SYNTH_UNITS)
+
+# top-level test on the ASAP7 macro path, with behavioural models of the macros
+
+MACRO_TEST ?= five_tuple
+MACRO_MODELS := dv/models/asap7/fakeregfile_64x64.sv
+MACRO_RUN := env TB_BUILD=$(abspath $(BUILD)/macro) STIM_DIR=$(abspath $(BUILD)/macro/tests) \
+	RTL_F=$(abspath $(BUILD)/macro/files.f) sh dv/tb/run_top.sh
+
+macro-test:
+	@$(call need,verilator $(PYTHON))
+	@rm -rf $(BUILD)/macro
+	@mkdir -p $(BUILD)/macro
+	@{ echo +define+RPE_ASAP7_MACROS; \
+	   for file in $(MACRO_MODELS); do echo $(CURDIR)/$$file; done; \
+	   grep -h -v -e '^\s*$$' -e '^\s*#' -e '^\s*//' $(RTL_F) $(CHECKERS_F) | sed 's|^|$(CURDIR)/|'; \
+	 } > $(BUILD)/macro/files.f
+	@$(PYTHON) dv/model/gen_tests.py --out $(BUILD)/macro/tests > $(BUILD)/macro/gen_tests.log 2>&1 \
+		|| { tail -20 $(BUILD)/macro/gen_tests.log; echo "macro-test: stimulus FAILED"; exit 1; }
+	@test -f $(BUILD)/macro/tests/$(MACRO_TEST).stim || { echo "macro-test: no stimulus for $(MACRO_TEST)"; exit 1; }
+	@timeout $(TOP_TIMEOUT) $(MACRO_RUN) build > $(BUILD)/macro/build.out 2>&1 \
+		|| { tail -40 $(BUILD)/macro/build.out; echo "macro-test: build FAILED"; exit 1; }
+	@grep -q 'g_column.*u_macro' $(BUILD)/macro/obj/*.h \
+		|| { echo "macro-test: macros not instantiated"; exit 1; }
+	@timeout $(TOP_TIMEOUT) $(MACRO_RUN) $(MACRO_TEST) $(SIM_SEED) \
+		|| { tail -40 $(BUILD)/macro/logs/$(MACRO_TEST).log; echo "macro-test: $(MACRO_TEST) FAILED"; exit 1; }
+
 # mutants, each applied to a copy under build/mutants
 
 mutants:
@@ -244,6 +282,7 @@ draw-mutants:
 	$(PYTHON) dv/mutants/draw_mutants.py --count $(or $(COUNT),30)
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw \
+		$(BUILD)/synth $(BUILD)/macro
 
 FORCE:

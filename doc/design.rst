@@ -107,3 +107,153 @@ A beat on ``beat_if`` reaches ``m_axis`` 51 unstalled cycles later,
 through the payload delay line and the output register. It is one write and one read per unstalled cycle into SRAM
 (``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops beside
 it.
+
+Synthesis and timing
+====================
+
+``make synth`` synthesizes each unit alone at full size and times it at
+the slow corner. The whole block is several million cells, which does not
+fit in the memory of one run. The top is therefore synthesized with the
+leaf units ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_md_extract``,
+``rpe_md_assemble`` and ``rpe_tlv`` as black boxes, and the paths between
+units are covered by the port budgets below. The units with interface
+ports cannot be black boxes themselves, because the slang frontend does
+not accept interface ports on a black box. Every run is capped at 8 GB
+and one hour (``SYNTH_MEMORY_KB``, ``SYNTH_TIMEOUT``).
+
+Each unit goes through the same steps:
+
+#. Yosys reads ``rtl/rpe.f`` with its built-in slang frontend, with
+   ``SYNTHESIS`` and ``RPE_ASAP7_MACROS`` defined, and flattens the unit.
+   Interface ports become flat ports.
+#. The generic script runs without its ABC step (``synth -noabc``, as
+   ``SYNTH_ARGS = -noabc`` in the OpenROAD flow), with the flow's
+   Kogge-Stone carry map. A memory left over 4,096 bits stops the run.
+#. Flip-flops are mapped by ``dfflibmap`` and the logic by ABC onto the
+   ASAP7 RVT cells of the slow (SS) Liberty files, with the flow's
+   don't-use list. ABC also builds buffer trees on register outputs and
+   ports, against a ``BUFx2_ASAP7_75t_R`` driver and the flow's load.
+#. OpenSTA times the netlist against ``syn/rpe.sdc``, with no wire load.
+
+The Liberty files are used where they lie in
+``$FLOW_HOME/platforms/asap7``. Results go to ``build/synth``: one folder
+per unit and ``report.txt``, which holds the table printed by the target
+and each unit's worst setup path in full.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - constraint
+     - value and reason
+   * - clock ``clk``
+     - 2,604 ps (384 MHz), ideal, no uncertainty before clock tree
+       synthesis
+   * - input and output delay
+     - 651 ps (a quarter cycle) on every data port, because each port
+       meets a register or a short path in the neighbouring unit
+   * - match lookup
+     - stage cycle 2 crosses from ``rpe_parse_stage`` into ``rpe_xmatch``
+       and back. The cycle is split as 900 ps for the key, 1,000 ps for
+       the compare and priority, and 704 ps for the use of the hit. The
+       action read by the registered index shares this budget.
+   * - port drive and load
+     - ``BUFx2_ASAP7_75t_R`` on inputs, 2 fF on outputs
+   * - ``rst_n``
+     - false path. Reset is unbuffered before placement and is timed in
+       layout.
+
+Memories
+--------
+
+``rpe_ram_1r1w`` maps to columns of ``fakeregfile_64x64`` (64 words of 64
+bits, one write and one read port) when ``RPE_ASAP7_MACROS`` is defined.
+The skid FIFO and the payload delay line each hold 64 beats of 2,048 bits
+in 32 macros. The macro gives no read value in a cycle without a read, so
+the wrapper holds the last word read. Every other array is at most 4,096
+bits and is built from flip-flops.
+
+``make macro-test`` builds the top-level testbench with
+``RPE_ASAP7_MACROS`` defined and behavioural models of the macros from
+``dv/models/asap7``, and runs one top-level test (``five_tuple`` by
+default, ``MACRO_TEST`` selects another) against the same expected values
+as ``make test``. The models follow the pin lists of the macros' LEF and
+Liberty views. The read data after a cycle without ``ren_in``, or after a
+read of the word written in the same cycle, is unknown, so that the design
+cannot come to rely on either.
+
+Results
+-------
+
+Figures from ``make synth``. Cells include the buffers that ABC inserts.
+Slack is the worst setup slack of the unit at 2,604 ps, and depth counts
+the cells on that path, buffers included. Register to register is the
+worst path that starts and ends inside the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 10 10 8 34
+
+   * - unit
+     - cells
+     - buffers
+     - flip-flops
+     - slack (ps)
+     - depth
+     - worst path, and register to register slack
+   * - ``rpe_parse_stage``
+     - 99,931
+     - 10,538
+     - 14,488
+     - 195.6
+     - 15
+     - ``slot_1`` (next-protocol offset) to the key on ``match_req``
+       within its 900 ps budget. Register to register 1,317.7 ps
+       (``flag_profile_1`` to ``flag_offset_2``).
+   * - ``rpe_xmatch``
+     - 133,187
+     - 13,969
+     - 12,480
+     - 413.0
+     - 14
+     - key on ``req`` to the hit index on ``rsp`` within the 1,000 ps
+       compare budget. Register to register 1,973.2 ps.
+   * - ``rpe_ingress``
+     - 49,888
+     - 4,964
+     - 13,352
+     - 1,172.1
+     - 3
+     - ``advance`` to the skid FIFO read hold register. Register to
+       register 1,498.4 ps (normaliser state to FIFO framing).
+   * - ``rpe_egress``
+     - 62,870
+     - 8,260
+     - 16,435
+     - 1,257.7
+     - 3
+     - ``beat_in`` valid to the delay line macro write enable. Register
+       to register 1,356.2 ps.
+   * - ``rpe_cfg``
+     - 51,766
+     - 13,044
+     - 8,572
+     - 1,485.1
+     - 10
+     - ``s_axil_wvalid`` to the staging registers. Register to register
+       1,949.2 ps.
+   * - ``rpe_md_assemble``
+     - 122,868
+     - 14,950
+     - 7,619
+     - 1,483.6
+     - 8
+     - ``area_select`` to the part merge registers. Register to register
+       2,189.6 ps.
+
+``rpe_tlv``, ``rpe_digest`` and ``rpe_stats`` are stubs and have no
+figure yet. ``rpe_md_extract`` and the top have not yet been measured by
+``make synth``.

@@ -1,0 +1,124 @@
+#!/bin/bash
+# Synthesize and time each unit given on the command line, then write the report
+# over every unit given. With --report-only the units are not run again.
+set -u
+
+report_only=0
+if [ "${1:-}" = --report-only ]; then
+  report_only=1
+  shift
+fi
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=${SYNTH_BUILD:-$root/build/synth}
+timeout_s=${SYNTH_TIMEOUT:-3600}
+memory_kb=${SYNTH_MEMORY_KB:-8000000}
+platform=$FLOW_HOME/platforms/asap7
+lib_dir=$platform/lib/NLDM
+
+for tool in yosys sta gzip; do
+  command -v $tool > /dev/null || { echo "error: $tool not found"; exit 1; }
+done
+
+# slow corner, RVT, unpacked once for the tools that cannot read gzip
+mkdir -p "$build/lib"
+cell_libs=
+for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
+  source=$lib_dir/asap7sc7p5t_$group.lib
+  target=$build/lib/asap7sc7p5t_$group.lib
+  if [ -f "$source.gz" ]; then
+    [ -f "$target" ] || gzip -dc "$source.gz" > "$target" || exit 1
+  elif [ -f "$source" ]; then
+    target=$source
+  else
+    echo "error: $source missing"; exit 1
+  fi
+  cell_libs="$cell_libs $target"
+done
+macro_libs=$lib_dir/fakeregfile_64x64.lib
+test -f "$macro_libs" || { echo "error: $macro_libs missing"; exit 1; }
+
+export SYNTH_CELL_LIBS=${cell_libs# }
+export SYNTH_SEQ_LIB=$build/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+test -f "$SYNTH_SEQ_LIB" || SYNTH_SEQ_LIB=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+export SYNTH_MACRO_LIBS=$macro_libs
+export SYNTH_PERIOD=2604
+export SYNTH_FILE_LIST=$root/rtl/rpe.f
+export TMPDIR=/tmp
+
+status=0
+for unit in "$@"; do
+  [ $report_only = 1 ] && break
+  out=$build/$unit
+  rm -rf "$out"
+  mkdir -p "$out"
+  export SYNTH_UNIT=$unit SYNTH_OUT=$out
+  export SYNTH_BLACKBOXES=
+  if [ "$unit" = rpe_top ]; then
+    export SYNTH_BLACKBOXES="${SYNTH_TOP_BLACKBOXES:-}"
+  fi
+  start=$(date +%s)
+  (
+    cd "$root" || exit 1
+    ulimit -v "$memory_kb"
+    timeout "$timeout_s" yosys -q -l "$out/yosys.log" -c syn/synth.tcl > /dev/null 2>&1 || exit 1
+    timeout "$timeout_s" sta -no_init -no_splash -exit syn/sta.tcl > "$out/sta.log" 2>&1 || exit 1
+  )
+  result=$?
+  seconds=$(( $(date +%s) - start ))
+  if [ $result -ne 0 ] || ! grep -q '^RESULT ' "$out/sta.log"; then
+    echo "$unit FAILED after $seconds s, see $out" | tee "$out/summary.txt"
+    grep -E '^ERROR|Error' "$out/yosys.log" "$out/sta.log" 2>/dev/null | head -5
+    status=1
+    continue
+  fi
+  cells=$(awk '$NF == "cells" { value = $1 } END { print value + 0 }' "$out/stat.txt")
+  flops=$(awk '$NF ~ /^DFF/ { sum += $1 } END { print sum + 0 }' "$out/stat.txt")
+  buffers=$(awk '$NF ~ /^BUF/ { sum += $1 } END { print sum + 0 }' "$out/stat.txt")
+  grep '^RESULT ' "$out/sta.log" | tail -1 \
+    | sed "s/^RESULT /cells=$cells flops=$flops buffers=$buffers seconds=$seconds /" > "$out/summary.txt"
+  echo "$unit: $(cat "$out/summary.txt")"
+done
+
+# report, one line per unit and then each unit's worst path in full
+field() { sed -n "s/.*\b$1=\([^ ]*\).*/\1/p" "$2"; }
+report=$build/report.txt
+{
+  echo "ASAP7 RVT slow corner, clock 2604 ps, cells include buffers"
+  echo
+  printf '%-16s %9s %8s %8s %9s %6s  %s\n' unit cells buffers flops slack depth "start -> end"
+  for unit in "$@"; do
+    summary=$build/$unit/summary.txt
+    if ! grep -q 'slack=' "$summary" 2> /dev/null; then
+      printf '%-16s FAILED\n' "$unit"
+      status=1
+      continue
+    fi
+    note=
+    if [ "$unit" = rpe_top ]; then
+      note=" (units black boxed)"
+    elif [ "$(field flops "$summary")" = 0 ]; then
+      note=" (no registers, body pending)"
+    fi
+    printf '%-16s %9s %8s %8s %9s %6s  %s -> %s%s\n' "$unit" "$(field cells "$summary")" \
+      "$(field buffers "$summary")" "$(field flops "$summary")" "$(field slack "$summary")" \
+      "$(field depth "$summary")" "$(field start "$summary")" "$(field end "$summary")" "$note"
+  done
+  for unit in "$@"; do
+    paths=$build/$unit/paths.txt
+    [ -s "$paths" ] || continue
+    echo
+    echo "== $unit worst path"
+    awk '/slack \(/ { print; exit } { print }' "$paths"
+  done
+} > "$report"
+awk 'NR > 2 && /^$/ { exit } NR > 2' "$report"
+
+# a unit that did not run, or a violated setup check, fails the target
+violated=$(awk 'NR > 3 && /^$/ { exit } NR > 3 && $5 ~ /^-/ { print $1 }' "$report")
+if [ -n "$violated" ]; then
+  echo "setup not met:" $violated
+  status=1
+fi
+exit $status

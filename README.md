@@ -58,6 +58,8 @@ record `doc/design_review.rst`. Software sees the block through
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests |
 | `make mutants` | the planted-fault table in `dv/mutants` |
+| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size (`doc/design.rst`) |
+| `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, and then `make mutants`, which must catch every
@@ -65,8 +67,9 @@ row of the table but the two waived equivalent ones.
 
 ## Measured results
 
-The rates are simulated cycle counts at the 384 MHz target clock. No
-synthesis or layout figure is claimed yet.
+The rates are simulated cycle counts at the 384 MHz target clock. The
+timing figures are from synthesis before placement, at the ASAP7 slow
+corner, and no layout figure is claimed yet.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -74,6 +77,8 @@ synthesis or layout figure is claimed yet.
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit measured, worst +195.6 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch`), per unit in `doc/design.rst` | `make synth` |
+| ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
 
 ## Known issues
 
@@ -83,9 +88,10 @@ synthesis or layout figure is claimed yet.
 | parity error capture not wired | A walk that meets a parity error ends with `PARITY` and the status flag, but `PAR_STATUS` never latches and `irq` never rises, because no unit reports the failing table and index to `rpe_cfg`. |
 | membership upset not tested | Membership is stored twice and a mismatch is checked as a parity error, but no test flips one copy, since the ports cannot do it. |
 | digest and statistics not built | `rpe_digest` and `rpe_stats` do not exist. `EPOCH` bit 2 reads 0 and the commit refusal during a digest cannot occur. |
-| no synthesis, layout or formal targets | `make synth`, `make pnr`, `make formal` and `make coverage` are not written. No timing figure has been measured by a make target, so meeting 384 MHz is not shown. |
+| synthesis figures pending | `rpe_tlv`, `rpe_digest` and `rpe_stats` are stubs, so `make synth` reports no registers for them. `rpe_md_extract` and the top have not yet been measured. |
+| top synthesized with leaf units as black boxes | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes. Paths between units are covered by port budgets in `syn/rpe.sdc`. |
+| no layout, formal or coverage targets | `make pnr`, `make formal` and `make coverage` are not written. Timing is measured only before placement, so meeting 384 MHz after layout is not shown. |
 | sizes are package constants | Only `SKID_DEPTH` and `HOLD_WAIT` are parameters. Window bytes, stages, entries, rules and TLV sizes are fixed in `rpe_pkg`, so the reduced layout configuration does not exist yet. |
-| ASAP7 macro path not simulated | `rpe_ram_1r1w` maps to `fakeregfile_64x64` under `RPE_ASAP7_MACROS`, but that branch has not been simulated. |
 | elab splits the design | A fully flat Yosys check takes about 640 s, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | one seed | `make test` runs every test on seed 1 only. |
