@@ -60,6 +60,8 @@ record `doc/design_review.rst`. Software sees the block through
 | `make mutants` | the planted-fault table in `dv/mutants` |
 | `make test-small` | the small configuration's top-level test (`five_tuple`), with its own stimulus and expected values from the model at the same sizes |
 | `make formal` | every SymbiYosys proof under `dv/formal`, printing each result and depth |
+| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size (`doc/design.rst`) |
+| `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, and then `make mutants`, which must catch every
@@ -82,8 +84,9 @@ and `dv/tb/run_top.sh` builds the testbench for it from the same variable.
 
 ## Measured results
 
-The rates are simulated cycle counts at the 384 MHz target clock. No
-synthesis or layout figure is claimed yet.
+The rates are simulated cycle counts at the 384 MHz target clock. The
+timing figures are from synthesis before placement, at the ASAP7 slow
+corner, and no layout figure is claimed yet.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -91,6 +94,8 @@ synthesis or layout figure is claimed yet.
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit measured, worst +195.6 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch`), per unit in `doc/design.rst` | `make synth` |
+| ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
 
 ## Known issues
 
@@ -100,11 +105,11 @@ synthesis or layout figure is claimed yet.
 | parity error capture not wired | A walk that meets a parity error ends with `PARITY` and the status flag, but `PAR_STATUS` never latches and `irq` never rises, because no unit reports the failing table and index to `rpe_cfg`. |
 | membership upset not tested | Membership is stored twice and a mismatch is checked as a parity error, but no test flips one copy, since the ports cannot do it. |
 | digest and statistics not built | `rpe_digest` and `rpe_stats` do not exist. `EPOCH` bit 2 reads 0 and the commit refusal during a digest cannot occur. |
-| no synthesis or layout targets | `make synth`, `make pnr` and `make coverage` are not written. No timing figure has been measured by a make target, so meeting 384 MHz is not shown. |
+| synthesis figures pending | `rpe_tlv`, `rpe_digest` and `rpe_stats` are stubs, so `make synth` reports no registers for them. `rpe_md_extract` and the top have not yet been measured. |
+| top synthesized with leaf units as black boxes | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes. Paths between units are covered by port budgets in `syn/rpe.sdc`. |
 | header bound proof undecided | `bounds/header` (a header past the window gets the truncation code, and no passing node reads past the window) does not finish within the 15-minute limit, so `make formal` fails. The same property runs as a concurrent assertion in every top-level test, and `bounds/minimum` proves the minimum-length half. |
 | proofs are bounded | Every proof under `dv/formal` is a bounded check (30 cycles for order, 28 for latency, 16 for epochs, 6 for the bound checks), run at the small configuration with the abstractions listed in `doc/verification.rst`. No cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time (4 and 7 minutes of processor time), so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
-| ASAP7 macro path not simulated | `rpe_ram_1r1w` maps to `fakeregfile_64x64` under `RPE_ASAP7_MACROS`, but that branch has not been simulated. |
 | elab splits the design | A fully flat Yosys check takes about 640 s, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | one seed | `make test` runs every test on seed 1 only. |
