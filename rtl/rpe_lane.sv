@@ -31,7 +31,7 @@ module rpe_lane
     stage_slot[0].parity_err = head.head.root_parity_err;
     stage_slot[0].par.valid = head.head.valid && head.head.root_parity_err;
     stage_slot[0].par.table_id = TBL_ROOT;
-    stage_slot[0].par.index = ENTRY_IDX_W'(head.head.root_par_index);
+    stage_slot[0].par.index = TABLE_IDX_W'(head.head.root_par_index);
     stage_slot[0].desc = head.head.root.root;
     stage_slot[0].header_limit = head.head.root.header_limit;
     stage_slot[0].encap_limit = head.head.root.encap_limit;
