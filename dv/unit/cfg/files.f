@@ -9,6 +9,7 @@ rtl/rpe_axil_slave.sv
 rtl/rpe_table_ctrl.sv
 rtl/rpe_epoch_ctrl.sv
 rtl/rpe_par_capture.sv
+rtl/rpe_stats_counter.sv
 rtl/rpe_stats.sv
 rtl/rpe_digest_image.sv
 rtl/rpe_sha256_core.sv
@@ -17,4 +18,6 @@ rtl/rpe_digest.sv
 rtl/rpe_cfg.sv
 rtl/rpe_cfg_checker.sv
 rtl/rpe_digest_checker.sv
+rtl/rpe_par_capture_checker.sv
+rtl/rpe_stats_checker.sv
 dv/unit/cfg/tb_cfg.sv

@@ -659,12 +659,12 @@ module tb_cfg;
         12'h01c,
         12'h028,
         12'h03c,
-        12'h088,
+        12'h08c,
         12'h090,
         12'h09c,
         12'h0ac,
         12'h100,
-        12'h400,
+        12'h404,
         12'hffc
     };
     expect_read(A_ID, ID_EXPECTED);
@@ -675,6 +675,7 @@ module tb_cfg;
     expect_read(A_TBL_TAG, 32'h0);
     expect_read(A_PAR_STATUS, 32'h0);
     expect_read(A_IRQ_ENABLE, 32'h0);
+    expect_read(12'h088, 32'h0);
     expect_read(A_RX_DROPPED, RX_DROPPED_VALUE);
     expect_read(A_RX_TRUNCATED, RX_TRUNCATED_VALUE);
     expect_read(A_RX_STRAY, RX_STRAY_VALUE);
@@ -691,6 +692,7 @@ module tb_cfg;
     expect_write(A_PARAMS, 32'h0, SLVERR);
     expect_write(A_EPOCH, 32'h1, SLVERR);
     expect_write(A_TBL_TAG, 32'h1f, SLVERR);
+    expect_write(12'h088, 32'h0, SLVERR);
     expect_write(A_RX_DROPPED, 32'h0, SLVERR);
     expect_write(A_RX_TRUNCATED, 32'h0, SLVERR);
     expect_write(A_RX_STRAY, 32'h0, SLVERR);

@@ -498,8 +498,10 @@ module tb_ingress;
     for (int i = 0; i < ROOTS; i++) begin
       root_store_t r = prof_if.root[i];
       if (r.tag.member[epoch] || r.tag.member_check[epoch]) begin
-        if ((^r.entry) != r.tag.parity || r.tag.member != r.tag.member_check) begin
+        if (((^r.entry) != r.tag.parity || r.tag.member != r.tag.member_check) &&
+            !h.root_parity_err) begin
           h.root_parity_err = 1'b1;
+          h.root_par_index  = ROOT_IDX_W'(i);
         end
       end
     end
