@@ -247,3 +247,99 @@ clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw
 
 FORCE:
+
+# coverage
+# one top-level build with line, branch and cover point counters runs every
+# top-level test two at a time, then each unit testbench is rebuilt likewise and
+# run alone, and the merged data is reported for rtl/ without the bound checkers
+
+.PHONY: coverage
+
+COV := $(BUILD)/cov
+COV_TARGET ?= 90
+COV_VERILATOR_JOBS ?= 2
+COV_PARALLEL ?= 2
+COV_BUILD_TIMEOUT ?= 3600
+COV_RUN_TIMEOUT ?= 3600
+COV_UNITS ?= $(UNITS)
+COV_TOP_DATA := $(addprefix $(COV)/data/,$(addsuffix .dat,$(TOP_TESTS)))
+COV_UNIT_DATA := $(addprefix $(COV)/data/unit_,$(addsuffix .dat,$(COV_UNITS)))
+COV_DATA := $(COV_TOP_DATA) $(COV_UNIT_DATA)
+COV_FLAGS := --coverage-line --coverage-user
+
+# unit testbenches that read generated vectors
+COV_VECTORS_parse_stage := dv/unit/parse_stage/stage_model.py
+COV_VECTORS_digest := dv/unit/digest/digest_vectors.py
+
+coverage:
+	@$(call need,verilator verilator_coverage timeout $(PYTHON))
+	@$(call need_file,dv/coverage/coverage_report.py)
+	@$(call need_file,dv/coverage/exclusions.txt)
+	@rm -rf $(COV)/data $(COV)/logs $(COV)/annotated $(COV)/tests $(COV)/merged.dat $(COV)/rtl.dat
+	@mkdir -p $(COV)/data $(COV)/logs
+	@$(PYTHON) dv/model/gen_tests.py --out $(COV)/tests > $(COV)/logs/gen_tests.log 2>&1 \
+		|| { tail -20 $(COV)/logs/gen_tests.log; echo "coverage: stimulus generation failed"; exit 1; }
+	@echo "coverage: building the top-level testbench"
+	@for list in $(RTL_F) $(CHECKERS_F); do \
+		sed -e '/^[[:space:]]*#/d' -e '/^[[:space:]]*$$/d' -e "s|^rtl/|$(CURDIR)/rtl/|" $$list; \
+	done > $(COV)/rtl.f.new
+	@sed -e "s|^dv/|$(CURDIR)/dv/|" dv/tb/tb.f > $(COV)/tb.f.new
+	@for list in rtl tb; do cmp -s $(COV)/$$list.f.new $(COV)/$$list.f && rm $(COV)/$$list.f.new \
+		|| mv $(COV)/$$list.f.new $(COV)/$$list.f; done
+	@start=$$(date +%s); \
+	timeout $(COV_BUILD_TIMEOUT) verilator --binary -j $(COV_VERILATOR_JOBS) --top-module tb_top \
+		--x-assign unique --x-initial unique --assert \
+		-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD $(COV_FLAGS) -CFLAGS -O1 \
+		-Mdir $(COV)/obj -o tb_top -f $(COV)/rtl.f -f $(COV)/tb.f > $(COV)/build.log 2>&1 \
+		|| { tail -40 $(COV)/build.log; echo "coverage: top-level build failed"; exit 1; }; \
+	echo "coverage: built in $$(( $$(date +%s) - start )) s"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(COV_PARALLEL) $(COV_TOP_DATA) || status=1; \
+	$(MAKE) --no-print-directory -k -j 1 $(COV_UNIT_DATA) || status=1; \
+	exit $$status
+	@for data in $(COV_DATA); do test -s $$data || { echo "coverage: $$data missing"; exit 1; }; done
+	@verilator_coverage --write $(COV)/merged.dat $(COV_DATA) > $(COV)/logs/merge.log 2>&1 \
+		|| { cat $(COV)/logs/merge.log; echo "coverage: merge failed"; exit 1; }
+	@$(PYTHON) dv/coverage/coverage_report.py --data $(COV)/merged.dat \
+		--exclusions dv/coverage/exclusions.txt --out $(COV) --target $(COV_TARGET)
+
+# a passing run leaves through $$finish (+finish), which writes the data file
+$(COV_TOP_DATA): $(COV)/data/%.dat: FORCE
+	@rm -f $@
+	@mkdir -p $(COV)/data $(COV)/logs
+	@set +e; timeout $(COV_RUN_TIMEOUT) $(COV)/obj/tb_top +test=$* +stimdir=$(abspath $(COV)/tests) \
+		+seed=$(SIM_SEED) $(SIM_ARGS) +finish +verilator+coverage+file+$@ > $(COV)/logs/$*.log 2>&1; \
+	status=$$?; set -e; \
+	result=$$(grep -E '^TEST ' $(COV)/logs/$*.log | tail -1); \
+	if [ $$status -ne 0 ] || [ "$$result" != "TEST $* PASS" ]; then \
+		tail -20 $(COV)/logs/$*.log; rm -f $@; echo "coverage: $* FAILED, exit $$status"; exit 1; fi; \
+	test -s $@ || { echo "coverage: $* wrote no $@"; exit 1; }; \
+	echo "coverage: $* pass"
+
+$(COV)/data/unit_%.dat: FORCE
+	@rm -rf $@ $(COV)/unit/$*/vectors
+	@mkdir -p $(COV)/unit/$* $(COV)/data $(COV)/logs
+	@dir=dv/unit/$*; \
+	test -f $$dir/files.f && test -f $$dir/tb_$*.sv \
+		|| { echo "coverage: missing $$dir/files.f or $$dir/tb_$*.sv"; exit 1; }; \
+	first=$$(grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*[-+]' $$dir/files.f | head -1); \
+	list="-F $$dir/files.f"; test -f "$$first" && list="-f $$dir/files.f"; \
+	extra=$$dir/tb_$*.sv; grep -q "tb_$*\.sv" $$dir/files.f && extra=; \
+	vectors=; \
+	if [ -n "$(COV_VECTORS_$*)" ]; then \
+		$(PYTHON) $(COV_VECTORS_$*) --out $(COV)/unit/$*/vectors > $(COV)/logs/unit_$*.vectors.log 2>&1 \
+			|| { tail -20 $(COV)/logs/unit_$*.vectors.log; echo "coverage: unit_$* vectors failed"; exit 1; }; \
+		vectors=+vectors=$(COV)/unit/$*/vectors; \
+	fi; \
+	timeout $(COV_BUILD_TIMEOUT) verilator --binary --assert --timing -Wno-fatal \
+		--x-assign unique --x-initial unique -j $(COV_VERILATOR_JOBS) $(COV_FLAGS) \
+		--top-module tb_$* -Mdir $(COV)/unit/$*/obj $$list $$extra > $(COV)/unit/$*/build.log 2>&1 \
+		|| { tail -30 $(COV)/unit/$*/build.log; echo "coverage: unit_$* build failed"; exit 1; }; \
+	set +e; timeout $(COV_RUN_TIMEOUT) $(COV)/unit/$*/obj/Vtb_$* $$vectors $(SIM_ARGS) \
+		+verilator+coverage+file+$@ > $(COV)/logs/unit_$*.log 2>&1; \
+	status=$$?; set -e; \
+	if [ $$status -ne 0 ] || ! grep -q -E '^\s*TEST \S+ PASS' $(COV)/logs/unit_$*.log \
+		|| grep -q -E '^\s*TEST \S+ FAIL' $(COV)/logs/unit_$*.log; then \
+		tail -20 $(COV)/logs/unit_$*.log; rm -f $@; echo "coverage: unit_$* FAILED, exit $$status"; exit 1; fi; \
+	test -s $@ || { echo "coverage: unit_$* wrote no $@"; exit 1; }; \
+	echo "coverage: unit_$* pass"

@@ -233,3 +233,106 @@ The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants each one in a copy of the tree and runs the test
 named in its row, and a mutant counts as caught only when that test fails
 or its cycle watchdog fires.
+
+Coverage
+========
+
+``make coverage`` builds the top-level testbench a second time, into
+``build/cov``, with Verilator line and branch counters (``--coverage-line``)
+and the cover points of the bound checkers (``--coverage-user``). Every
+top-level test of ``make test`` runs against that build on the same
+stimulus and seed, two at a time. Each unit testbench is then built with
+the same counters and run alone. A top-level run is given ``+finish``, so
+that a passing run leaves through ``$finish`` and writes its data file.
+``verilator_coverage`` merges the data files, and
+``dv/coverage/coverage_report.py`` prints the figures of every file in
+``rtl/`` and their total, taken from the design unit report of
+``verilator_coverage``.
+
+Verilator counts a line point for every statement block and every case
+item, and a branch point for each arm of an ``if`` (a missing ``else``
+included) and of a conditional operator. The bound checkers
+(``rtl/*_checker.sv``) and the testbench are not counted. Counts are added
+per source location rather than per instance, so a line counts as hit when
+any instance of its module, in any testbench, reaches it. A file of
+``rtl/`` that holds procedural code but has no points at all is reported
+as not elaborated by any testbench. A file of instances and continuous
+assignments only has no points, and is listed as such. Annotated
+sources are written to ``build/cov/annotated``, where ``%000000`` marks a
+point never reached.
+
+Note that Verilator 5.052 never counts the ``if`` arm of a function that
+leaves that arm through ``return`` (``ptr_next`` in ``rpe_skid_fifo`` and
+``normalised_count`` in ``rpe_rx_normalise``). The block count minus the
+``else`` count in the annotated source shows how often the arm was taken.
+These points are left in the figures as missed, because exclusions are
+kept for points the design cannot reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - figure
+     - target
+   * - line points of ``rtl/``
+     - at least 90% hit
+   * - branch points of ``rtl/``
+     - at least 90% hit
+   * - modules of ``rtl/`` with procedural code
+     - every one elaborated by the top-level or a unit testbench
+   * - cover points
+     - every one hit at least once
+
+The cover points are the ``cover property`` statements of the bound
+checkers, and the report lists each with its hit count. Verilator adds the
+counts of every instance of a cover point into one figure, so ``c_hit``
+counts the hits of both lanes in all twelve stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover point
+     - condition
+   * - ``rpe_ingress_checker``, ``c_head``
+     - a head handed to a lane
+   * - ``rpe_ingress_checker``, ``c_look``
+     - a skid FIFO read without a pop (look-ahead)
+   * - ``rpe_ingress_checker``, ``c_full``
+     - the skid FIFO full
+   * - ``rpe_ingress_checker``, ``c_close``, ``c_expire``
+     - a window close, and one forced by the hold wait expiring
+   * - ``rpe_xmatch_checker``, ``c_hit``, ``c_parity``
+     - a transition hit, and a lookup that meets a parity error
+   * - ``rpe_egress_checker``, ``c_stall``
+     - a refused output beat
+   * - ``rpe_cfg_checker``, ``c_commit``, ``c_commit_refused``
+     - a commit taken, and a commit written during a drain
+   * - ``rpe_digest_checker``, ``c_refused_start``, ``c_done``
+     - a digest request that is not started, and a finished digest
+
+Exclusions
+----------
+
+A point is excluded only when the design cannot reach it, for example the
+``default`` item of a case that decodes every value. Each exclusion is one
+line of ``dv/coverage/exclusions.txt``, giving the file and line, the
+Verilator point kind (``block``, ``if``, ``else``, ``elsif``, ``case``,
+``cond_then`` or ``cond_else``) and the reason:
+
+.. code-block:: text
+
+   rtl/rpe_example.sv:120 case  the state register holds one of four encoded states
+
+The target fails when an exclusion names no point, because the line has
+moved, and when an excluded point is hit.
+
+Results
+-------
+
+The target fails when a build, a vector generator or a run fails, when a
+data file is missing, and when a line of the data or of the
+``verilator_coverage`` report cannot be parsed. Otherwise it prints the
+figures and the cover points, and ends with ``coverage: target met``.
+When any figure of the table above is not reached, it ends with
+``coverage: target MISSED`` and the figures missed, and exits nonzero.

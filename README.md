@@ -58,6 +58,7 @@ record `doc/design_review.rst`. Software sees the block through
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests |
 | `make mutants` | the planted-fault table in `dv/mutants` |
+| `make coverage` | line, branch and cover point coverage of `rtl/` over the top-level and unit tests |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, and then `make mutants`, which must catch every
@@ -74,6 +75,7 @@ synthesis or layout figure is claimed yet.
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
+| line and branch coverage of `rtl/` | 90% of each, every module elaborated, every cover point hit | lines 100.0% (308 of 308), branches 98.4% (303 of 308), all 12 cover points hit, the three TLV engine modules not elaborated, so the target is missed | `make coverage` (without `unit_parse_stage`) |
 
 ## Known issues
 
@@ -83,11 +85,12 @@ synthesis or layout figure is claimed yet.
 | parity error capture not wired | A walk that meets a parity error ends with `PARITY` and the status flag, but `PAR_STATUS` never latches and `irq` never rises, because no unit reports the failing table and index to `rpe_cfg`. |
 | membership upset not tested | Membership is stored twice and a mismatch is checked as a parity error, but no test flips one copy, since the ports cannot do it. |
 | digest and statistics not built | `rpe_digest` and `rpe_stats` do not exist. `EPOCH` bit 2 reads 0 and the commit refusal during a digest cannot occur. |
-| no synthesis, layout or formal targets | `make synth`, `make pnr`, `make formal` and `make coverage` are not written. No timing figure has been measured by a make target, so meeting 384 MHz is not shown. |
+| no synthesis, layout or formal targets | `make synth`, `make pnr` and `make formal` are not written. No timing figure has been measured by a make target, so meeting 384 MHz is not shown. |
 | sizes are package constants | Only `SKID_DEPTH` and `HOLD_WAIT` are parameters. Window bytes, stages, entries, rules and TLV sizes are fixed in `rpe_pkg`, so the reduced layout configuration does not exist yet. |
 | ASAP7 macro path not simulated | `rpe_ram_1r1w` maps to `fakeregfile_64x64` under `RPE_ASAP7_MACROS`, but that branch has not been simulated. |
 | elab splits the design | A fully flat Yosys check takes about 640 s, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
+| coverage target missed | `make coverage` fails. `unit_parse_stage` stops on its vector layout check (4,263 bits in the vectors, 4,469 in the testbench), so its data is missing, and `rpe_tlv`, `rpe_tlv_collect` and `rpe_tlv_position` are not elaborated by any testbench. The figures above leave out `unit_parse_stage` (`make coverage COV_UNITS="cfg digest egress ingress md_assemble"`). |
 | one seed | `make test` runs every test on seed 1 only. |
 | match parity flag lags a write | `rpe_xmatch` keeps each entry's parity result in a flip-flop recomputed from the stored bits, so it trails a write by one cycle. This is safe only because entries are written outside the active epoch and never during a drain. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
