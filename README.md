@@ -62,6 +62,7 @@ record `doc/design_review.rst`. Software sees the block through
 | `make formal` | every SymbiYosys proof under `dv/formal`, printing each result and depth |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size (`doc/design.rst`) |
 | `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models |
+| `make coverage` | line, branch and cover point coverage of `rtl/` over the top-level and unit tests |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, and then `make mutants`, which must catch every
@@ -96,6 +97,7 @@ corner, and no layout figure is claimed yet.
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit measured, worst +195.6 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch`), per unit in `doc/design.rst` | `make synth` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
+| line and branch coverage of `rtl/` | 90% of each, every module elaborated, every cover point hit | lines 100.0% (308 of 308), branches 98.4% (303 of 308), all 12 cover points hit, the three TLV engine modules not elaborated, so the target is missed | `make coverage` (without `unit_parse_stage`) |
 
 ## Known issues
 
@@ -112,6 +114,7 @@ corner, and no layout figure is claimed yet.
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | elab splits the design | A fully flat Yosys check takes about 640 s, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
+| coverage target missed | `make coverage` fails. `unit_parse_stage` stops on its vector layout check (4,263 bits in the vectors, 4,469 in the testbench), so its data is missing, and `rpe_tlv`, `rpe_tlv_collect` and `rpe_tlv_position` are not elaborated by any testbench. The figures above leave out `unit_parse_stage` (`make coverage COV_UNITS="cfg digest egress ingress md_assemble"`). |
 | one seed | `make test` runs every test on seed 1 only. |
 | match parity flag lags a write | `rpe_xmatch` keeps each entry's parity result in a flip-flop recomputed from the stored bits, so it trails a write by one cycle. This is safe only because entries are written outside the active epoch and never during a drain. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
