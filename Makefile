@@ -133,11 +133,12 @@ $(RESULTS)/regs_header.log: FORCE | $(RESULTS)
 
 $(RESULTS)/regs_pkg.log: FORCE | $(RESULTS)
 	@mkdir -p $(BUILD)/sw
-	@sed -n -E \
+	@sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' rtl/rpe_pkg.sv | sed -n -E \
 		-e "s/^ *localparam +logic +\[[0-9]+:0\] +([A-Z_0-9]+) *= *[0-9]+'h([0-9a-fA-F_]+);.*/#define PKG_\1 0x\2/p" \
 		-e "s/^ *localparam +int +([A-Z_0-9]+) *= *([0-9]+);.*/#define PKG_\1 \2/p" \
+		-e "s/^ *localparam +int +([A-Z_0-9]+) *= *(CONFIG_[A-Z_0-9]+);.*/#define PKG_\1 PKG_\2/p" \
 		-e "s/^ *((EXC|CMD|TBL|SRC|COUNT)_[A-Z_]+) *= *[0-9]+'d([0-9]+),?.*/#define PKG_\1 \3/p" \
-		rtl/rpe_pkg.sv | sed -E ':a; s/^(#define [A-Z_0-9]+ [0-9a-fA-Fx]*)_/\1/; ta' > $(BUILD)/sw/pkg_values.h
+		| sed -E ':a; s/^(#define [A-Z_0-9]+ [0-9a-fA-Fx]*)_/\1/; ta' > $(BUILD)/sw/pkg_values.h
 	@{ echo '#include "rpe_regs.h"'; echo '#include "pkg_values.h"'; \
 	   for pair in $(REGS_PKG_PAIRS); do \
 		echo "_Static_assert($${pair#*:} == PKG_$${pair%%:*}, \"$${pair#*:}\");"; \
@@ -152,6 +153,10 @@ REGS_PKG_PAIRS := REG_ID:RPE_REG_ID REG_PARAMS:RPE_REG_PARAMS REG_EPOCH:RPE_REG_
 	REG_TBL_DATA:RPE_REG_TBL_DATA0 REG_PAR_STATUS:RPE_REG_PAR_STATUS \
 	REG_IRQ_ENABLE:RPE_REG_IRQ_ENABLE REG_RX_DROPPED:RPE_REG_RX_DROPPED \
 	REG_RX_TRUNCATED:RPE_REG_RX_TRUNCATED REG_RX_STRAY:RPE_REG_RX_STRAY ID_VALUE:RPE_ID_VALUE \
+	REG_PAR_COUNT:RPE_REG_PAR_COUNT REG_DIGEST_CTRL:RPE_REG_DIGEST_CTRL \
+	REG_DIGEST_STATUS:RPE_REG_DIGEST_STATUS REG_DIGEST0:RPE_REG_DIGEST0 \
+	REG_STATS_CTRL:RPE_REG_STATS_CTRL REG_STATS_PKT_IN:RPE_REG_STATS_PKT_IN \
+	REG_STATS_PKT_OUT:RPE_REG_STATS_PKT_OUT \
 	STAGES:RPE_STAGES ENTRIES:RPE_MATCH_ENTRIES ROOTS:RPE_ROOTS \
 	FLAG_PROFILES:RPE_FLAG_PROFILES TLV_PROFILES:RPE_TLV_PROFILES \
 	STAGING_WORDS:RPE_TBL_DATA_WORDS MD_BYTES:RPE_MD_BYTES \

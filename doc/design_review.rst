@@ -46,7 +46,8 @@ as not run.
      - The drain ends only once the flip has reached admission (c+4) and the
        old epoch's count is zero. Table writes and commits get ``SLVERR``
        until then.
-     - ``drain``; formal epoch property not run yet
+     - ``drain``; ``make formal`` proof ``epoch/epoch``, bounded at 16
+       cycles at the small configuration
    * - 4
      - A header ends at byte 256 of a long packet and TCP follows. The view
        at cursor 256 is zero, so the length function gave 0 and the node
@@ -55,8 +56,9 @@ as not run.
      - The cursor plus the minimum length is checked before any length field
        is read, then the length function, then its minimum, then the full
        bound.
-     - ``bounds``, parse stage unit test; formal window property not run
-       yet
+     - ``bounds``, parse stage unit test; ``make formal`` proves the
+       minimum-length half (``bounds/minimum``, depth 6), the header half
+       (``bounds/header``) is undecided
    * - 5
      - A TCP option with length 0 leaves the pointer in place, so pointer
        doubling stops where a serial walk never ends. Lengths of 1, and a
@@ -65,7 +67,9 @@ as not run.
      - Each TLV profile has a minimum TLV length. A shorter TLV, one whose
        header does not fit, or one that passes the region end is a TLV
        length error, so pointers always move forward.
-     - not run yet, the TLV engine is not built
+     - ``unit_tlv`` (every error at every position), ``tlv_errors``
+       (length bytes 0 and 1, a header cut by the region end); the
+       ``make formal`` proof ``tlv/tlv`` has not finished
    * - 6
      - After reset the payload delay line's SRAM words are unwritten or
        stale, and their framing bits left as beats for a delay line's
@@ -89,14 +93,16 @@ as not run.
      - The shift count moves to cycle 1, the product stays in carry-save
        form, and the added length joins the cursor add in cycle 3. The
        length may saturate above the window size.
-     - ``make synth`` not run yet
+     - ``make synth``: ``rpe_parse_stage`` meets 2,604 ps with +195.6 ps
    * - 9
      - The reduced layout build kept every full width and stayed near half a
        million cells, and the action estimate was low by 30 to 100 bits.
      - high
      - Width parameters for the sizes that drive area, synthesis unit by unit
        at full size, and one layout configuration under 40,000 cells.
-     - ``make synth`` and ``make pnr`` not run yet
+     - ``make synth`` gives cell counts per unit at full size; the small
+       configuration exists (``make test-small``), ``make pnr`` is not
+       written
    * - 10
      - GRE with checksum, key and sequence puts the key at bytes 8 to 11. A
        fixed-offset rule read the checksum word, and copied other bytes into
@@ -141,16 +147,18 @@ as not run.
      - high
      - Membership is stored twice and a mismatch counts as a parity error,
        and every member root entry is checked, not only the selected one.
-     - ``parity`` for inverted parity on match entries, actions, a flag
-       profile and a root entry; a flipped membership copy is not tested,
-       and the error latch and ``irq`` are not wired yet
+     - ``parity`` and ``parity_capture`` for inverted parity on match
+       entries, actions, flag and TLV profiles and root entries, with the
+       ``PAR_STATUS`` latch and ``irq``; ``unit_xmatch`` and
+       ``unit_root_lookup`` for a flipped membership copy
    * - 15
      - Only the first unparsed TLV region was reported, so a packet with
        four regions lost the TCP options to software.
      - medium
      - The status word has an offset, length and valid bit for the region of
        every stage.
-     - ``ipv6_ext``, ``geneve``, ``tcp_options``
+     - ``ipv6_ext``, ``geneve``, ``tcp_options``, ``tlv_options`` (the
+       nine-header packet with two parsed and two unparsed regions)
    * - 16
      - The plan gave no starting encapsulation depth, so the RTL and the
        model could disagree on which GRE of a chain ends the walk and on
