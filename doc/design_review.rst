@@ -4,6 +4,8 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through
 it, and reviewed again later from the requirements and the plan alone. The
+plan for TLV parsing, parity capture, the digest and the statistics was
+reviewed the same way, and its cases follow as rows 17 to 23. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. Runs that have not been made yet are marked
@@ -169,3 +171,59 @@ as not run.
        3 ends the walk with the limit code, so in Ethernet, IPv4 and three
        GRE-in-IPv4 layers the third GRE ends it.
      - ``exceptions``, parse stage unit test
+   * - 17
+     - A TLV at window bytes 248 to 255 has a type entry with ``src_off`` 4
+       and 8 bytes, so its record takes bytes 252 to 259 and bytes 256 to
+       259 read as zero without the truncation code, although the packet
+       has data there.
+     - high
+     - None yet. A record that reads past its own TLV is a graph that breaks
+       the rule that a node reads only inside its header, but the block
+       neither refuses such a type entry nor marks the packet. Listed as a
+       known issue.
+     - not covered
+   * - 18
+     - A TLV error at stage 1 discards a later node whose lookup met a
+       parity error. ``PAR_STATUS`` latches the error and ``irq`` rises, but
+       the packet's status has no parity flag.
+     - medium
+     - None yet. The parity flag follows the exception that ended the walk.
+       Listed as a known issue.
+     - not covered
+   * - 19
+     - A statistics event held in a frozen pipeline would miss a read 400
+       cycles later and escape a clear.
+     - medium
+     - No change needed. The statistics pipeline runs in every cycle and
+       takes each event with its own valid, which is set only in unstalled
+       cycles.
+     - ``stats`` with backpressure, ``unit_stats``
+   * - 20
+     - A packet dropped whole at the skid FIFO is never admitted, so no
+       statistics counter shows it.
+     - medium
+     - No change needed. ``RX_DROPPED``, ``RX_TRUNCATED`` and ``RX_STRAY``
+       count those packets and beats.
+     - ``overflow``, ingress unit test
+   * - 21
+     - An error reported after the driver read ``PAR_STATUS`` and before it
+       wrote the clear is wiped by the clear, with ``PAR_COUNT``.
+     - low
+     - None. The driver reads ``PAR_COUNT`` just before the clear, and the
+       window between the two is listed as a known issue.
+     - not covered
+   * - 22
+     - A driver that hashes its ``TBL_DATA`` words with a bit set above an
+       entry's width gets a different digest from the block, which stores
+       and hashes that bit as zero.
+     - low
+     - The specification states that the image words have every bit above
+       the entry's width clear.
+     - ``digest``, ``unit_digest``
+   * - 23
+     - A match entry of about 400 bits needs 13 image words, not the 12 the
+       image order gives.
+     - low
+     - No change needed. The match entry image is 384 bits (a 308-bit
+       descriptor), which the entry image tables give.
+     - ``regs_pkg``, ``digest``

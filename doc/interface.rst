@@ -1088,6 +1088,7 @@ image, and every other entry adds nothing.
      - the entry image as 32-bit words (12 for match, 12 for root, 10 for a
        flag profile, 16 for a TLV profile), each word least significant
        byte first, which are exactly the ``TBL_DATA`` words a driver writes
+       when it writes every bit above the entry's width as zero
 
 Neither ``member_check`` nor the parity bit is hashed. The message is padded
 as FIPS 180-4 section 5.1.1 describes, so an empty image gives the hash of

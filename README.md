@@ -16,11 +16,13 @@ parses as the kernel would.
               │ head 0            │ head 1                       ▼
               ▼                   ▼                        payload delay
           rpe_lane 0          rpe_lane 1                   line (SRAM)
-          12 x rpe_parse_stage, extract, assemble               │
+          12 x rpe_parse_stage, 2 x rpe_tlv, rpe_lane_tail      │
               │   ▲                │   ▲                        │
               │   └── rpe_match_bank (12 x rpe_xmatch) ──┘      │
-              └──────── metadata, status ─────────────► rpe_egress ─► m_axis
+              ├──────── metadata, status ─────────────► rpe_egress ─► m_axis
+              └──────── walk reports ──┐
  s_axil ─► rpe_cfg: registers, table commands, epochs and commit, roots, profiles
+                    rpe_par_capture (irq), rpe_digest (SHA-256), rpe_stats
 ```
 
 ## Features
@@ -38,12 +40,26 @@ parses as the kernel would.
 - Up to four metadata rules per node (header bytes, flag field, offset,
   length, node id, counter, constant) merged into a 32-byte base and three
   32-byte frames, later records winning.
+- Two TLV engines per lane for the first two TLV regions of a walk (up to 64
+  bytes, 16 TLVs and 16 types each, one-byte pads and an end-of-list type),
+  with TLV boundaries found by six pointer-doubling steps. The length
+  formats of IPv6 options, TCP options and Geneve options are covered by one
+  length function. TLV records merge right after their node's records, and
+  a TLV error ends the walk at the region's node. Other regions are
+  reported in the status word by offset and length.
 - Receive normalisation, a 64-beat skid FIFO with overflow truncation, the
   segment-1 hold and look-ahead, and the head gap fallback.
 - Two epochs with membership bits on every entry, commit governing every
   packet admitted four cycles later, and a drain that refuses table writes.
 - Backpressure freezes the whole pipeline, so latency is fixed in unstalled
   cycles.
+- Parity and a doubly stored membership bit on every table entry. The
+  first failing table, stage and index is latched in `PAR_STATUS`, later
+  errors are counted, and `irq` is raised when enabled.
+- SHA-256 digest of the idle epoch's table image, in an order a driver can
+  reproduce, with table commands and commits refused while it runs.
+- 48-bit statistics: a hit counter per node id, a counter per exception
+  code, and packets in and out, counted at two packets per clock.
 
 The specification is `doc/interface.rst`, the unit structure and timing
 `doc/design.rst`, the test plan `doc/verification.rst` and the review
