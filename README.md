@@ -72,7 +72,7 @@ record `doc/design_review.rst`. Software sees the block through
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, in the full and the small configuration |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests |
+| `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests, each ending with the statistics counters read and compared with the model |
 | `make mutants` | the planted-fault table in `dv/mutants` |
 | `make test-small` | the small configuration's top-level test (`five_tuple`), with its own stimulus and expected values from the model at the same sizes |
 | `make formal` | every SymbiYosys proof under `dv/formal`, printing each result and depth |
@@ -113,24 +113,25 @@ corner, and no layout figure is claimed yet.
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit measured, worst +195.6 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch`), per unit in `doc/design.rst` | `make synth` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
-| line and branch coverage of `rtl/` | 90% of each, every module elaborated, every cover point hit | lines 100.0% (308 of 308), branches 98.4% (303 of 308), all 12 cover points hit, the three TLV engine modules not elaborated, so the target is missed | `make coverage` (without `unit_parse_stage`) |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| TLV engine not built | Every TLV region is reported in the status word as unparsed, `TLV_LENGTH` and `TLV_LIMIT` are never produced, and the TLV profiles are stored but not used. The eight TLV cycles are kept in the pipeline, so the latency will not change. |
-| parity error capture not wired | A walk that meets a parity error ends with `PARITY` and the status flag, but `PAR_STATUS` never latches and `irq` never rises, because no unit reports the failing table and index to `rpe_cfg`. |
-| membership upset not tested | Membership is stored twice and a mismatch is checked as a parity error, but no test flips one copy, since the ports cannot do it. |
-| digest and statistics not built | `rpe_digest` and `rpe_stats` do not exist. `EPOCH` bit 2 reads 0 and the commit refusal during a digest cannot occur. |
-| synthesis figures pending | `rpe_tlv`, `rpe_digest` and `rpe_stats` are stubs, so `make synth` reports no registers for them. `rpe_md_extract` and the top have not yet been measured. |
-| top synthesized with leaf units as black boxes | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes. Paths between units are covered by port budgets in `syn/rpe.sdc`. |
+| TLV record past its TLV | A TLV type entry whose source bytes pass the end of the TLV reads the bytes that follow, and bytes at or past the window end read as zero with no truncation code (review row 17). The block does not refuse such a type entry. |
+| parity flag after a TLV error | When a TLV error discards a later node that met a parity error, `PAR_STATUS` latches the error and `irq` rises, but the packet's status carries no parity flag (review row 18). |
+| `PAR_STATUS` clear window | A parity error reported between the driver's read of `PAR_STATUS` and its clear is wiped by the clear, together with `PAR_COUNT` (review row 21). |
+| TLV boundary proof undecided | `tlv/tlv` checks steps 0 to 6 and its cover run reaches every exception code, but the first step that compares the engine's starts with the serial walk (step 7) did not finish in 30 minutes with yices or 15 with bitwuzla, so `make formal` fails on it. The same comparison runs as a concurrent assertion and a scoreboard in `unit_tlv`. |
 | header bound proof undecided | `bounds/header` (a header past the window gets the truncation code, and no passing node reads past the window) does not finish within the 15-minute limit, so `make formal` fails. The same property runs as a concurrent assertion in every top-level test, and `bounds/minimum` proves the minimum-length half. |
-| proofs are bounded | Every proof under `dv/formal` is a bounded check (30 cycles for order, 28 for latency, 16 for epochs, 6 for the bound checks), run at the small configuration with the abstractions listed in `doc/verification.rst`. No cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time (4 and 7 minutes of processor time), so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. |
+| proofs are bounded | Every proof under `dv/formal` is a bounded check (30 cycles for order, 28 for latency, 16 for epochs, 6 for the bound checks), run at the small configuration with the abstractions listed in `doc/verification.rst`. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. |
+| sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
-| elab splits the design | A fully flat Yosys check takes about 640 s, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
+| synthesis of the top | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and paths between units are covered by port budgets in `syn/rpe.sdc`. The top's figure has not been measured through `make synth`. |
+| no layout | `make pnr` is not written, so timing is shown only before placement and the netlist is not simulated. |
+| elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
-| coverage target missed | `make coverage` fails. `unit_parse_stage` stops on its vector layout check (4,263 bits in the vectors, 4,469 in the testbench), so its data is missing, and `rpe_tlv`, `rpe_tlv_collect` and `rpe_tlv_position` are not elaborated by any testbench. The figures above leave out `unit_parse_stage` (`make coverage COV_UNITS="cfg digest egress ingress md_assemble"`). |
+| statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
+| membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
+| coverage not measured | `make coverage` was written and run before the TLV engines, the lane tail, the digest and the statistics joined the top level, and it has not been run on the present design, so no coverage figure is claimed. |
 | one seed | `make test` runs every test on seed 1 only. |
-| match parity flag lags a write | `rpe_xmatch` keeps each entry's parity result in a flip-flop recomputed from the stored bits, so it trails a write by one cycle. This is safe only because entries are written outside the active epoch and never during a drain. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
