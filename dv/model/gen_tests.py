@@ -1119,6 +1119,10 @@ def test_digest(folder):
     epoch = setup(stim, loader, graph)
     for _ in range(30):
         stim.packet(random_packet_bytes(rng), [(graph, epoch)], port=rng.randrange(16))
+    stim.drain()
+    return stim.save(folder)
+
+
 # tlv regions
 
 def ipv6_option_bytes(rng, size):
