@@ -64,6 +64,7 @@ class ParityCapture:
         self.status = 0
         self.count = 0
 
+    # a write and the reports of the same cycle are applied write first, in lane order
     def report(self, where):
         if where is None:
             return
@@ -71,16 +72,21 @@ class ParityCapture:
         if self.status & PAR_ERROR:
             self.status |= PAR_OVERFLOW
         else:
-            self.status = PAR_ERROR | table << 4 | stage << 8 | index << 16
+            self.status = PAR_ERROR | table << 4 | stage << 8 | index << 16 | self.status & PAR_OVERFLOW
         self.count = min(self.count + 1, PAR_COUNT_MAX)
 
     def write_status(self, data):
         if data & PAR_ERROR:
-            self.clear()
+            self.status &= PAR_OVERFLOW
+        if data & PAR_OVERFLOW:
+            self.status &= ~PAR_OVERFLOW
+
+    def write_count(self):
+        self.count = 0
 
     @property
     def irq(self):
-        return int(bool(self.status & PAR_ERROR) and bool(self.enable & 1))
+        return int(bool(self.status & (PAR_ERROR | PAR_OVERFLOW)) and bool(self.enable & 1))
 
     def reads(self):
         return [f"R {REG_PAR_STATUS:03x} {self.status:x} ffffffff 0",

@@ -205,12 +205,17 @@ def samples(name, rng):
                          / Dot1Q(vlan=rng.randrange(4096)) / gen.ipv4(rng) / gen.udp(rng)),
         "vxlan": lambda: (gen.ether(rng) / gen.ipv4(rng) / UDP(sport=50000, dport=4789) / VXLAN(vni=rng.randrange(1 << 24))
                           / gen.ether(rng) / gen.ipv4(rng) / gen.tcp(rng)),
-        "geneve": lambda: (gen.ether(rng) / gen.ipv4(rng) / UDP(sport=50001, dport=6081) / gen.geneve(rng, 0x6558)
-                           / gen.ether(rng) / gen.ipv4(rng) / gen.tcp(rng)),
+        "geneve": lambda: (gen.ether(rng) / gen.ipv4(rng) / UDP(sport=50001, dport=6081)
+                           / gen.geneve(rng, 0x6558, geneve_options(rng)) / gen.ether(rng) / gen.ipv4(rng) / gen.tcp(rng)),
         "ipv6_ext": lambda: ext_chain(rng),
         "tcp_options": lambda: gen.ether(rng) / gen.ipv4(rng) / gen.tcp(rng),
     }
     return [builders[name]() for _ in range(SAMPLES)]
+
+
+# the graph's type 1 entry reads the option's first data word, so a type 1 option without data fails the region
+def geneve_options(rng):
+    return [option for option in gen.geneve_options(rng) if option.type & 0x7F != 1 or option.length]
 
 
 def ext_chain(rng):

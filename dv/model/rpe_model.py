@@ -179,6 +179,8 @@ def tlv_walk(prof, region):
         tlv_type = region[position + prof.type_off] & prof.type_mask
         for entry in prof.types:
             if entry.tlv_type == tlv_type:
+                if entry.src_off + entry.length > tlv_len:
+                    return TLV_LENGTH, starts, records
                 records.append((position, entry))
                 break
         position += tlv_len
@@ -424,7 +426,7 @@ class Walk:
         word |= int(head.mac_err) << 23
         word |= int(head.gap) << 24
         word |= int(head.full) << 25
-        word |= int(self.exception == PARITY) << 26
+        word |= int(self.par is not None) << 26
         word |= int(bool(self.regions)) << 27
         word |= self.stop_cursor << 28
         word |= head.win_len << 37

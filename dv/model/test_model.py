@@ -145,12 +145,44 @@ def parity_capture():
     assert capture.irq == 1
     capture.report((1, 0, 2))
     assert capture.status == 0x110303 and capture.count == 2
+
+    # bits 0 and 1 are cleared one by one, the count only by its own write
     capture.write_status(0)
-    assert capture.count == 2
+    assert capture.status == 0x110303 and capture.count == 2
     capture.write_status(1)
-    assert capture.status == 0 and capture.count == 0 and capture.irq == 0
+    assert capture.status == 0x2 and capture.count == 2 and capture.irq == 1
+    capture.write_status(2)
+    assert capture.status == 0 and capture.count == 2 and capture.irq == 0
+    capture.write_count()
+    assert capture.count == 0
     capture.report((3, 2, 1))
-    assert capture.status == 0x10231
+    assert capture.status == 0x10231 and capture.count == 1
+
+    # a report between the read and the write back of what was read stays visible
+    seen = capture.status
+    capture.report((0, 5, 4))
+    capture.write_status(seen)
+    assert capture.status == 0x2 and capture.irq == 1 and capture.count == 2
+
+    # a clear and a report in one cycle, clear first
+    capture.write_status(3)
+    capture.report((2, 1, 6))
+    assert capture.status == 0x60121 and capture.irq == 1
+    capture.report((0, 4, 4))
+    capture.write_status(1)
+    capture.report((0, 7, 9))
+    assert capture.status == 0x90703 and capture.count == 5
+
+    # a count write and two reports in one cycle
+    capture.write_count()
+    capture.report((0, 1, 1))
+    capture.report((0, 1, 2))
+    assert capture.count == 2 and capture.status == 0x90703
+    capture.count = counters.PAR_COUNT_MAX
+    capture.report((0, 1, 1))
+    assert capture.count == counters.PAR_COUNT_MAX
+    capture.enable = 0
+    assert capture.irq == 0
 
 
 def digests():
@@ -227,12 +259,30 @@ def tlv_serial():
     prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "count_limit": 3})
     assert walk(prof, bytes.fromhex("01010102")) == (rpe_model.TLV_LIMIT, [0, 1, 2, 3], [])
     prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "min_tlv": 0, "pad1": None})
-    assert walk(prof, bytes.fromhex("0201" "03ff")) == (rpe_model.NONE, [0, 1], [(0, prof.types[0])])
+    assert walk(prof, bytes.fromhex("0301" "03ff")) == (rpe_model.NONE, [0, 1], [])
+    assert walk(prof, bytes.fromhex("0201" "03ff")) == (rpe_model.TLV_LENGTH, [0], [])
     assert walk(prof, bytes.fromhex("0900"))[0] == rpe_model.TLV_LENGTH
 
     # the pad test comes first when the pad and end types are equal
     prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "end": 1})
     assert walk(prof, bytes.fromhex("01010204aabb")) == (rpe_model.NONE, [0, 1, 2], [(2, prof.types[0])])
+
+    # a record source ending at, one below and one past the end of its tlv
+    assert walk(TCP_OPTIONS, bytes.fromhex("0204abcd")) == (rpe_model.NONE, [0], [(0, TCP_OPTIONS.types[0])])
+    assert walk(TCP_OPTIONS, bytes.fromhex("0205abcdef")) == (rpe_model.NONE, [0], [(0, TCP_OPTIONS.types[0])])
+    assert walk(TCP_OPTIONS, bytes.fromhex("0203ab")) == (rpe_model.TLV_LENGTH, [0], [])
+    assert walk(TCP_OPTIONS, bytes.fromhex("0204abcd" "0203ab")) == (
+        rpe_model.TLV_LENGTH, [0, 4], [(0, TCP_OPTIONS.types[0])])
+    assert walk(TCP_OPTIONS, bytes.fromhex("0809" + "00" * 7))[0] == rpe_model.TLV_LENGTH
+    assert walk(TCP_OPTIONS, bytes.fromhex("080a" + "00" * 8))[0] == rpe_model.NONE
+
+    # types without an entry, pads and the end byte are not bounded
+    assert walk(TCP_OPTIONS, bytes.fromhex("0302" "01" "00" "0203")) == (rpe_model.NONE, [0, 2, 3], [])
+
+    # the first failing tlv decides between the source bound and the count limit
+    prof = TlvProfile(**{**TCP_OPTIONS.__dict__, "count_limit": 3})
+    assert walk(prof, bytes.fromhex("0101" "0203ab" "0101")) == (rpe_model.TLV_LENGTH, [0, 1, 2], [])
+    assert walk(prof, bytes.fromhex("010101" "0203ab")) == (rpe_model.TLV_LIMIT, [0, 1, 2, 3], [])
 
     # pad1, padn and an option reaching the region end
     region = bytes.fromhex("00" "0100" "05021234")
@@ -245,11 +295,16 @@ def tlv_serial():
         rpe_model.TLV_LIMIT, list(range(17)))
 
     # geneve, critical bit masked off the type, zero-length option at the end
-    region = bytes.fromhex("01020101" "deadbeef" "01038100" "0104ff02" "0000000000000000")
-    assert walk(GENEVE_OPTIONS, region) == (rpe_model.NONE, [0, 8, 12],
+    region = bytes.fromhex("01020101" "deadbeef" "01038101" "cafef00d" "0104ff02" "0000000000000000" "01058200")
+    assert walk(GENEVE_OPTIONS, region) == (rpe_model.NONE, [0, 8, 16, 28],
                                             [(0, GENEVE_OPTIONS.types[0]), (8, GENEVE_OPTIONS.types[0])])
-    assert walk(GENEVE_OPTIONS, region[:15])[:2] == (rpe_model.TLV_LENGTH, [0, 8, 12])
-    assert walk(GENEVE_OPTIONS, region[:14])[:2] == (rpe_model.TLV_LENGTH, [0, 8, 12])
+    assert walk(GENEVE_OPTIONS, region[:31])[:2] == (rpe_model.TLV_LENGTH, [0, 8, 16, 28])
+    assert walk(GENEVE_OPTIONS, region[:30])[:2] == (rpe_model.TLV_LENGTH, [0, 8, 16, 28])
+
+    # a zero-length option of a type whose first entry reads 4 bytes past the header
+    assert walk(GENEVE_OPTIONS, bytes.fromhex("01038100")) == (rpe_model.TLV_LENGTH, [0], [])
+    assert walk(GENEVE_OPTIONS, bytes.fromhex("01020101" "deadbeef" "01038100")) == (
+        rpe_model.TLV_LENGTH, [0, 8], [(0, GENEVE_OPTIONS.types[0])])
 
 
 def ipv6_ext_packet(hbh_words, hbh_options, dst_options=None):
@@ -325,6 +380,55 @@ def tlv_walks():
     assert result.exception == rpe_model.NONE and result.nodes[-1] == l4_id
 
 
+def parity_flag():
+    graph = cpl.case("ipv6_ext")
+    hbh_id = graph.nodes["hbh"].node_id
+    bad = ipv6_ext_packet(0, bytes.fromhex("0502abcd" "0503"), bytes.fromhex("05025678" "0100"))
+    good = ipv6_ext_packet(0, bytes.fromhex("0502abcd" "0100"), bytes.fromhex("05025678" "0100"))
+
+    # a report at the region's own lookup or later keeps the tlv code and sets the flag
+    for stage in (2, 3):
+        faults = rpe_model.Faults(matches={(stage, "entry", 0)}, match_index={stage: 6})
+        result = rpe_model.run_packet(graph, bad, faults=faults)
+        assert (result.exception, result.par, result.nodes) == (rpe_model.TLV_LENGTH, (0, stage, 6), [1, 2, hbh_id])
+        assert result.status >> 26 & 1 == 1 and result.status >> 5 & 0x3F == hbh_id
+        assert result.status >> 11 & 0xF == 3
+        result = rpe_model.run_packet(graph, good, faults=faults)
+        assert result.exception == rpe_model.PARITY and result.status >> 26 & 1 == 1
+
+    # no report, no flag, and a report before the region ends the walk itself
+    assert rpe_model.run_packet(graph, bad).status >> 26 & 1 == 0
+    faults = rpe_model.Faults(matches={(1, "entry", 0)}, match_index={1: 6})
+    result = rpe_model.run_packet(graph, bad, faults=faults)
+    assert (result.exception, result.par, result.nodes) == (rpe_model.PARITY, (0, 1, 6), [1, 2])
+    assert result.status >> 26 & 1 == 1
+
+
+def tlv_window_end():
+    graph = cpl.case("tlv_bounds")
+    tcp_id = graph.nodes["tcp"].node_id
+    head = bytes(12) + b"\x88\xb5" + bytes([158, 0, 0x08, 0x00]) + bytes(158)
+    head += bytes([0x45, 0, 0, 0, 0, 0, 0, 0, 64, 6]) + bytes(10)
+    head += bytes(12) + b"\xf0" + bytes(7)
+
+    # an 8-byte tlv at window bytes 248 to 255 whose entry reads 8 bytes from its offset 4
+    region = bytes.fromhex("0204abcd" "421c") + bytes(26) + bytes.fromhex("1e08") + bytes(range(1, 7))
+    data = head + region
+    assert len(data) == 256
+    for packet in (data, data + bytes(100)):
+        result = rpe_model.run_packet(graph, packet)
+        assert result.exception == rpe_model.TLV_LENGTH and result.status >> 5 & 0x3F == tcp_id
+        assert result.status >> 11 & 0xF == 4 and result.status >> 28 & 0x1FF == 196
+        assert result.tlv[0].starts == [0, 4, 32] and result.tlv[0].offset == 216
+        assert result.md[36:38] == bytes.fromhex("abcd") and result.md[48:56] == bytes(8)
+
+    # a 12-byte tlv ending at byte 256 makes its record from bytes 248 to 255
+    region = bytes.fromhex("0204abcd" "4218") + bytes(22) + bytes.fromhex("1e0c") + bytes(range(1, 11))
+    result = rpe_model.run_packet(graph, head + region)
+    assert result.exception == rpe_model.NONE
+    assert result.md[48:56] == bytes(range(3, 11))
+
+
 def main():
     try:
         five_tuple()
@@ -336,6 +440,8 @@ def main():
         digests()
         tlv_serial()
         tlv_walks()
+        parity_flag()
+        tlv_window_end()
     except AssertionError as error:
         print(f"TEST model_selftest FAIL {error!r}")
         return 1
