@@ -26,6 +26,7 @@ The generator writes one file per top-level test, build/tests/<test>.stim, one c
 - `U <addr> <data> <mask> <decimal n>`: AXI4-Lite read repeated until (rdata & mask) == data, at most n times, each response OKAY.
 - `I <0|1>`: checks the level of irq now.
 - `K`: waits as `D`, then 8 cycles, and checks every statistics counter as at the end of a test.
+- `T <addr> <data> <resp> <offset> <irq>`: AXI4-Lite write placed against the report cycle r of the next packets admitted after the command starts (r is their window close plus 49 cycles, so the link must not stall). The write takes effect in cycle r minus offset (decimal, may be negative), with both handshakes in that cycle, and must respond resp. irq is a string of eight 0 or 1 digits, the level of irq expected in each cycle from three before the write to four after it.
 - `Z <decimal n>`: hold rst_n low for n cycles now, in the middle of whatever traffic is running. Queued and in-flight packets are discarded and their expectations dropped (none of them may appear on the transmit port afterwards); the command after Z is issued in the first cycle after reset.
 
 Top-level testbench
@@ -371,6 +372,16 @@ cycles, and end with the statistics check.
        fourth regions are reported in their status slots, and records
        that overwrite those of their own node and are overwritten by later
        nodes
+   * - ``tlv_bounds``
+     - record sources against the end of their TLV: an 8-byte TLV at
+       window bytes 248 to 255 whose entry reads 8 bytes from TLV offset 4,
+       in a TCP option, a hop-by-hop and destination option and a Geneve
+       option region, sources ending one byte before, at and one byte past
+       the TLV end at the window end and inside the window, sources whose
+       end is 256 or more in 8-bit arithmetic, a source failure at the last
+       TLV under the count limit and at the first one past it, failures in
+       the second and in an unparsed third region, and random TLVs around
+       their source ends (graph ``tlv_bounds``)
    * - ``tlv_errors``
      - TCP option lengths 0 and 1, TLV headers cut by the region end and
        TLVs passing it in all three formats, ``TLV_LIMIT``, an error in
@@ -410,8 +421,23 @@ cycles, and end with the statistics check.
        entry written with ``WRITE_BAD`` in the root table, a match entry
        that is not the hit, the hit at stages 1 and 3, a flag-field profile
        and a TLV profile, with ``IRQ_ENABLE`` set and clear, the overflow
-       bit, a write of 0 and of 1 to ``PAR_STATUS``, and two lanes reporting
-       in one cycle
+       bit, writes of 0, 1 and 2 to ``PAR_STATUS``, a write to
+       ``PAR_COUNT``, and two lanes reporting in one cycle
+   * - ``parity_tlv_stop``
+     - a TLV exception at an earlier node while a later node meets an entry
+       written with ``WRITE_BAD`` (a match entry at a later stage and at
+       the region's own lookup, a TLV profile of a later node, entries
+       after a Geneve region), checking the TLV code together with the
+       parity flag, walks that meet only one of the two, and ``PAR_STATUS``
+       and ``PAR_COUNT`` after each
+   * - ``par_clear``
+     - ``VERSION``, then a first parity error latched and read, and a
+       second error from the other epoch whose report lands two cycles
+       before to two cycles after the write back of the value read to
+       ``PAR_STATUS``, one run per offset, checking ``PAR_STATUS``,
+       ``PAR_COUNT`` and ``irq`` in every cycle around the write. A write
+       to ``PAR_COUNT`` without a report, one cycle before, with and after
+       a report, and with the reports of both lanes in its cycle
 
 The TLV proof in ``dv/formal/tlv`` runs ``rpe_tlv`` with 16-byte regions
 under SymbiYosys. It follows the first region taken after reset, with

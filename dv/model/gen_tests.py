@@ -27,8 +27,10 @@ from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, table_command, CMD_CLEAR_
 
 REG_ID = 0x000
 REG_PARAMS = 0x004
+REG_VERSION = 0x008
 REG_EPOCH = 0x010
 ID_VALUE = 0x52504531
+VERSION_VALUE = 0x00010000
 PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config.STAGES << 12 | 8 << 8
                 | rpe_config.SKID_DEPTH)
 
@@ -71,7 +73,7 @@ class Stim:
     def check_stats(self):
         self.lines.append("K")
 
-    def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None):
+    def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None, report=True):
         """expect: list of (graph or None, epoch), one E line each."""
         data = bytes(data)
         ident = self.next_id
@@ -88,7 +90,8 @@ class Stim:
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
             if len(expect) == 1:
                 self.stats.add(result)
-                self.capture.report(result.par)
+                if report:
+                    self.capture.report(result.par)
         return ident
 
     def walk_lines(self, ident, epoch, result, graph, data, port, faults):
@@ -1427,8 +1430,15 @@ def par_write(stim, address, data):
     stim.write(address, data)
     if address == counters.REG_PAR_STATUS:
         stim.capture.write_status(data)
+    elif address == counters.REG_PAR_COUNT:
+        stim.capture.write_count()
     else:
         stim.capture.enable = data & 1
+
+
+def par_reset(stim):
+    par_write(stim, counters.REG_PAR_STATUS, counters.PAR_ERROR | counters.PAR_OVERFLOW)
+    par_write(stim, counters.REG_PAR_COUNT, 0)
 
 
 def par_check(stim):
@@ -1479,7 +1489,7 @@ def test_parity_capture(folder):
     stim.comment("reset values, and the register block responses")
     stim.ops(stim.capture.reads())
     stim.read(counters.REG_PAR_STATUS + 12, 0, resp=2)
-    stim.write(counters.REG_PAR_COUNT, 1, 2)
+    par_write(stim, counters.REG_PAR_COUNT, 1)
     par_write(stim, counters.REG_IRQ_ENABLE, 1)
     stim.ops(stim.capture.reads())
     setup(stim, loader, graph)
@@ -1501,7 +1511,7 @@ def test_parity_capture(folder):
         stim.wait(8)
         epoch = loader.active
         faults = counters.parity_faults(loader, epoch)
-        par_write(stim, counters.REG_PAR_STATUS, 1)
+        par_reset(stim)
         par_write(stim, counters.REG_IRQ_ENABLE, enable)
         par_check(stim)
 
@@ -1522,17 +1532,21 @@ def test_parity_capture(folder):
         stim.ops(stim.capture.reads())
         par_write(stim, counters.REG_IRQ_ENABLE, enable)
         stim.ops(stim.capture.reads())
-        stim.comment("zero in bit 0 clears nothing, one clears status and count")
-        par_write(stim, counters.REG_PAR_STATUS, 0)
+        stim.comment("zeros clear nothing, bit 0 and bit 1 clear one by one, the count by its own write")
+        par_write(stim, counters.REG_PAR_STATUS, 0xFFFFFFFC)
         stim.ops(stim.capture.reads())
         par_write(stim, counters.REG_PAR_STATUS, 1)
+        stim.ops(stim.capture.reads())
+        par_write(stim, counters.REG_PAR_STATUS, 2)
+        stim.ops(stim.capture.reads())
+        par_write(stim, counters.REG_PAR_COUNT, 0xFFFFFFFF)
         stim.ops(stim.capture.reads())
         stim.comment("two lanes report in one cycle")
         stim.knobs(idle_pct=0)
         par_packets(stim, bad_graph, epoch, faults, True, 2, seg=0)
         stim.knobs(idle_pct=5)
         par_check(stim)
-        par_write(stim, counters.REG_PAR_STATUS, 1)
+        par_reset(stim)
         par_check(stim)
 
     stim.comment("clean tables, no further reports")
@@ -1541,6 +1555,449 @@ def test_parity_capture(folder):
     faults = counters.parity_faults(loader, epoch)
     assert not (faults.root or faults.matches or faults.profiles)
     parity_traffic(stim, graph, epoch, faults)
+    par_check(stim)
+    return stim.save(folder)
+
+
+
+# record sources bounded by their tlv
+
+def shim(size, ethertype):
+    body = bytearray((i * 5 + 3) & 0xFF for i in range(size))
+    body[0] = size - 4
+    body[2:4] = ethertype.to_bytes(2, "big")
+    return bytes(body)
+
+
+def shim_head(rng, end, ethertype):
+    """Ethernet and a shim header ending at window offset end."""
+    return bytes(ether(rng, 0x88B5)) + shim(end - 14, ethertype)
+
+
+def tcp_fill(rng, size):
+    """Few tlvs filling size bytes, of types whose entries read inside them or that have no entry."""
+    out = bytearray()
+    while len(out) < size:
+        room = size - len(out)
+        if room >= 4 and rng.randrange(3) == 0:
+            out += bytes([2, 4]) + rng.randrange(65536).to_bytes(2, "big")
+        elif room >= 2 and rng.randrange(4):
+            length = rng.randrange(2, min(room, 14) + 1)
+            if room - length == 1:
+                length -= 1 if length > 2 else -1
+            out += tcp_tlv(rng, 0x42, length)
+        else:
+            out.append(1)
+    return bytes(out)
+
+
+def ipv6_fill(rng, size):
+    out = bytearray()
+    while len(out) < size:
+        room = size - len(out)
+        if room >= 4 and rng.randrange(3) == 0:
+            out += bytes([5, 2]) + rng.randrange(65536).to_bytes(2, "big")
+        elif room >= 2 and rng.randrange(2) == 0:
+            out += bytes([1, room - 2 if room < 8 else rng.randrange(min(room - 2, 6) + 1)])
+            out += bytes(out[-1])
+        else:
+            out.append(0)
+    return bytes(out)
+
+
+def geneve_fill(rng, size):
+    out = bytearray()
+    while len(out) < size:
+        words = min(rng.randrange(3), (size - len(out)) // 4 - 1)
+        kind = rng.choice([0x7F, 0x02]) if words >= 1 else 0x7F
+        out += rng.randrange(65536).to_bytes(2, "big") + bytes([kind, words])
+        out += bytes(rng.randrange(256) for _ in range(4 * words))
+    return bytes(out)
+
+
+def tcp_tlv(rng, kind, length):
+    return bytes([kind, length]) + bytes(rng.randrange(256) for _ in range(length - 2))
+
+
+def ipv6_tlv(rng, kind, length):
+    return bytes([kind, length - 2]) + bytes(rng.randrange(256) for _ in range(length - 2))
+
+
+def geneve_tlv(rng, kind, length):
+    return (rng.randrange(65536).to_bytes(2, "big") + bytes([kind | rng.choice([0, 0x80]), length // 4 - 1])
+            + bytes(rng.randrange(256) for _ in range(length - 4)))
+
+
+# type, end of its record source in the tlv, for the bounded entries of tlv_bounds.json
+BOUNDED_TCP = [(0x1E, 12), (0x1F, 11), (0x20, 13), (0x08, 10), (0x02, 4), (0xFE, 16)]
+BOUNDED_IPV6 = [(0x1E, 12), (0x1F, 11), (0x20, 13), (0x05, 4), (0x23, 1)]
+BOUNDED_GENEVE = [(0x02, 8), (0x03, 7), (0x04, 9), (0x01, 12), (0x06, 16)]
+PAST_TCP = [0xFD]
+PAST_IPV6 = [0x21, 0x22]
+PAST_GENEVE = [0x05]
+
+
+def random_bounded(rng, kind, size):
+    """Region of size bytes with tlvs whose lengths lie around their record source end."""
+    out = bytearray()
+    for _ in range(8):
+        if kind == "tcp":
+            typ, end = rng.choice(BOUNDED_TCP + [(t, rng.randrange(3, 20)) for t in PAST_TCP])
+            tlv = tcp_tlv(rng, typ, max(2, end + rng.choice([-1, 0, 1])))
+        elif kind == "ipv6":
+            typ, end = rng.choice(BOUNDED_IPV6 + [(t, rng.randrange(3, 20)) for t in PAST_IPV6])
+            tlv = ipv6_tlv(rng, typ, max(2, end + rng.choice([-1, 0, 1])))
+        else:
+            typ, end = rng.choice(BOUNDED_GENEVE + [(t, 8) for t in PAST_GENEVE])
+            tlv = geneve_tlv(rng, typ, max(4, end + rng.choice([-4, 0, 4])) // 4 * 4)
+        if len(out) + len(tlv) > size:
+            break
+        out += tlv
+        filler = {"tcp": tcp_fill, "ipv6": ipv6_fill, "geneve": geneve_fill}[kind]
+        gap = min(size - len(out), rng.choice([0, 0, 1, 4]) if kind != "geneve" else rng.choice([0, 4]))
+        out += filler(rng, gap)
+    filler = {"tcp": tcp_fill, "ipv6": ipv6_fill, "geneve": geneve_fill}[kind]
+    return bytes(out) + filler(rng, size - len(out))
+
+
+def test_tlv_bounds(folder):
+    stim = Stim("tlv_bounds", 122)
+    stim.knobs(idle_pct=10, bp_pct=5)
+    loader = Loader()
+    graph = cpl.case("tlv_bounds")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    expect = [(graph, epoch)]
+
+    def send(data, sizes=(0, 400), segs=("a", 1)):
+        data = bytes(data)
+        for size, seg in zip(sizes, segs):
+            stim.packet(pad_to(rng, data, max(size, len(data))), expect, seg=seg, port=rng.randrange(16))
+
+    # each region kind ends at window byte 256 with its last tlv at bytes 248 to 255
+    def tcp_at_end(last, lead=None):
+        region = (lead if lead is not None else tcp_fill(rng, 40 - len(last))) + last
+        return shim_head(rng, 176, 0x800) + bytes(ipv4(rng) / tcp_raw(rng, region))
+
+    def dst_at_end(last, kind="dst"):
+        region = ipv6_fill(rng, 14 - len(last)) + last
+        if kind == "dst":
+            return shim_head(rng, 200, 0x86DD) + bytes(ipv6(rng, nh=60) / dst_raw(region, 17) / udp(rng))
+        return shim_head(rng, 200, 0x86DD) + bytes(ipv6(rng, nh=0) / hbh_raw(region, 17) / udp(rng))
+
+    def geneve_at_end(last):
+        region = geneve_fill(rng, 16 - len(last)) + last
+        return shim_head(rng, 204, 0x800) + bytes(ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, region)
+                                                  / ipv4(rng) / udp(rng))
+
+    stim.comment("8-byte tlv at window bytes 248 to 255 whose entry reads 8 bytes from tlv offset 4")
+    for _ in range(2):
+        send(tcp_at_end(tcp_tlv(rng, 0x1E, 8)))
+        send(dst_at_end(ipv6_tlv(rng, 0x1E, 8)))
+        send(dst_at_end(ipv6_tlv(rng, 0x1E, 8), "hbh"))
+        send(geneve_at_end(geneve_tlv(rng, 0x01, 8)))
+
+    stim.comment("source end at, one below and one past the tlv end, at the window end")
+    for typ, end in BOUNDED_TCP:
+        for length in (end - 1, end, end + 1):
+            if 2 <= length <= 40:
+                send(tcp_at_end(tcp_tlv(rng, typ, length)))
+    for typ, end in BOUNDED_IPV6:
+        for length in (end - 1, end, end + 1):
+            if 2 <= length <= 14:
+                send(dst_at_end(ipv6_tlv(rng, typ, length), rng.choice(["dst", "hbh"])))
+    for typ, end in BOUNDED_GENEVE:
+        for length in (end - 4, end - 1, end, end + 1, end + 4):
+            if length % 4 == 0 and 4 <= length <= 16:
+                send(geneve_at_end(geneve_tlv(rng, typ, length)))
+    stim.comment("sources ending at window byte 256 in 8-bit offset arithmetic")
+    send(tcp_at_end(tcp_tlv(rng, 0xFD, 16)))
+    send(dst_at_end(ipv6_tlv(rng, 0x21, 8)))
+    send(dst_at_end(ipv6_tlv(rng, 0x22, 14)))
+    send(geneve_at_end(geneve_tlv(rng, 0x05, 8)))
+
+    stim.comment("source end at, one below and one past the tlv end, inside the window")
+    for typ, end in BOUNDED_TCP:
+        for length in (end - 1, end, end + 1):
+            if length < 2:
+                continue
+            lead = tcp_fill(rng, 4 * rng.randrange(3))
+            region = lead + tcp_tlv(rng, typ, length)
+            region += tcp_fill(rng, -len(region) % 4 + 4 * rng.randrange(2))
+            send(ether(rng) / ipv4(rng) / tcp_raw(rng, region), sizes=(64, 0), segs=("a", 0))
+    for typ, end in BOUNDED_IPV6:
+        for length in (end - 1, end, end + 1):
+            if length < 2:
+                continue
+            region = ipv6_fill(rng, rng.randrange(4)) + ipv6_tlv(rng, typ, length)
+            region += ipv6_fill(rng, -(len(region) + 2) % 8)
+            send(ether(rng) / ipv6(rng) / hbh_raw(region, 60) / dst_raw(ipv6_fill(rng, 6), 17) / udp(rng))
+            send(ether(rng) / ipv6(rng) / hbh_raw(ipv6_fill(rng, 6), 60) / dst_raw(region, 6) / tcp(rng, []))
+    for typ, end in BOUNDED_GENEVE:
+        for length in (end - 4, end, end + 4):
+            if length % 4 or not 4 <= length <= 20:
+                continue
+            region = geneve_fill(rng, 4 * rng.randrange(3)) + geneve_tlv(rng, typ, length) + geneve_fill(rng, 4)
+            send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x6558, region) / ether(rng)
+                 / ipv4(rng) / tcp(rng, []))
+
+    stim.comment("source failure before and after the count limit point")
+    bad = ipv6_tlv(rng, 0x1E, 5)
+    for pads in (2, 5, 6, 7):
+        region = bytes(pads) + bad
+        region += bytes(14 - len(region))
+        send(ether(rng) / ipv6(rng) / dst_raw(region, 17) / udp(rng))
+    bad = tcp_tlv(rng, 0x20, 12)
+    for nops in (3, 15, 16, 17):
+        region = bytes([1] * nops) + bad
+        region += bytes([1] * (-len(region) % 4))
+        send(ether(rng) / ipv4(rng) / tcp_raw(rng, region))
+    for count in (3, 15):
+        region = geneve_fill(rng, 0)
+        region = b"".join(geneve_tlv(rng, 0x7F, 4) for _ in range(count)) + geneve_tlv(rng, 0x01, 8)
+        send(ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, region) / ipv4(rng) / udp(rng))
+
+    stim.comment("failure in the second region, and in a third region that is not parsed")
+    good = ipv6_fill(rng, 6)
+    send(ether(rng) / ipv6(rng) / hbh_raw(good, 60) / dst_raw(ipv6_tlv(rng, 0x1E, 8) + bytes(6), 6)
+         / tcp_raw(rng, tcp_fill(rng, 8)))
+    send(ether(rng) / ipv6(rng) / hbh_raw(ipv6_tlv(rng, 0x20, 8) + bytes(6), 60) / dst_raw(good, 6)
+         / tcp_raw(rng, tcp_fill(rng, 8)))
+    send(ether(rng) / ipv6(rng) / hbh_raw(good, 60) / dst_raw(good, 6) / tcp_raw(rng, tcp_tlv(rng, 0x1E, 8)))
+
+    stim.comment("random tlvs around their source ends in every region kind")
+    for _ in range(150):
+        kind = rng.randrange(3)
+        if kind == 0:
+            pkt = (ether(rng) / ipv6(rng) / hbh_raw(random_bounded(rng, "ipv6", 8 * rng.randrange(1, 5) - 2), 60)
+                   / dst_raw(random_bounded(rng, "ipv6", 8 * rng.randrange(1, 4) - 2), 6)
+                   / tcp_raw(rng, random_bounded(rng, "tcp", 4 * rng.randrange(0, 11))))
+        elif kind == 1:
+            pkt = (ether(rng) / ipv4(rng) / udp(rng, 6081)
+                   / geneve_raw(rng, 0x6558, random_bounded(rng, "geneve", 4 * rng.randrange(1, 17)))
+                   / ether(rng) / ipv4(rng) / tcp_raw(rng, random_bounded(rng, "tcp", 4 * rng.randrange(0, 11))))
+        else:
+            pkt = ether(rng) / ipv4(rng) / tcp_raw(rng, random_bounded(rng, "tcp", 4 * rng.randrange(1, 11)))
+        data = bytes(pkt)
+        stim.packet(pad_to(rng, data, rng.choice([len(data), 64, 300])), expect, seg=rng.choice(["a", 0, 1]),
+                    port=rng.randrange(16))
+    stim.drain()
+    return stim.save(folder)
+
+
+
+# parity reports of walks that a tlv exception ends earlier
+
+def tlv_stop_packets(rng, good):
+    """Walks over tlv.json with each region good or malformed."""
+    def ipv6_region():
+        return bytes.fromhex("0502abcd0100") if good() else bytes.fromhex(rng.choice(["0502abcd0005", "00000000000c"]))
+
+    def tcp_region():
+        return tcp_option_bytes(rng, 8) if good() else bytes.fromhex(rng.choice(["02000000", "0101010101010102"]))
+
+    def geneve_region():
+        return geneve_option_bytes(rng, 2) if good() else bytes.fromhex("0102011f" "00000000")
+
+    return [
+        ether(rng) / ipv6(rng) / hbh_raw(ipv6_region(), 60) / dst_raw(ipv6_region(), 17) / udp(rng),
+        ether(rng) / ipv6(rng) / hbh_raw(ipv6_region(), 60) / dst_raw(ipv6_region(), 6) / tcp_raw(rng, tcp_region()),
+        ether(rng) / ipv6(rng) / hbh_raw(ipv6_region(), 17) / udp(rng, 6081) / geneve_raw(rng, 0x6558, geneve_region())
+        / ether(rng) / ipv4(rng) / tcp_raw(rng, tcp_region()),
+        ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, geneve_region()) / ipv4(rng)
+        / tcp_raw(rng, tcp_region()),
+        ether(rng) / ipv6(rng) / hbh_raw(ipv6_region(), 6) / tcp_raw(rng, tcp_region()),
+        ether(rng) / ipv4(rng) / tcp_raw(rng, tcp_region()),
+    ]
+
+
+def test_parity_tlv_stop(folder):
+    stim = Stim("parity_tlv_stop", 123)
+    stim.knobs(idle_pct=5, bp_pct=5)
+    loader = Loader()
+    rng = stim.rng
+
+    # two tlv profiles and at most half of each stage per graph, so that the idle epoch takes a whole load
+    source = cpl.case("tlv").source
+    nodes = {node["name"]: node for node in source["parse-nodes"]}
+    variants = {}
+    for keep, ipv6_next, ext_next in (("tcp", ["hbh", "dst", "tcp", "udp"], ["dst", "tcp", "udp"]),
+                                      ("geneve", ["hbh", "tcp", "udp"], ["tcp", "udp"])):
+        variant = copy.deepcopy(source)
+        keys = {"hbh": "0x0", "dst": "0x3c", "tcp": "0x6", "udp": "0x11"}
+        variant["proto-tables"] = [table for table in variant["proto-tables"] if table["name"] != "ext_table"]
+        variant["proto-tables"].append({"name": "ipv6_table", "ents": [{"key": keys[n], "node": n} for n in ipv6_next]})
+        variant["proto-tables"].append({"name": "ext_table", "ents": [{"key": keys[n], "node": n} for n in ext_next]})
+        for node in variant["parse-nodes"]:
+            if node["name"] == "ipv6":
+                node["next-proto"]["table"] = "ipv6_table"
+            elif node["name"] == "dst":
+                node["tlvs"] = copy.deepcopy(nodes["hbh"]["tlvs"])
+            elif node["name"] == "udp" and keep == "tcp":
+                del node["next-proto"]
+            if node["name"] in ("tcp", "geneve") and node["name"] != keep:
+                del node["tlvs"]
+        variants[keep] = cpl.load_graph(variant, f"tlv_ipv6_{keep}")
+    graph = variants["tcp"]
+    par_write(stim, counters.REG_IRQ_ENABLE, 1)
+    setup(stim, loader, graph)
+
+    cases = [
+        ("match entry of a later stage", variants["tcp"], ("match", 3, "dst", 2)),
+        ("match entry of the failing region's own lookup", variants["tcp"], ("match", 2, "hbh", 2)),
+        ("tcp option profile, after one or two regions", variants["tcp"], ("profile", variants["tcp"].nodes["tcp"].tlvs)),
+        ("match entry after a geneve region", variants["geneve"], ("match", 5, "ether", 0)),
+        ("match entry of the geneve region's own lookup", variants["geneve"], ("match", 4, "geneve", 1)),
+    ]
+    for title, graph, role in cases:
+        stim.comment(f"bad parity in the {title}")
+        stim.ops(loader.load(graph))
+        key = loader.locate(role)
+        stim.ops(loader.write_bad(*key))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        epoch = loader.active
+        faults = counters.parity_faults(loader, epoch)
+        par_reset(stim)
+        par_check(stim)
+
+        # a tlv exception with a report first, then more of those, reports alone, exceptions alone and neither
+        wanted = {(True, True): 1}
+        for attempt in range(800):
+            if not any(wanted.values()):
+                if len(wanted) > 1:
+                    break
+                wanted = {(True, True): 3, (False, True): 2, (True, False): 2, (False, False): 1}
+            for pkt in tlv_stop_packets(rng, lambda: rng.randrange(3) != 0):
+                data = bytes(pkt)
+                port = rng.randrange(16)
+                result = rpe_model.run_packet(graph, data, port, epoch=epoch, faults=faults)
+                tlv_stop = result.exception in (rpe_model.TLV_LENGTH, rpe_model.TLV_LIMIT)
+                kind = (tlv_stop, result.par is not None)
+                if not wanted.get(kind):
+                    continue
+                wanted[kind] -= 1
+                stim.packet(pad_to(rng, data, rng.choice([len(data), 300])), [(graph, epoch)], port=port,
+                            seg=rng.choice(["a", 0, 1]), faults=faults)
+                if kind == (True, True):
+                    par_check(stim)
+        assert not wanted[(True, True)], f"{title}: no tlv exception meets the bad entry"
+        par_check(stim)
+
+    stim.comment("clean tables")
+    graph = variants["tcp"]
+    for _ in range(2):
+        epoch = setup(stim, loader, graph)
+    faults = counters.parity_faults(loader, epoch)
+    assert not (faults.root or faults.matches or faults.profiles)
+    for pkt in tlv_stop_packets(rng, lambda: rng.randrange(2) != 0):
+        stim.packet(bytes(pkt), [(graph, epoch)], port=rng.randrange(16), faults=faults)
+    par_check(stim)
+    return stim.save(folder)
+
+
+# a second parity report placed against the PAR_STATUS clear, one run per offset
+
+def par_pick(rng, graph, epoch, faults):
+    """A packet of at most 128 bytes whose walk meets a bad entry."""
+    for _ in range(200):
+        for pkt in par_candidates(rng):
+            data = pad_to(rng, pkt, 64)
+            port = rng.randrange(16)
+            result = rpe_model.run_packet(graph, data, port, epoch=epoch, faults=faults)
+            if result.par is not None and len(data) <= 128:
+                return data, port, result
+    raise AssertionError(f"{graph.name}: no packet meets the bad entry")
+
+
+def timed_write(stim, address, data, reports, offset):
+    """T line: the write takes effect offset cycles before the report cycle of the next admitted
+    packets, whose reports (in lane order) are applied here with the write. The irq trace covers the
+    cycles from three before the write to four after it."""
+    def apply(capture, upto):
+        events = [(0, "write")] + [(offset, "report")]
+        for when, what in sorted(events, key=lambda item: (item[0], item[1] == "report")):
+            if when >= upto:
+                continue
+            if what == "write":
+                if address == counters.REG_PAR_STATUS:
+                    capture.write_status(data)
+                else:
+                    capture.write_count()
+            else:
+                for where in reports:
+                    capture.report(where)
+        return capture
+
+    trace = "".join(str(apply(copy.deepcopy(stim.capture), cycle).irq) for cycle in range(-3, 5))
+    apply(stim.capture, 5)
+    stim.lines.append(f"T {address:03x} {data:x} 0 {offset} {trace}")
+
+
+def test_par_clear(folder):
+    stim = Stim("par_clear", 124)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("gre_ipv6_tcp")
+    rng = stim.rng
+
+    stim.comment("version and id")
+    stim.read(REG_VERSION, VERSION_VALUE)
+    stim.read(REG_ID, ID_VALUE)
+    stim.write(REG_VERSION, 0, 2)
+    stim.read(REG_VERSION, VERSION_VALUE)
+
+    stim.comment("one epoch with a bad stage 1 match entry, the other with a bad gre flag profile")
+    bad = {}
+    for role in (("profile", graph.nodes["gre"].flags), ("match", 1, "ipv4", 2)):
+        stim.ops(loader.load(graph))
+        key = loader.locate(role)
+        stim.ops(loader.write_bad(*key))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        bad[loader.active] = counters.parity_faults(loader, loader.active)
+    first_epoch = loader.active
+    par_write(stim, counters.REG_IRQ_ENABLE, 1)
+    par_reset(stim)
+    par_check(stim)
+
+    for offset in range(-2, 3):
+        stim.comment(f"second report {offset:+d} cycles from the write back of the status read")
+        data, port, _ = par_pick(rng, graph, loader.active, bad[loader.active])
+        stim.packet(data, [(graph, loader.active)], port=port, faults=bad[loader.active])
+        par_check(stim)
+        seen = stim.capture.status
+        assert seen & counters.PAR_ERROR and not seen & counters.PAR_OVERFLOW
+        stim.ops(loader.commit())
+        stim.wait(8)
+        data, port, result = par_pick(rng, graph, loader.active, bad[loader.active])
+        stim.packet(data, [(graph, loader.active)], port=port, faults=bad[loader.active], report=False)
+        timed_write(stim, counters.REG_PAR_STATUS, seen, [result.par], offset)
+        par_check(stim)
+        par_reset(stim)
+        par_check(stim)
+        if loader.active != first_epoch:
+            stim.ops(loader.commit())
+            stim.wait(8)
+
+    stim.comment("PAR_COUNT written without a report, and around one or two reports")
+    data, port, _ = par_pick(rng, graph, loader.active, bad[loader.active])
+    stim.packet(data, [(graph, loader.active)], port=port, faults=bad[loader.active])
+    par_check(stim)
+    par_write(stim, counters.REG_PAR_COUNT, 0)
+    par_check(stim)
+    for offset in (-1, 0, 1):
+        data, port, result = par_pick(rng, graph, loader.active, bad[loader.active])
+        stim.packet(data, [(graph, loader.active)], port=port, faults=bad[loader.active], report=False)
+        timed_write(stim, counters.REG_PAR_COUNT, 0, [result.par], offset)
+        par_check(stim)
+    stim.knobs(idle_pct=0)
+    reports = []
+    for seg in (0, "a"):
+        data, port, result = par_pick(rng, graph, loader.active, bad[loader.active])
+        stim.packet(data, [(graph, loader.active)], port=port, seg=seg, faults=bad[loader.active], report=False)
+        reports.append(result.par)
+    timed_write(stim, counters.REG_PAR_COUNT, 0, reports, 0)
     par_check(stim)
     return stim.save(folder)
 
@@ -1569,6 +2026,9 @@ TESTS = {
     "parity_capture": test_parity_capture,
     "tlv_options": test_tlv_options,
     "tlv_errors": test_tlv_errors,
+    "tlv_bounds": test_tlv_bounds,
+    "parity_tlv_stop": test_parity_tlv_stop,
+    "par_clear": test_par_clear,
 }
 
 

@@ -182,6 +182,20 @@ module tb_top;
     end
   end
 
+  // admissions and irq, for a write placed against a report cycle
+  longint admit_total = 0;
+  longint admit_last_cycle = -1;
+  bit irq_trace[longint];
+  bit irq_trace_enable = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.admit != 0) begin
+      admit_total <= admit_total + 1;
+      admit_last_cycle <= cycle;
+    end
+    if (irq_trace_enable) irq_trace[cycle] = irq;
+  end
+
   // watchdog
   always @(posedge clk) begin
     if (cycle - last_progress > WATCHDOG_CYCLES)
@@ -398,6 +412,58 @@ module tb_top;
     note_progress();
   endtask
 
+  // The next admission's report cycle r is LATENCY - 2 unstalled cycles after its window close,
+  // and the write is placed at r - offset. Every cycle must advance, so no backpressure is allowed.
+  task automatic timed_write(logic [11:0] address, logic [31:0] data, int expect_resp, int offset,
+                             string trace, string where);
+    longint seen = admit_total;
+    longint target;
+    longint effect_cycle;
+    logic [1:0] resp;
+    int waited = 0;
+
+    while (admit_total == seen) begin
+      @(negedge clk);
+      note_progress();
+      if (++waited > 20000) begin
+        fail($sformatf("no admission for the timed write (%s)", where));
+        return;
+      end
+    end
+    target = admit_last_cycle + LATENCY - 2 - offset;
+    irq_trace.delete();
+    irq_trace_enable = 1;
+    while (cycle < target - 1) begin
+      @(negedge clk);
+      note_progress();
+    end
+    if (cycle != target - 1) fail($sformatf("timed write for cycle %0d starts late (%s)", target, where));
+
+    u_axil.fast = 1;
+    u_axil.write_request(address, data, effect_cycle);
+    u_axil.write_response(address, data, effect_cycle, resp);
+    u_axil.fast = 0;
+    if (effect_cycle != target)
+      fail($sformatf("timed write took effect in cycle %0d, wanted %0d (%s)", effect_cycle, target,
+                     where));
+    if (resp != 2'(expect_resp))
+      fail($sformatf("timed write %03h <= %08h responded %0d (%s)", address, data, resp, where));
+
+    while (cycle < target + 6) begin
+      @(negedge clk);
+      note_progress();
+    end
+    irq_trace_enable = 0;
+    for (int k = 0; k < trace.len(); k++) begin
+      longint when = target - 3 + k;
+      if (!irq_trace.exists(when) || irq_trace[when] != (trace[k] == "1")) begin
+        fail($sformatf("irq in cycle %0d, %0d from the write, is %b, expected %s (%s)", when, k - 3,
+                       irq_trace.exists(when) ? irq_trace[when] : 1'bx, trace.substr(k, k), where));
+        break;
+      end
+    end
+  endtask
+
   // commands
   task automatic run_line(int index, output bit ok);
     string fields[$];
@@ -542,6 +608,29 @@ module tb_top;
         if (expects.exists(packet.id)) packet.variant = expects[packet.id];
         packets.push_back(packet);
         rx_queue.push_back(packet);
+      end
+
+      "T": begin
+        int offset;
+        string text;
+        if (fields.size() != 6 || !is_hex(fields[1]) || !is_hex(fields[2]) || !is_hex(fields[3])) begin
+          ok = 0;
+          return;
+        end
+        text = fields[4];
+        if (text.len() > 1 && text[0] == "-") text = text.substr(1, text.len() - 1);
+        if (!is_decimal(text)) begin
+          ok = 0;
+          return;
+        end
+        offset = (fields[4][0] == "-") ? -text.atoi() : text.atoi();
+        for (int k = 0; k < fields[5].len(); k++)
+          if (fields[5][k] != "0" && fields[5][k] != "1") begin
+            ok = 0;
+            return;
+          end
+        timed_write(12'(fields[1].atohex()), 32'(fields[2].atohex()), fields[3].atohex(), offset,
+                    fields[5], where);
       end
 
       "E", "N": ;
