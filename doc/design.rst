@@ -115,7 +115,8 @@ through the payload delay line and the output register. It is one write and one 
 it.
 
 TLV engine
-===
+==========
+
 ``rpe_tlv`` parses one TLV region in ``LAT_TLV_ENGINE`` (6) unstalled
 cycles, with one register stage per cycle, and can take a new region in
 every unstalled cycle. Its size is set by ``REGION_BYTES`` (64, and 16 for the
@@ -160,10 +161,11 @@ appear together 6 unstalled cycles later.
    * - 1
      - fetch of ``REGION_BYTES`` bytes at ``region.offset`` through
        ``rpe_hdr_view`` (bytes past the window read as zero), region end,
-       header size, minimum length and limit
+       header size, minimum length, limit, and the source end
+       ``src_off`` + ``len_m1`` + 1 of every type entry
    * - 2
      - position table: one ``rpe_tlv_position`` per byte position gives
-       the next start, the length error and the record the TLV would make
+       the next start, whether the TLV fails, and the record it would make
    * - 3
      - doubling steps over 1 and 2 TLVs
    * - 4
@@ -188,6 +190,13 @@ The record carries the lowest-indexed enabled type entry that equals
 ``byte[p + type_off] & type_mask``, with its source at window offset
 ``region.offset`` + p + ``src_off``.
 
+The source bound is checked in the same cycle. Each position finds its
+lowest matching type entry a second time as a one-hot vector, selects that
+entry's source end with an AND-OR tree and compares it with L. The priority
+chain that picks the record's fields is thus kept off the compare. A TLV
+whose source passes its end fails, but its pointer is still p + L, so the
+compare does not lie on the path into the pointer table.
+
 Pointer doubling
 ----------------
 
@@ -211,12 +220,16 @@ it, computed as a log-depth prefix count. A start is reported when its
 rank is at most the limit (``count_limit``, where 0 and values above 16
 mean 16). A reached position whose rank equals the limit gives
 ``TLV_LIMIT``. Otherwise a reached position with a length error gives
-``TLV_LENGTH``. A failing TLV points to the terminal, so it is always the
-last reached position and at most one exception can occur. When both
-apply to the same TLV, the limit wins, as in a serial walk that counts a
-TLV before it reads its length. Record r is the record of the reached
-position of rank r, when that TLV matches a type entry and r is below the
-limit.
+``TLV_LENGTH``. A TLV with a length error points to the terminal, but one
+that fails its source bound does not, so positions past it can be
+reached. Beside the rank, a log-depth prefix OR of the failing reached
+positions therefore drops every position past the first failing TLV,
+which leaves it as the last start, and at most one exception can occur.
+When both apply to the same TLV, the limit wins, as in a serial walk that
+counts a TLV before it reads its length. Record r is the record of the
+start of rank r, when that TLV passes and matches a type entry and r is
+below the limit.
+
 Configurations
 ==============
 
@@ -284,7 +297,7 @@ the same width, and slots of stages that are not built read as zero. The
 skid FIFO keeps 64 beats in the small configuration, because the top-level
 tests stream at line rate into a receiver that stalls. ``SKID_DEPTH`` and
 ``HOLD_WAIT`` remain top-level parameters in both configurations.
-=======
+
 Lane tail
 =========
 
@@ -347,7 +360,7 @@ The tail uses an engine's result only through a register or the
 extractor's first stage, so ``rpe_tlv`` must drive ``result`` from its own
 output register. In cycle t0 the region selection (a 12-input priority pick
 and a region mux) lies ahead of the engine's window fetch.
-=======
+
 Synthesis and timing
 ====================
 

@@ -497,15 +497,18 @@ starts with p = 0 and n = 0 and runs while p < len.
    ``len_add``, as an exact integer. When it is below min, or p plus the
    length passes len, the region fails with ``TLV_LENGTH``.
 6. The type is byte[p + ``type_off``] & ``type_mask``. The lowest-indexed
-   enabled type entry whose ``tlv_type`` equals it makes a record, and the
-   walk goes on at p plus the length.
+   enabled type entry whose ``tlv_type`` equals it makes a record. When
+   that entry's ``src_off`` + ``len_m1`` + 1 is greater than the length,
+   the region fails with ``TLV_LENGTH``. Otherwise the walk goes on at p
+   plus the length.
 
 Pads and the end-of-list byte count toward the limit and make no record,
-and neither does a TLV that fails. A record writes ``len_m1`` + 1 bytes
-from window offset region offset + p + ``src_off`` at ``md_off`` of the
-base area, or of the frame at the region's depth when the type entry's
-``frame`` is set. Window bytes at or past offset 256 read as zero, and
-bytes past the end of the 32-byte area are not written.
+and neither does a TLV that fails or whose type matches no enabled entry.
+A record writes ``len_m1`` + 1 bytes from window offset region offset + p +
+``src_off`` at ``md_off`` of the base area, or of the frame at the region's
+depth when the type entry's ``frame`` is set. Step 6 keeps these bytes
+inside the TLV, so a record never reads past its region or the window.
+Bytes past the end of the 32-byte area are not written.
 
 A failing region ends the walk at the node that registered it, the node at
 stage k. The status word then holds the failing code, that node's id and

@@ -20,6 +20,7 @@ module rpe_tlv
 
   localparam int PTR_W = $clog2(REGION_BYTES + 1);
   localparam int LIMIT_W = $clog2(TLV_RECORDS + 1);
+  localparam int SOURCE_END_W = 9;
   localparam logic [PTR_W-1:0] TERMINAL = PTR_W'(REGION_BYTES);
 
   // position REGION_BYTES is the terminal and points to itself
@@ -48,21 +49,23 @@ module rpe_tlv
   endfunction
 
   // cycle 1, fetch
-  logic      [REGION_BYTES-1:0][7:0] bytes_c1;
-  logic      [       PTR_W-1:0]      region_end_c1;
-  logic      [             2:0]      header_bytes_c1;
-  logic      [             2:0]      min_length_c1;
-  logic      [     LIMIT_W-1:0]      limit_c1;
+  logic      [REGION_BYTES-1:0][             7:0] bytes_c1;
+  logic      [       PTR_W-1:0]                   region_end_c1;
+  logic      [             2:0]                   header_bytes_c1;
+  logic      [             2:0]                   min_length_c1;
+  logic      [     LIMIT_W-1:0]                   limit_c1;
+  logic      [   TLV_TYPES-1:0][SOURCE_END_W-1:0] source_end_c1;
 
-  logic                              valid_1;
-  logic      [REGION_BYTES-1:0][7:0] bytes_1;
-  logic      [       PTR_W-1:0]      region_end_1;
-  tlv_prof_t                         prof_1;
-  logic      [             2:0]      header_bytes_1;
-  logic      [             2:0]      min_length_1;
-  logic      [     LIMIT_W-1:0]      limit_1;
-  logic      [             7:0]      offset_1;
-  logic      [     DEPTH_W-1:0]      depth_1;
+  logic                                           valid_1;
+  logic      [REGION_BYTES-1:0][             7:0] bytes_1;
+  logic      [       PTR_W-1:0]                   region_end_1;
+  tlv_prof_t                                      prof_1;
+  logic      [             2:0]                   header_bytes_1;
+  logic      [             2:0]                   min_length_1;
+  logic      [     LIMIT_W-1:0]                   limit_1;
+  logic      [   TLV_TYPES-1:0][SOURCE_END_W-1:0] source_end_1;
+  logic      [             7:0]                   offset_1;
+  logic      [     DEPTH_W-1:0]                   depth_1;
 
   rpe_hdr_view #(
       .SPAN(REGION_BYTES)
@@ -77,6 +80,14 @@ module rpe_tlv
   assign min_length_c1 = (prof.min_tlv == 3'd0) ? 3'd1 : prof.min_tlv;
   assign limit_c1 = ((prof.count_limit == 5'd0) || (int'(prof.count_limit) > TLV_RECORDS)) ?
       LIMIT_W'(TLV_RECORDS) : LIMIT_W'(prof.count_limit);
+
+  // end of each type entry's source bytes, from the start of its TLV
+  always_comb begin
+    for (int t = 0; t < TLV_TYPES; t++) begin
+      source_end_c1[t] = SOURCE_END_W'(prof.types[t].src_off) +
+          SOURCE_END_W'(prof.types[t].len_m1) + SOURCE_END_W'(1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,6 +105,7 @@ module rpe_tlv
       header_bytes_1 <= header_bytes_c1;
       min_length_1   <= min_length_c1;
       limit_1        <= limit_c1;
+      source_end_1   <= source_end_c1;
       offset_1       <= region.offset;
       depth_1        <= region.depth;
     end
@@ -124,17 +136,19 @@ module rpe_tlv
     rpe_tlv_position #(
         .REGION_BYTES(REGION_BYTES),
         .POSITION    (p),
-        .PTR_W       (PTR_W)
+        .PTR_W       (PTR_W),
+        .SOURCE_END_W(SOURCE_END_W)
     ) u_position (
         .head         (head),
         .region_end   (region_end_1),
         .prof         (prof_1),
         .header_bytes (header_bytes_1),
         .min_length   (min_length_1),
+        .source_end   (source_end_1),
         .region_offset(offset_1),
         .depth        (depth_1),
         .next         (jump_c2[p]),
-        .error        (error_c2[p]),
+        .failed       (error_c2[p]),
         .record       (records_c2[p])
     );
   end

@@ -7,6 +7,7 @@ module rpe_tlv_checker
     input logic                           rst_n,
     input logic                           advance,
     input logic                           region_valid,
+    input logic        [             7:0] region_offset,
     input logic        [             8:0] region_length,
     input logic        [     DEPTH_W-1:0] region_depth,
     input logic        [             4:0] count_limit,
@@ -18,6 +19,7 @@ module rpe_tlv_checker
 
   // region shadow, one entry per unstalled cycle
   logic [LAT_TLV_ENGINE-1:0]              shadow_valid;
+  logic [LAT_TLV_ENGINE-1:0][        7:0] shadow_offset;
   logic [LAT_TLV_ENGINE-1:0][        8:0] shadow_length;
   logic [LAT_TLV_ENGINE-1:0][DEPTH_W-1:0] shadow_depth;
   logic [LAT_TLV_ENGINE-1:0][        4:0] shadow_limit;
@@ -32,6 +34,7 @@ module rpe_tlv_checker
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      shadow_offset <= {shadow_offset[LAT_TLV_ENGINE-2:0], region_offset};
       shadow_length <= {shadow_length[LAT_TLV_ENGINE-2:0], region_length};
       shadow_depth  <= {shadow_depth[LAT_TLV_ENGINE-2:0], region_depth};
       shadow_limit  <= {shadow_limit[LAT_TLV_ENGINE-2:0], count_limit};
@@ -43,6 +46,8 @@ module rpe_tlv_checker
   int                      count;
   int                      failing;
   logic [REGION_BYTES-1:0] outside;
+  int                      tlv_first[TLV_RECORDS];
+  int                      tlv_last [TLV_RECORDS];
 
   always_comb begin
     limit = int'(shadow_limit[LAT_TLV_ENGINE-1]);
@@ -53,6 +58,28 @@ module rpe_tlv_checker
     failing = (result.exc != EXC_NONE) ? 1 : 0;
     for (int p = 0; p < REGION_BYTES; p++) begin
       outside[p] = (p >= int'(shadow_length[LAT_TLV_ENGINE-1]));
+    end
+  end
+
+  // window bytes of the TLV of each rank, which ends where the next one starts
+  always_comb begin
+    int rank;
+    rank = 0;
+    for (int r = 0; r < TLV_RECORDS; r++) begin
+      tlv_first[r] = 0;
+      tlv_last[r]  = int'(shadow_offset[LAT_TLV_ENGINE-1]) +
+          int'(shadow_length[LAT_TLV_ENGINE-1]) - 1;
+    end
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      if (starts[p]) begin
+        if (rank < TLV_RECORDS) begin
+          tlv_first[rank] = int'(shadow_offset[LAT_TLV_ENGINE-1]) + p;
+        end
+        if ((rank > 0) && (rank <= TLV_RECORDS)) begin
+          tlv_last[rank-1] = int'(shadow_offset[LAT_TLV_ENGINE-1]) + p - 1;
+        end
+        rank = rank + 1;
+      end
     end
   end
 
@@ -103,6 +130,14 @@ module rpe_tlv_checker
         (result.records[r].depth == shadow_depth[LAT_TLV_ENGINE-1]) &&
         !result.records[r].immediate);
 
+    // a record reads only window bytes of its own TLV
+    a_record_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result.records[r].valid |->
+        (int'(result.records[r].source) >= tlv_first[r]) &&
+        (int'(result.records[r].source) + int'(result.records[r].len_m1) <= tlv_last[r]) &&
+        (tlv_last[r] < WINDOW_BYTES));
+
     a_record_empty :
     assert property (@(posedge clk) disable iff (!rst_n)
         !result.records[r].valid |-> (result.records[r] == '0));
@@ -117,6 +152,7 @@ bind rpe_tlv rpe_tlv_checker #(
     .rst_n        (rst_n),
     .advance      (advance),
     .region_valid (region.valid),
+    .region_offset(region.offset),
     .region_length(region.length),
     .region_depth (region.depth),
     .count_limit  (prof.count_limit),

@@ -18,27 +18,38 @@ module rpe_tlv_collect
   localparam int RECORD_W = $bits(record_t);
   localparam int COMPARE_W = (RANK_W > LIMIT_W) ? RANK_W : LIMIT_W;
 
-  // exclusive prefix count of the reached set, log-depth
+  // Exclusive prefix count of the reached set, and exclusive prefix OR of the failing
+  // positions, both log-depth. A TLV that fails its source bound keeps its pointer, so
+  // positions past it can be reached and are cut here.
   logic [LEVELS:0][REGION_BYTES-1:0][RANK_W-1:0] partial;
+  logic [LEVELS:0][REGION_BYTES-1:0] cut;
   logic [REGION_BYTES-1:0][RANK_W-1:0] rank;
+  logic [REGION_BYTES-1:0] past_failure;
+  logic [REGION_BYTES-1:0] live;
 
   assign partial[0][0] = '0;
+  assign cut[0][0] = 1'b0;
 
   for (genvar p = 1; p < REGION_BYTES; p++) begin : g_first
     assign partial[0][p] = RANK_W'(reached[p-1]);
+    assign cut[0][p] = reached[p-1] && error[p-1];
   end
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     for (genvar p = 0; p < REGION_BYTES; p++) begin : g_position
       if (p < (1 << level)) begin : g_copy
         assign partial[level+1][p] = partial[level][p];
+        assign cut[level+1][p] = cut[level][p];
       end else begin : g_add
         assign partial[level+1][p] = partial[level][p] + partial[level][p-(1<<level)];
+        assign cut[level+1][p] = cut[level][p] || cut[level][p-(1<<level)];
       end
     end
   end
 
   assign rank = partial[LEVELS];
+  assign past_failure = cut[LEVELS];
+  assign live = reached & ~past_failure;
 
   // starts up to the one that meets the limit
   logic [REGION_BYTES-1:0] over_limit;
@@ -46,9 +57,9 @@ module rpe_tlv_collect
 
   always_comb begin
     for (int p = 0; p < REGION_BYTES; p++) begin
-      starts[p]     = reached[p] && (COMPARE_W'(rank[p]) <= COMPARE_W'(limit));
-      over_limit[p] = reached[p] && (COMPARE_W'(rank[p]) == COMPARE_W'(limit));
-      bad_length[p] = reached[p] && error[p] && (COMPARE_W'(rank[p]) < COMPARE_W'(limit));
+      starts[p]     = live[p] && (COMPARE_W'(rank[p]) <= COMPARE_W'(limit));
+      over_limit[p] = live[p] && (COMPARE_W'(rank[p]) == COMPARE_W'(limit));
+      bad_length[p] = live[p] && error[p] && (COMPARE_W'(rank[p]) < COMPARE_W'(limit));
     end
   end
 
@@ -70,7 +81,7 @@ module rpe_tlv_collect
   always_comb begin
     for (int r = 0; r < TLV_RECORDS; r++) begin
       for (int p = 0; p < REGION_BYTES; p++) begin
-        select[r][p] = reached[p] && records[p].valid && (COMPARE_W'(rank[p]) == COMPARE_W'(r)) &&
+        select[r][p] = live[p] && records[p].valid && (COMPARE_W'(rank[p]) == COMPARE_W'(r)) &&
             (COMPARE_W'(r) < COMPARE_W'(limit));
       end
     end

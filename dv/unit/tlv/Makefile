@@ -10,10 +10,10 @@ run: build
 build:
 	mkdir -p $(BUILD)/obj
 	cd $(ROOT) && verilator --binary --assert --timing -j 2 -Wno-fatal --x-assign unique --x-initial unique \
-	  --top-module tb_tlv -Mdir $(BUILD)/obj -f $(RTL_F) dv/unit/tlv/tb_tlv.sv
+	  --top-module tb_tlv -Mdir $(BUILD)/obj -f $(RTL_F) rtl/rpe_tlv_checker.sv dv/unit/tlv/tb_tlv.sv
 
 lint:
-	cd $(ROOT) && verilator --lint-only -Wall --timing --top-module tb_tlv -f $(RTL_F) dv/unit/tlv/tb_tlv.sv
+	cd $(ROOT) && verilator --lint-only -Wall --timing --top-module tb_tlv -f $(RTL_F) rtl/rpe_tlv_checker.sv dv/unit/tlv/tb_tlv.sv
 
 clean:
 	rm -rf $(BUILD)

@@ -6,6 +6,7 @@ module tb_tlv;
   localparam int MAX_TX = 16384;
   localparam int LAT = LAT_TLV_ENGINE;
   localparam int BYTES = TLV_REGION_BYTES;
+  localparam logic [7:0] SOURCE_KIND = 8'h3e;
 
   typedef enum int {
     FORMAT_IPV6,
@@ -28,6 +29,8 @@ module tb_tlv;
   } tx_t;
 
   typedef struct packed {
+    logic                      source_fail;
+    logic                      source_edge;
     exc_e                      exc;
     logic [BYTES-1:0]          starts;
     record_t [TLV_RECORDS-1:0] records;
@@ -57,6 +60,8 @@ module tb_tlv;
   int               exc_seen   [3];
   int               start_hist [TLV_RECORDS + 2];
   int               records_seen;
+  int               source_fails;
+  int               source_edges;
   int               assert_fails;
 
   walk_t            want;
@@ -136,6 +141,12 @@ module tb_tlv;
       tlv_type = region_byte(win, reg_in, p + int'(pro.type_off)) & pro.type_mask;
       for (int t = 0; t < TLV_TYPES; t++) begin
         if (pro.types[t].enable && pro.types[t].tlv_type == tlv_type) begin
+          if (int'(pro.types[t].src_off) + int'(pro.types[t].len_m1) + 1 > tlv_len) begin
+            out.exc = EXC_TLV_LENGTH;
+            out.source_fail = 1'b1;
+            break;
+          end
+          out.source_edge |= int'(pro.types[t].src_off) + int'(pro.types[t].len_m1) + 1 == tlv_len;
           out.records[n-1].valid = 1'b1;
           out.records[n-1].frame = pro.types[t].frame;
           out.records[n-1].depth = reg_in.depth;
@@ -146,6 +157,7 @@ module tb_tlv;
           break;
         end
       end
+      if (out.exc != EXC_NONE) break;
       p += tlv_len;
     end
     return out;
@@ -160,8 +172,21 @@ module tb_tlv;
           common[$urandom % common.size()] : 8'($urandom);
       pro.types[t].frame = 1'($urandom);
       pro.types[t].md_off = MD_OFF_W'($urandom);
-      pro.types[t].len_m1 = MD_LEN_W'($urandom);
-      pro.types[t].src_off = ($urandom % 2) != 0 ? 8'($urandom % 16) : 8'($urandom);
+      // sources mostly inside short TLVs, some past any TLV
+      case ($urandom % 8)
+        0: begin
+          pro.types[t].len_m1  = MD_LEN_W'($urandom);
+          pro.types[t].src_off = 8'($urandom);
+        end
+        1: begin
+          pro.types[t].len_m1  = MD_LEN_W'($urandom);
+          pro.types[t].src_off = 8'($urandom % 16);
+        end
+        default: begin
+          pro.types[t].len_m1  = MD_LEN_W'($urandom % 4);
+          pro.types[t].src_off = 8'($urandom % 4);
+        end
+      endcase
     end
     return pro;
   endfunction
@@ -354,11 +379,13 @@ module tb_tlv;
     endcase
   endfunction
 
-  function automatic tx_t make_tx(input format_e format, input logic [7:0] data[$], input logic check);
+  function automatic tx_t make_tx(input format_e format, input logic [7:0] data[$], input logic check,
+                                  input int at = -1);
     tx_t tx;
     int  offset;
     for (int i = 0; i < WINDOW_BYTES; i++) tx.window[8*i+:8] = 8'($urandom);
     offset = WINDOW_BYTES - data.size() > 0 ? $urandom % (WINDOW_BYTES - data.size() + 1) : 0;
+    if (at >= 0) offset = at;
     for (int i = 0; i < data.size(); i++) tx.window[8*(offset+i)+:8] = data[i];
     tx.region = '0;
     tx.region.valid = 1'b1;
@@ -387,6 +414,41 @@ module tb_tlv;
     return junk;
   endfunction
 
+  // type entries whose sources lie in the first two bytes of any TLV
+  function automatic tlv_prof_t short_sources(input tlv_prof_t pro);
+    for (int t = 0; t < TLV_TYPES; t++) begin
+      pro.types[t].src_off = 8'd0;
+      pro.types[t].len_m1  = MD_LEN_W'($urandom % 2);
+    end
+    return pro;
+  endfunction
+
+  // The lowest matching entry for SOURCE_KIND takes count source bytes from TLV byte first. A
+  // later entry of the same type, whose source always fits, must be ignored.
+  function automatic tlv_prof_t source_entry(input tlv_prof_t pro, input int first, input int count);
+    int index;
+    index = $urandom % (TLV_TYPES - 1);
+    for (int t = 0; t < index; t++) begin
+      if (pro.types[t].tlv_type == SOURCE_KIND) pro.types[t].enable = 1'b0;
+    end
+    pro.types[index].enable = 1'b1;
+    pro.types[index].tlv_type = SOURCE_KIND;
+    pro.types[index].len_m1 = MD_LEN_W'(count - 1);
+    pro.types[index].src_off = 8'(first);
+    pro.types[index+1].enable = 1'b1;
+    pro.types[index+1].tlv_type = SOURCE_KIND;
+    pro.types[index+1].len_m1 = '0;
+    pro.types[index+1].src_off = '0;
+    return pro;
+  endfunction
+
+  // a source of up to 16 bytes that ends at TLV byte source_end
+  function automatic tlv_prof_t source_ending(input tlv_prof_t pro, input int source_end);
+    int count;
+    count = 1 + $urandom % (source_end < 16 ? source_end : 16);
+    return source_entry(pro, source_end - count, count);
+  endfunction
+
   // stimulus list
 
   task automatic directed();
@@ -406,6 +468,7 @@ module tb_tlv;
           else data.push_back(8'h00);
           if (data.size() < BYTES) push_list(data, format, $urandom % (BYTES - data.size() + 1), 3);
           tx = make_tx(format, data, 1'b1);
+          tx.prof = short_sources(tx.prof);
           tx.prof.count_limit = 5'd16;
           stimulus.push_back(tx);
         end
@@ -419,6 +482,7 @@ module tb_tlv;
           data = {};
           push_error(data, format, error_e'(e), position, size);
           tx = make_tx(format, data, 1'b1);
+          tx.prof = short_sources(tx.prof);
           tx.prof.count_limit = 5'd16;
           stimulus.push_back(tx);
         end
@@ -436,6 +500,56 @@ module tb_tlv;
             else push_tlv(data, format, 2 + $urandom % 6, option_kind(format));
           end
           tx = make_tx(format, data, 1'b1);
+          tx.prof = short_sources(tx.prof);
+          tx.prof.count_limit = 5'(limit);
+          stimulus.push_back(tx);
+        end
+      end
+
+      // a TLV at every position whose source ends one byte before, at and one byte past its end
+      for (int position = 0; position < BYTES; position++) begin
+        int least;
+        least = format == FORMAT_GENEVE ? 4 : 2;
+        if (format == FORMAT_GENEVE && position % 4 != 0) continue;
+        if (BYTES - position < least) continue;
+        for (int past = -1; past <= 1; past++) begin
+          int size;
+          data = {};
+          push_filler(data, format, position);
+          size = option_size(format, BYTES - position);
+          push_tlv(data, format, size, SOURCE_KIND);
+          if (data.size() < BYTES) push_list(data, format, $urandom % (BYTES - data.size() + 1), 3);
+          tx = make_tx(format, data, 1'b1);
+          tx.prof = source_ending(short_sources(tx.prof), size + past);
+          tx.prof.count_limit = 5'd16;
+          stimulus.push_back(tx);
+        end
+      end
+
+      // an 8-byte TLV at window bytes 248 to 255, with its source at TLV bytes 0, 1 and 4
+      for (int shift = 0; shift < 3; shift++) begin
+        data = {};
+        push_filler(data, format, 4 * ($urandom % 8));
+        push_tlv(data, format, 8, SOURCE_KIND);
+        tx = make_tx(format, data, 1'b1, WINDOW_BYTES - data.size());
+        tx.prof = source_entry(short_sources(tx.prof), shift == 2 ? 4 : shift, 8);
+        tx.prof.count_limit = 5'd16;
+        stimulus.push_back(tx);
+      end
+
+      // a source failure at TLV j against a limit of j - 1 to j + 1
+      for (int j = 1; j < 12; j++) begin
+        for (int limit = j - 1; limit <= j + 1; limit++) begin
+          if (limit < 1) continue;
+          data = {};
+          for (int k = 0; k < j; k++) begin
+            if (format == FORMAT_GENEVE) push_tlv(data, format, 4, 8'h01);
+            else data.push_back(format == FORMAT_TCP ? 8'h01 : 8'h00);
+          end
+          push_tlv(data, format, 4, SOURCE_KIND);
+          for (int k = 0; k < 3; k++) push_tlv(data, format, 4, 8'h01);
+          tx = make_tx(format, data, 1'b1);
+          tx.prof = source_ending(short_sources(tx.prof), 5);
           tx.prof.count_limit = 5'(limit);
           stimulus.push_back(tx);
         end
@@ -451,7 +565,7 @@ module tb_tlv;
     for (int i = 0; i < RANDOM_REGIONS; i++) begin
       format = format_e'($urandom % 4);
       pick = $urandom % 20;
-      size = pick == 0 ? BYTES + 1 : 1 + $urandom % BYTES;
+      size = pick == 0 ? BYTES : 1 + $urandom % BYTES;
       if (format == FORMAT_GENEVE && pick != 0 && ($urandom % 4) != 0) size = 4 * (1 + $urandom % (BYTES / 4));
       data = {};
       if (format == FORMAT_RANDOM || ($urandom % 8) == 0) begin
@@ -541,6 +655,8 @@ module tb_tlv;
             exc_seen[outcome.exc == EXC_NONE ? 0 : outcome.exc == EXC_TLV_LENGTH ? 1 : 2]++;
             start_hist[$countones(outcome.starts) > TLV_RECORDS ? TLV_RECORDS + 1 : $countones(outcome.starts)]++;
             for (int r = 0; r < TLV_RECORDS; r++) records_seen += int'(outcome.records[r].valid);
+            source_fails += int'(outcome.source_fail);
+            source_edges += int'(outcome.source_edge);
           end
           window <= tx.window;
           region <= tx.region;
@@ -578,6 +694,8 @@ module tb_tlv;
     compared = 0;
     lost = 0;
     records_seen = 0;
+    source_fails = 0;
+    source_edges = 0;
     assert_fails = 0;
     exc_seen = '{default: 0};
     start_hist = '{default: 0};
@@ -607,6 +725,12 @@ module tb_tlv;
              compared, lost, cycles, stalls);
     $display("outcomes: %0d none, %0d TLV_LENGTH, %0d TLV_LIMIT, %0d records", exc_seen[0], exc_seen[1],
              exc_seen[2], records_seen);
+    $display("%0d source bound failures, %0d regions with a source ending at its TLV end", source_fails,
+             source_edges);
+    if (source_fails == 0 || source_edges == 0) begin
+      $display("TEST unit_tlv FAIL source bound cases not reached");
+      $fatal(1);
+    end
     for (int k = 1; k <= TLV_RECORDS + 1; k++) begin
       if (start_hist[k] == 0) begin
         $display("TEST unit_tlv FAIL no region with %0d starts", k);
