@@ -351,10 +351,12 @@ fails.
 
 ``rpe_tlv_merge`` takes the first engine that answered with an exception.
 It replaces the exception, stop node, stop cursor, header count and depth,
-clears the condition code and parity flag, and clears the region slots of
-parsed regions and of stages past the stop. The walk report clears
-``node_valid`` and ``node_trail`` past the stop in the same cycle and
-carries ``par`` unchanged, because the failing entry was read.
+clears the condition code, and clears the region slots of parsed regions
+and of stages past the stop. The walk report clears ``node_valid`` and
+``node_trail`` past the stop in the same cycle and carries ``par``
+unchanged, because the failing entry was read. The parity flag is left as
+the stages set it, so it equals ``par.valid`` whatever the stop point, and
+``rpe_lane_checker`` asserts this on every report.
 
 The tail uses an engine's result only through a register or the
 extractor's first stage, so ``rpe_tlv`` must drive ``result`` from its own

@@ -177,19 +177,27 @@ as not run.
        259 read as zero without the truncation code, although the packet
        has data there.
      - high
-     - None yet. A record that reads past its own TLV is a graph that breaks
-       the rule that a node reads only inside its header, but the block
-       neither refuses such a type entry nor marks the packet. Listed as a
-       known issue.
-     - not covered
+     - A TLV whose matched type entry has ``src_off`` + ``len_m1`` + 1
+       greater than the TLV's length fails the region with ``TLV_LENGTH``,
+       in region order with the other checks, so a record never reads
+       outside its own TLV. Each engine position compares the source end of
+       its lowest matching entry with the length, and the engine drops the
+       starts past the first failing TLV. ``rpe_tlv_checker`` asserts that
+       every record stays inside its TLV.
+     - ``unit_tlv`` (source end one byte before, at and one byte past the
+       TLV end at every position in the three length formats, the TLV at
+       window bytes 248 to 255, and a source failure against the limit),
+       ``tlv_bounds``
    * - 18
      - A TLV error at stage 1 discards a later node whose lookup met a
        parity error. ``PAR_STATUS`` latches the error and ``irq`` rises, but
        the packet's status has no parity flag.
      - medium
-     - None yet. The parity flag follows the exception that ended the walk.
-       Listed as a known issue.
-     - not covered
+     - The parity flag is set exactly when the walk made a parity report,
+       whatever the stop point, so after such a TLV stop the status carries
+       the TLV exception code and the parity flag. ``rpe_lane_checker``
+       asserts that the flag equals the report on every walk.
+     - ``unit_md_assemble``, ``parity_tlv_stop``
    * - 19
      - A statistics event held in a frozen pipeline would miss a read 400
        cycles later and escape a clear.

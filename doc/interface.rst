@@ -272,7 +272,7 @@ Status word
      - the packet extends past the window
    * - 26
      - parity
-     - a parity error ended the walk
+     - the walk made a parity report, see `Parity`_
    * - 27
      - TLV unparsed
      - at least one region slot below is valid
@@ -513,7 +513,7 @@ Bytes past the end of the 32-byte area are not written.
 A failing region ends the walk at the node that registered it, the node at
 stage k. The status word then holds the failing code, that node's id and
 cursor as stop node and stop cursor, header count k + 1, the region's depth
-as the depth, and a clear condition code and parity flag. The records of
+as the depth, and a clear condition code. The records of
 the nodes at stages 0 to k stay, and so do the records of the TLVs before
 the failing one and, when the second region fails, all records of the
 first. Every record of a later stage, every TLV record of a later region
@@ -969,7 +969,7 @@ Parity
 agreement of ``member`` with ``member_check``, on every entry it uses:
 every root entry and every match entry of its stage that is a member of the
 packet's epoch in either copy, the matched action, and every profile it
-names. An error ends the walk with ``PARITY`` and the parity status flag.
+names. An error ends the walk with ``PARITY``.
 
 A walk meets at most one such error, because the error ends it. The walk
 reports it to ``PAR_STATUS`` as a table, stage and index:
@@ -1007,7 +1007,9 @@ Here k is the stage of the node that met the error. The flag-field profile
 is checked before the TLV profile, so a node whose two profiles both fail
 reports the flag-field profile. A report is made even when a TLV exception
 at an earlier node later takes the walk's outcome, because the entry was
-read.
+read. The status word of a packet carries the parity flag exactly when its
+walk made a report, so after such a TLV exception it holds the TLV
+exception code and the parity flag.
 
 A packet's report cycle is the unstalled cycle that lies two unstalled
 cycles before its start beat is first presented with ``m_axis_tvalid``

@@ -88,9 +88,9 @@ module rpe_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       out.valid && (out.status.exc == EXC_NONE) |-> out.status.hdr_count != '0);
 
-  a_parity_flag :
+  a_parity_exception :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out.valid |-> out.status.parity_err == (out.status.exc == EXC_PARITY));
+      out.valid && (out.status.exc == EXC_PARITY) |-> out.status.parity_err);
 
   a_no_root_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,6 +125,17 @@ module rpe_lane_checker
   a_report_beside_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       (report.valid == out.valid) && (report.status == out.status));
+
+  // the parity flag shows exactly the walks that report to PAR_STATUS
+  a_parity_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report.valid |-> report.status.parity_err == report.par.valid);
+
+  a_parity_flag_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report.valid && report.par.valid |->
+      (report.status.exc == EXC_PARITY) || (report.status.exc == EXC_TLV_LENGTH) ||
+      (report.status.exc == EXC_TLV_LIMIT));
 
   a_report_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -68,7 +68,6 @@ module rpe_tlv_merge
       status.hdr_count   = HDR_COUNT_W'(stop_stage) + HDR_COUNT_W'(1);
       status.depth       = stop_depth;
       status.cond_code   = '0;
-      status.parity_err  = 1'b0;
     end
 
     // a parsed region leaves its slot, and so does every region past the stop

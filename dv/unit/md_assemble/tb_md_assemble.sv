@@ -166,7 +166,6 @@ module tb_md_assemble;
       e.status[14:11] = 4'(stop + 1);
       e.status[16:15] = p.region[fail].depth;
       e.status[21:18] = '0;
-      e.status[26] = 1'b0;
       e.status[36:28] = p.region[fail].cursor;
     end
     e.status[27] = |e.status[75:64];

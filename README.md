@@ -119,8 +119,6 @@ corner, and no layout figure is claimed yet.
 
 | issue | reason |
 |---|---|
-| TLV record past its TLV | A TLV type entry whose source bytes pass the end of the TLV reads the bytes that follow, and bytes at or past the window end read as zero with no truncation code (review row 17). The block does not refuse such a type entry. |
-| parity flag after a TLV error | When a TLV error discards a later node that met a parity error, `PAR_STATUS` latches the error and `irq` rises, but the packet's status carries no parity flag (review row 18). |
 | `PAR_STATUS` clear window | A parity error reported between the driver's read of `PAR_STATUS` and its clear is wiped by the clear, together with `PAR_COUNT` (review row 21). |
 | TLV boundary proof undecided | `tlv/tlv` checks steps 0 to 6 and its cover run reaches every exception code, but the first step that compares the engine's starts with the serial walk (step 7) did not finish in 30 minutes with yices or 15 with bitwuzla, so `make formal` fails on it. The same comparison runs as a concurrent assertion and a scoreboard in `unit_tlv`. |
 | header bound proof undecided | `bounds/header` (a header past the window gets the truncation code, and no passing node reads past the window) does not finish within the 15-minute limit, so `make formal` fails. The same property runs as a concurrent assertion in every top-level test, and `bounds/minimum` proves the minimum-length half. |
