@@ -217,9 +217,14 @@ as not run.
      - An error reported after the driver read ``PAR_STATUS`` and before it
        wrote the clear is wiped by the clear, with ``PAR_COUNT``.
      - low
-     - None. The driver reads ``PAR_COUNT`` just before the clear, and the
-       window between the two is listed as a known issue.
-     - not covered
+     - ``PAR_STATUS`` bits 0 and 1 are each write-one-to-clear and
+       ``PAR_COUNT`` is cleared only by its own write. A driver that writes
+       back exactly the bits it read leaves a later error in bit 0 or bit 1,
+       with ``irq`` raised from either bit. A clear acts before the reports
+       of its own cycle.
+     - ``unit_stats`` (every start state of bits 0 and 1 against every
+       write and set of reports in one cycle, and the
+       ``rpe_par_capture_checker`` assertions), ``par_clear``
    * - 22
      - A driver that hashes its ``TBL_DATA`` words with a bit set above an
        entry's width gets a different digest from the block, which stores

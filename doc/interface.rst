@@ -108,7 +108,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level, parity error status bit and its enable
+     - level, ``PAR_STATUS`` bits 0 and 1 and their enable
 
 The top-level parameters are ``SKID_DEPTH`` (64) and ``HOLD_WAIT`` (16).
 
@@ -831,16 +831,17 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x080
      - ``PAR_STATUS``
      - RW1C
-     - 0 error latched, 1 overflow, 7:4 table, 11:8 stage, 20:16 index of
-       the first error, see `Parity`_
+     - 0 error latched and 1 overflow, each cleared by writing 1, 7:4
+       table, 11:8 stage, 20:16 index of the first error, see `Parity`_
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
-     - 0 enables ``irq`` from the parity error bit
+     - 0 enables ``irq`` from ``PAR_STATUS`` bits 0 and 1
    * - 0x088
      - ``PAR_COUNT``
-     - RO
-     - parity errors reported since reset or the last clear, saturating
+     - RW
+     - parity errors reported since reset or the last write of this
+       register, saturating, cleared to 0 by any write
    * - 0x0a0
      - ``RX_DROPPED``
      - RO
@@ -1015,17 +1016,26 @@ A packet's report cycle is the unstalled cycle that lies two unstalled
 cycles before its start beat is first presented with ``m_axis_tvalid``
 (cycle w + 49 for window close w with ``m_axis_tready`` held high). Its
 report is taken in that cycle and shows in the registers and ``irq`` from
-the next cycle on. The first report after reset or a clear sets ``PAR_STATUS`` bit 0 and
-latches its table, stage and index. Every report adds one to
-``PAR_COUNT``, which stops at 0xffffffff. Bit 1 (overflow) is set by a
-report that arrives while bit 0 is set, and by two reports in one cycle.
-When both lanes report in one cycle, lane 0's report is the older one and
-is latched. Writing 1 to bit 0 of ``PAR_STATUS`` clears bits 0 and 1, the
-table, stage and index fields and ``PAR_COUNT``. A clear and a report in
-the same cycle take effect in that order, so the report is latched as a new
-first error and ``PAR_COUNT`` becomes 1, or 2 when both lanes report.
-``irq`` is high while ``PAR_STATUS`` bit 0 and ``IRQ_ENABLE`` bit 0 are
-both set.
+the next cycle on. A report that arrives while ``PAR_STATUS`` bit 0 is
+clear sets bit 0 and latches its table, stage and index. A report that
+arrives while bit 0 is set, and the second of two reports in one cycle,
+set bit 1 (overflow). When both lanes report in one cycle, lane 0's report
+is the older one and is latched. Every report adds one to ``PAR_COUNT``,
+which stops at 0xffffffff.
+
+Bits 0 and 1 of ``PAR_STATUS`` are write-one-to-clear. Writing 1 to bit 0
+clears bit 0 and the table, stage and index fields, writing 1 to bit 1
+clears bit 1, and a bit written as 0 keeps its value. A write of
+``PAR_STATUS`` leaves ``PAR_COUNT`` unchanged, and any write of
+``PAR_COUNT`` clears it to 0. A clear and the reports of the same cycle
+take effect in that order, so those reports meet bit 0 as the write left
+it. A report in the cycle of a write that clears bit 0 is thus latched as a
+new first error, and a ``PAR_COUNT`` written in the cycle of one or two
+reports reads 1 or 2 afterwards. ``irq`` is high while ``IRQ_ENABLE`` bit
+0 is set and ``PAR_STATUS`` bit 0 or bit 1 is set. A driver that reads
+``PAR_STATUS`` and writes back exactly the bits it read therefore never
+loses an error reported after its read, because that error leaves bit 0 or
+bit 1 set and ``irq`` high.
 
 Statistics
 ----------
@@ -1166,7 +1176,10 @@ Requests that meet
      - lane 0's report is latched if none is, ``PAR_COUNT`` adds 2 and the
        overflow bit is set
    * - a ``PAR_STATUS`` clear and a parity report in one cycle
-     - the clear acts first and the report is latched as a new first error
+     - the clear acts first, so the report meets bit 0 as the write left it
+       and is latched as a new first error when bit 0 was cleared
+   * - a ``PAR_COUNT`` write and parity reports in one cycle
+     - the write clears the count first and the reports are then counted
    * - a ``STATS_CTRL`` clear and a counted event in one cycle
      - the event is cleared, an event of the next cycle is counted
    * - a counter read and a ``STATS_CTRL`` clear accepted in one cycle

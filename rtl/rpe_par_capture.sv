@@ -20,7 +20,9 @@ module rpe_par_capture
 
   par_report_t [   SEGMENTS-1:0] report;
   logic        [   SEGMENTS-1:0] event_seen;
-  logic                          clear;
+  logic                          clear_error;
+  logic                          clear_overflow;
+  logic                          clear_count;
 
   logic                          error;
   logic                          overflow;
@@ -42,11 +44,13 @@ module rpe_par_capture
   assign event_seen[0] = advance && report_0.report.valid && report[0].valid;
   assign event_seen[1] = advance && report_1.report.valid && report[1].valid;
 
-  // a clear acts ahead of the reports of its own cycle
-  assign clear = regs.wr_en && (regs.wr_word == WORD_PAR_STATUS) && regs.wr_data[0];
-  assign error_base = error && !clear;
-  assign overflow_base = overflow && !clear;
-  assign count_base = clear ? '0 : count;
+  // clears act ahead of the reports of their own cycle
+  assign clear_error = regs.wr_en && (regs.wr_word == WORD_PAR_STATUS) && regs.wr_data[0];
+  assign clear_overflow = regs.wr_en && (regs.wr_word == WORD_PAR_STATUS) && regs.wr_data[1];
+  assign clear_count = regs.wr_en && (regs.wr_word == WORD_PAR_COUNT);
+  assign error_base = error && !clear_error;
+  assign overflow_base = overflow && !clear_overflow;
+  assign count_base = clear_count ? '0 : count;
   assign events = 2'(event_seen[0]) + 2'(event_seen[1]);
   assign count_sum = {1'b0, count_base} + (COUNT_W + 1)'(events);
 
@@ -62,7 +66,7 @@ module rpe_par_capture
     end else begin
       error <= error_base || (|event_seen);
       overflow <= overflow_base || (error_base && (|event_seen)) || (&event_seen);
-      if (clear) begin
+      if (clear_error) begin
         first_table <= TBL_MATCH;
         first_stage <= '0;
         first_index <= '0;
@@ -85,10 +89,11 @@ module rpe_par_capture
     end
   end
 
-  assign irq = error && irq_enable;
+  assign irq = (error || overflow) && irq_enable;
 
   // register port
-  assign regs.wr_error = (regs.wr_word != WORD_PAR_STATUS) && (regs.wr_word != WORD_IRQ_ENABLE);
+  assign regs.wr_error = (regs.wr_word != WORD_PAR_STATUS) && (regs.wr_word != WORD_IRQ_ENABLE) &&
+      (regs.wr_word != WORD_PAR_COUNT);
 
   always_comb begin
     regs.rd_data  = '0;

@@ -114,6 +114,10 @@
 #define RPE_IRQ_ENABLE_PARITY 0x1u
 #define RPE_PAR_COUNT_MAX 0xffffffffu
 
+/* PAR_STATUS bits 0 and 1 are cleared by writing 1, and PAR_COUNT by any write */
+#define RPE_PAR_STATUS_ERROR_W1C 0x1u
+#define RPE_PAR_STATUS_OVERFLOW_W1C 0x2u
+
 /* statistics, each counter is a low word and a high word */
 #define RPE_STATS_CTRL_CLEAR 0x1u
 #define RPE_STATS_HIGH_OFFSET 0x4u

@@ -692,7 +692,6 @@ module tb_cfg;
     expect_write(A_PARAMS, 32'h0, SLVERR);
     expect_write(A_EPOCH, 32'h1, SLVERR);
     expect_write(A_TBL_TAG, 32'h1f, SLVERR);
-    expect_write(12'h088, 32'h0, SLVERR);
     expect_write(A_RX_DROPPED, 32'h0, SLVERR);
     expect_write(A_RX_TRUNCATED, 32'h0, SLVERR);
     expect_write(A_RX_STRAY, 32'h0, SLVERR);
@@ -713,6 +712,8 @@ module tb_cfg;
     if (irq) fail("irq without a parity error");
     expect_write(A_PAR_STATUS, 32'hffff_ffff);
     expect_read(A_PAR_STATUS, 32'h0);
+    expect_write(12'h088, 32'hffff_ffff);
+    expect_read(12'h088, 32'h0);
     expect_write(A_IRQ_ENABLE, 32'h0);
     expect_read(A_IRQ_ENABLE, 32'h0);
 

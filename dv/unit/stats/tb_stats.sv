@@ -115,7 +115,7 @@ module tb_stats;
   endfunction
 
   // events of this cycle into the reference
-  task automatic account(input logic clear, input logic par_clear);
+  task automatic account(input logic clear);
     walk_report_t report[2];
     report[0] = report_0.report;
     report[1] = report_1.report;
@@ -136,14 +136,17 @@ module tb_stats;
       end
     end
 
-    if (par_clear) begin
-      par_error = 1'b0;
-      par_overflow = 1'b0;
-      par_table = '0;
-      par_stage = '0;
-      par_index = '0;
-      par_count = 0;
+    // clears first, then the reports of the same cycle
+    if (par_regs.wr_en && par_regs.wr_word == A_PAR_STATUS[11:2]) begin
+      if (par_regs.wr_data[0]) begin
+        par_error = 1'b0;
+        par_table = '0;
+        par_stage = '0;
+        par_index = '0;
+      end
+      if (par_regs.wr_data[1]) par_overflow = 1'b0;
     end
+    if (par_regs.wr_en && par_regs.wr_word == A_PAR_COUNT[11:2]) par_count = 0;
     for (int s = 0; s < 2; s++) begin
       if (advance && report[s].valid && report[s].par.valid) begin
         par_reports++;
@@ -262,6 +265,64 @@ module tb_stats;
     endcase
   endfunction
 
+  // one cycle of the directed parity plan
+  typedef struct {
+    logic        wr_en;
+    logic [9:0]  wr_word;
+    logic [31:0] wr_data;
+    logic [9:0]  rd_word;
+    logic [1:0]  reports;
+    logic        stalled;
+  } par_step_t;
+
+  par_step_t par_plan[$];
+  int directed_combinations = 0;
+
+  function automatic par_step_t par_step(input logic wr_en, input logic [11:0] wr_address,
+                                         input logic [31:0] wr_data, input logic [11:0] rd_address,
+                                         input logic [1:0] reports);
+    par_step_t step;
+    step.wr_en = wr_en;
+    step.wr_word = wr_address[11:2];
+    step.wr_data = wr_data;
+    step.rd_word = rd_address[11:2];
+    step.reports = reports;
+    step.stalled = 1'b0;
+    return step;
+  endfunction
+
+  // Every start state of bits 0 and 1, against every write and every set of reports in one cycle,
+  // then PAR_STATUS and PAR_COUNT read back.
+  task automatic plan_same_cycle();
+    logic [11:0] write_address[7] = '{12'h0, A_PAR_STATUS, A_PAR_STATUS, A_PAR_STATUS, A_PAR_STATUS,
+                                      A_PAR_COUNT, A_IRQ_ENABLE};
+    logic [31:0] write_data[7] = '{32'h0, 32'h0, 32'h1, 32'h2, 32'h3, 32'h0, 32'h0};
+    for (int state = 0; state < 4; state++) begin
+      for (int write = 0; write < 7; write++) begin
+        for (int reports = 0; reports < 5; reports++) begin
+          par_step_t step;
+          logic enable;
+          enable = 1'((state + write + reports) % 2);
+          par_plan.push_back(par_step(1'b1, A_PAR_STATUS, 32'h3, A_PAR_STATUS, 2'b00));
+          par_plan.push_back(par_step(1'b1, A_IRQ_ENABLE, 32'(enable), A_PAR_STATUS, 2'b00));
+          // state 1 is an error, 2 an error and overflow, 3 an overflow alone
+          if (state != 0) par_plan.push_back(par_step(1'b0, 12'h0, 32'h0, A_PAR_STATUS, 2'b01));
+          if (state >= 2) par_plan.push_back(par_step(1'b0, 12'h0, 32'h0, A_PAR_STATUS, 2'b10));
+          if (state == 3) par_plan.push_back(par_step(1'b1, A_PAR_STATUS, 32'h1, A_PAR_STATUS, 2'b00));
+          par_plan.push_back(par_step(1'b0, 12'h0, 32'h0, A_PAR_COUNT, 2'b00));
+          step = par_step(write != 0, write_address[write], write == 6 ? 32'(!enable) :
+                          write_data[write], A_PAR_STATUS, reports == 4 ? 2'b11 : 2'(reports));
+          step.stalled = reports == 4;
+          par_plan.push_back(step);
+          par_plan.push_back(par_step(1'b0, 12'h0, 32'h0, A_PAR_STATUS, 2'b00));
+          par_plan.push_back(par_step(1'b0, 12'h0, 32'h0, A_PAR_COUNT, 2'b00));
+          par_plan.push_back(par_step(1'b0, 12'h0, 32'h0, A_IRQ_ENABLE, 2'b00));
+          directed_combinations++;
+        end
+      end
+    end
+  endtask
+
   logic   [11:0] read_address;
   logic   [31:0] pending_low;
   longint        pending_low_bound;
@@ -279,6 +340,7 @@ module tb_stats;
     logic clear;
     logic par_clear;
     void'($urandom(SEED));
+    plan_same_cycle();
     advance = 1'b0;
     admit = '0;
     tx_start = '0;
@@ -337,14 +399,33 @@ module tb_stats;
         stats_regs.rd_word = read_address[11:2];
       end
 
-      // parity port
-      par_clear = ($urandom % 300) == 0;
-      par_regs.wr_en = par_clear || ($urandom % 100 == 0);
-      par_regs.wr_word = par_clear ? A_PAR_STATUS[11:2] :
-          ($urandom % 2 == 0) ? A_IRQ_ENABLE[11:2] : 10'(12'h08c >> 2);
-      par_regs.wr_data = par_clear ? 32'h1 : $urandom;
-      par_regs.rd_en = 1'b1;
-      par_regs.rd_word = A_PAR_STATUS[11:2] + 10'($urandom % 4);
+      // parity port, the directed plan first
+      if (par_plan.size() > 0) begin
+        par_step_t step;
+        step = par_plan.pop_front();
+        par_regs.wr_en = step.wr_en;
+        par_regs.wr_word = step.wr_word;
+        par_regs.wr_data = step.wr_data;
+        par_regs.rd_en = 1'b1;
+        par_regs.rd_word = step.rd_word;
+        report_0.report.valid = report_0.report.valid || step.reports[0];
+        report_1.report.valid = report_1.report.valid || step.reports[1];
+        report_0.report.par = '{step.reports[0], table_e'($urandom % 4), STAGE_W'($urandom % TB_STAGES),
+                                TABLE_IDX_W'($urandom)};
+        report_1.report.par = '{step.reports[1], table_e'($urandom % 4), STAGE_W'($urandom % TB_STAGES),
+                                TABLE_IDX_W'($urandom)};
+        advance = !step.stalled;
+      end else begin
+        par_clear = ($urandom % 300) == 0;
+        par_regs.wr_en = par_clear || ($urandom % 100 == 0);
+        par_regs.wr_word = par_clear ? A_PAR_STATUS[11:2] :
+            ($urandom % 8 == 0) ? A_PAR_COUNT[11:2] :
+            ($urandom % 2 == 0) ? A_IRQ_ENABLE[11:2] : 10'(12'h08c >> 2);
+        par_regs.wr_data = par_clear ? 32'($urandom % 4) : $urandom;
+        par_regs.rd_en = 1'b1;
+        par_regs.rd_word = A_PAR_STATUS[11:2] + 10'($urandom % 4);
+      end
+      admit = admit & {2{advance}};
       #1;
 
       // reads see the state before this cycle's writes
@@ -386,9 +467,9 @@ module tb_stats;
           if (!par_regs.rd_error || par_regs.rd_data != 0) fail("unmapped parity word");
         end
       endcase
-      if (irq != (par_error && irq_enable)) fail("irq");
+      if (irq != ((par_error || par_overflow) && irq_enable)) fail("irq");
       if (par_regs.wr_en && par_regs.wr_error !=
-          !(par_regs.wr_word inside {A_PAR_STATUS[11:2], A_IRQ_ENABLE[11:2]})) begin
+          !(par_regs.wr_word inside {A_PAR_STATUS[11:2], A_IRQ_ENABLE[11:2], A_PAR_COUNT[11:2]})) begin
         fail("parity write response");
       end
 
@@ -407,7 +488,7 @@ module tb_stats;
         presets++;
       end
 
-      account(clear, par_clear);
+      account(clear);
       if (preset_target >= 0) begin
         count_after[cycle][preset_index(preset_target)] = preset_value;
       end
@@ -419,8 +500,8 @@ module tb_stats;
 
     $display("%0d counter reads, %0d of them exact, %0d cycles at the full rate", reads,
              exact_reads, full_rate_cycles);
-    $display("%0d parity reports, %0d presets, %0d reads above 32 bits", par_reports, presets,
-             wide_reads);
+    $display("%0d parity reports, %0d same-cycle parity combinations, %0d presets, %0d reads above 32 bits",
+             par_reports, directed_combinations, presets, wide_reads);
     if (exact_reads == 0 || full_rate_cycles == 0 || par_reports == 0 || wide_reads == 0) begin
       fail("a case was never reached");
     end

@@ -119,7 +119,6 @@ corner, and no layout figure is claimed yet.
 
 | issue | reason |
 |---|---|
-| `PAR_STATUS` clear window | A parity error reported between the driver's read of `PAR_STATUS` and its clear is wiped by the clear, together with `PAR_COUNT` (review row 21). |
 | TLV boundary proof undecided | `tlv/tlv` checks steps 0 to 6 and its cover run reaches every exception code, but the first step that compares the engine's starts with the serial walk (step 7) did not finish in 30 minutes with yices or 15 with bitwuzla, so `make formal` fails on it. The same comparison runs as a concurrent assertion and a scoreboard in `unit_tlv`. |
 | header bound proof undecided | `bounds/header` (a header past the window gets the truncation code, and no passing node reads past the window) does not finish within the 15-minute limit, so `make formal` fails. The same property runs as a concurrent assertion in every top-level test, and `bounds/minimum` proves the minimum-length half. |
 | proofs are bounded | Every proof under `dv/formal` is a bounded check (30 cycles for order, 28 for latency, 16 for epochs, 6 for the bound checks), run at the small configuration with the abstractions listed in `doc/verification.rst`. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. |
