@@ -108,7 +108,7 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level, parity error status bit and its enable
+     - level, ``PAR_STATUS`` bits 0 and 1 and their enable
 
 The top-level parameters are ``SKID_DEPTH`` (64) and ``HOLD_WAIT`` (16).
 
@@ -272,7 +272,7 @@ Status word
      - the packet extends past the window
    * - 26
      - parity
-     - a parity error ended the walk
+     - the walk made a parity report, see `Parity`_
    * - 27
      - TLV unparsed
      - at least one region slot below is valid
@@ -497,20 +497,23 @@ starts with p = 0 and n = 0 and runs while p < len.
    ``len_add``, as an exact integer. When it is below min, or p plus the
    length passes len, the region fails with ``TLV_LENGTH``.
 6. The type is byte[p + ``type_off``] & ``type_mask``. The lowest-indexed
-   enabled type entry whose ``tlv_type`` equals it makes a record, and the
-   walk goes on at p plus the length.
+   enabled type entry whose ``tlv_type`` equals it makes a record. When
+   that entry's ``src_off`` + ``len_m1`` + 1 is greater than the length,
+   the region fails with ``TLV_LENGTH``. Otherwise the walk goes on at p
+   plus the length.
 
 Pads and the end-of-list byte count toward the limit and make no record,
-and neither does a TLV that fails. A record writes ``len_m1`` + 1 bytes
-from window offset region offset + p + ``src_off`` at ``md_off`` of the
-base area, or of the frame at the region's depth when the type entry's
-``frame`` is set. Window bytes at or past offset 256 read as zero, and
-bytes past the end of the 32-byte area are not written.
+and neither does a TLV that fails or whose type matches no enabled entry.
+A record writes ``len_m1`` + 1 bytes from window offset region offset + p +
+``src_off`` at ``md_off`` of the base area, or of the frame at the region's
+depth when the type entry's ``frame`` is set. Step 6 keeps these bytes
+inside the TLV, so a record never reads past its region or the window.
+Bytes past the end of the 32-byte area are not written.
 
 A failing region ends the walk at the node that registered it, the node at
 stage k. The status word then holds the failing code, that node's id and
 cursor as stop node and stop cursor, header count k + 1, the region's depth
-as the depth, and a clear condition code and parity flag. The records of
+as the depth, and a clear condition code. The records of
 the nodes at stages 0 to k stay, and so do the records of the TLVs before
 the failing one and, when the second region fails, all records of the
 first. Every record of a later stage, every TLV record of a later region
@@ -828,16 +831,17 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x080
      - ``PAR_STATUS``
      - RW1C
-     - 0 error latched, 1 overflow, 7:4 table, 11:8 stage, 20:16 index of
-       the first error, see `Parity`_
+     - 0 error latched and 1 overflow, each cleared by writing 1, 7:4
+       table, 11:8 stage, 20:16 index of the first error, see `Parity`_
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
-     - 0 enables ``irq`` from the parity error bit
+     - 0 enables ``irq`` from ``PAR_STATUS`` bits 0 and 1
    * - 0x088
      - ``PAR_COUNT``
-     - RO
-     - parity errors reported since reset or the last clear, saturating
+     - RW
+     - parity errors reported since reset or the last write of this
+       register, saturating, cleared to 0 by any write
    * - 0x0a0
      - ``RX_DROPPED``
      - RO
@@ -966,7 +970,7 @@ Parity
 agreement of ``member`` with ``member_check``, on every entry it uses:
 every root entry and every match entry of its stage that is a member of the
 packet's epoch in either copy, the matched action, and every profile it
-names. An error ends the walk with ``PARITY`` and the parity status flag.
+names. An error ends the walk with ``PARITY``.
 
 A walk meets at most one such error, because the error ends it. The walk
 reports it to ``PAR_STATUS`` as a table, stage and index:
@@ -1004,23 +1008,34 @@ Here k is the stage of the node that met the error. The flag-field profile
 is checked before the TLV profile, so a node whose two profiles both fail
 reports the flag-field profile. A report is made even when a TLV exception
 at an earlier node later takes the walk's outcome, because the entry was
-read.
+read. The status word of a packet carries the parity flag exactly when its
+walk made a report, so after such a TLV exception it holds the TLV
+exception code and the parity flag.
 
 A packet's report cycle is the unstalled cycle that lies two unstalled
 cycles before its start beat is first presented with ``m_axis_tvalid``
 (cycle w + 49 for window close w with ``m_axis_tready`` held high). Its
 report is taken in that cycle and shows in the registers and ``irq`` from
-the next cycle on. The first report after reset or a clear sets ``PAR_STATUS`` bit 0 and
-latches its table, stage and index. Every report adds one to
-``PAR_COUNT``, which stops at 0xffffffff. Bit 1 (overflow) is set by a
-report that arrives while bit 0 is set, and by two reports in one cycle.
-When both lanes report in one cycle, lane 0's report is the older one and
-is latched. Writing 1 to bit 0 of ``PAR_STATUS`` clears bits 0 and 1, the
-table, stage and index fields and ``PAR_COUNT``. A clear and a report in
-the same cycle take effect in that order, so the report is latched as a new
-first error and ``PAR_COUNT`` becomes 1, or 2 when both lanes report.
-``irq`` is high while ``PAR_STATUS`` bit 0 and ``IRQ_ENABLE`` bit 0 are
-both set.
+the next cycle on. A report that arrives while ``PAR_STATUS`` bit 0 is
+clear sets bit 0 and latches its table, stage and index. A report that
+arrives while bit 0 is set, and the second of two reports in one cycle,
+set bit 1 (overflow). When both lanes report in one cycle, lane 0's report
+is the older one and is latched. Every report adds one to ``PAR_COUNT``,
+which stops at 0xffffffff.
+
+Bits 0 and 1 of ``PAR_STATUS`` are write-one-to-clear. Writing 1 to bit 0
+clears bit 0 and the table, stage and index fields, writing 1 to bit 1
+clears bit 1, and a bit written as 0 keeps its value. A write of
+``PAR_STATUS`` leaves ``PAR_COUNT`` unchanged, and any write of
+``PAR_COUNT`` clears it to 0. A clear and the reports of the same cycle
+take effect in that order, so those reports meet bit 0 as the write left
+it. A report in the cycle of a write that clears bit 0 is thus latched as a
+new first error, and a ``PAR_COUNT`` written in the cycle of one or two
+reports reads 1 or 2 afterwards. ``irq`` is high while ``IRQ_ENABLE`` bit
+0 is set and ``PAR_STATUS`` bit 0 or bit 1 is set. A driver that reads
+``PAR_STATUS`` and writes back exactly the bits it read therefore never
+loses an error reported after its read, because that error leaves bit 0 or
+bit 1 set and ``irq`` high.
 
 Statistics
 ----------
@@ -1161,7 +1176,10 @@ Requests that meet
      - lane 0's report is latched if none is, ``PAR_COUNT`` adds 2 and the
        overflow bit is set
    * - a ``PAR_STATUS`` clear and a parity report in one cycle
-     - the clear acts first and the report is latched as a new first error
+     - the clear acts first, so the report meets bit 0 as the write left it
+       and is latched as a new first error when bit 0 was cleared
+   * - a ``PAR_COUNT`` write and parity reports in one cycle
+     - the write clears the count first and the reports are then counted
    * - a ``STATS_CTRL`` clear and a counted event in one cycle
      - the event is cleared, an event of the next cycle is counted
    * - a counter read and a ``STATS_CTRL`` clear accepted in one cycle
