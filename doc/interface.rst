@@ -807,6 +807,10 @@ and ``wstrb`` are ignored, and every write is a full word.
      - RO
      - 31:24 latency L, 23:16 entries per stage, 15:12 stages, 11:8 root
        entries, 7:0 skid FIFO depth
+   * - 0x008
+     - ``VERSION``
+     - RO
+     - 31:16 major release, 15:0 minor release, 0x00010000 (release 1.0)
    * - 0x010
      - ``EPOCH``
      - RO
@@ -866,11 +870,6 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``DIGEST0`` to ``DIGEST7``
      - RO
      - hash words H0 to H7 of the last digest, zero while valid is clear
-
-The three receive counters are 32 bits, wrap, and clear on reset. A read
-of an unmapped address returns zero with ``SLVERR``, and a write to an
-unmapped or read-only address is ignored with ``SLVERR``. Reads of
-``COMMIT``, ``TBL_CMD`` and ``DIGEST_CTRL`` return zero with ``OKAY``.
    * - 0x400
      - ``STATS_CTRL``
      - WO
@@ -896,7 +895,8 @@ The three receive counters are 32 bits, wrap, and clear on reset. A read
 of an unmapped address returns zero with ``SLVERR``, and a write to an
 unmapped or read-only address is ignored with ``SLVERR``. This holds for
 every unmapped word inside 0x080 to 0x09f and 0x400 to 0x7ff as well. Reads
-of ``COMMIT``, ``TBL_CMD`` and ``STATS_CTRL`` return zero with ``OKAY``.
+of ``COMMIT``, ``TBL_CMD``, ``DIGEST_CTRL`` and ``STATS_CTRL`` return zero
+with ``OKAY``.
 
 The port takes one read and one write at a time. The address and data of a
 write may arrive in either order or together, and the write takes effect in

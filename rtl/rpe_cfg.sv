@@ -45,6 +45,7 @@ module rpe_cfg
   // word addresses, the byte lane bits are ignored
   localparam logic [WORD_ADDR_W-1:0] WORD_ID = REG_ID[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_PARAMS = REG_PARAMS[11:2];
+  localparam logic [WORD_ADDR_W-1:0] WORD_VERSION = REG_VERSION[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_EPOCH = REG_EPOCH[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_COMMIT = REG_COMMIT[11:2];
   localparam logic [WORD_ADDR_W-1:0] WORD_TBL_CMD = REG_TBL_CMD[11:2];
@@ -293,6 +294,7 @@ module rpe_cfg
       unique case (rd_word)
         WORD_ID: rd_data = ID_VALUE;
         WORD_PARAMS: rd_data = params_value(8'(SKID_DEPTH));
+        WORD_VERSION: rd_data = VERSION_VALUE;
         WORD_EPOCH: rd_data = {29'd0, digest_busy, drain_busy, active};
         WORD_COMMIT: rd_data = '0;
         WORD_TBL_CMD: rd_data = '0;

@@ -447,6 +447,7 @@ package rpe_pkg;
   // register map, byte addresses
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_PARAMS = 12'h004;
+  localparam logic [11:0] REG_VERSION = 12'h008;
   localparam logic [11:0] REG_EPOCH = 12'h010;
   localparam logic [11:0] REG_COMMIT = 12'h014;
   localparam logic [11:0] REG_TBL_CMD = 12'h020;
@@ -475,6 +476,9 @@ package rpe_pkg;
   localparam logic [11:0] REG_STATS_LIMIT = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
+
+  // release 1.0, major in bits 31:16 and minor in bits 15:0
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   function automatic logic [31:0] params_value(logic [7:0] skid_depth);
     return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), skid_depth};

@@ -6,6 +6,7 @@
 /* register offsets */
 #define RPE_REG_ID 0x000u
 #define RPE_REG_PARAMS 0x004u
+#define RPE_REG_VERSION 0x008u
 #define RPE_REG_EPOCH 0x010u
 #define RPE_REG_COMMIT 0x014u
 #define RPE_REG_TBL_CMD 0x020u
@@ -29,6 +30,7 @@
 #define RPE_REG_STATS_NODE(node) (0x600u + 8u * (unsigned)(node))
 
 #define RPE_ID_VALUE 0x52504531u
+#define RPE_VERSION_VALUE 0x00010000u
 #define RPE_TBL_DATA_WORDS 16u
 
 /* bus responses */
@@ -50,6 +52,12 @@
 #define RPE_PARAMS_ROOTS_MASK 0xfu
 #define RPE_PARAMS_SKID_DEPTH_SHIFT 0u
 #define RPE_PARAMS_SKID_DEPTH_MASK 0xffu
+
+/* VERSION */
+#define RPE_VERSION_MAJOR_SHIFT 16u
+#define RPE_VERSION_MAJOR_MASK 0xffffu
+#define RPE_VERSION_MINOR_SHIFT 0u
+#define RPE_VERSION_MINOR_MASK 0xffffu
 
 /* EPOCH and COMMIT */
 #define RPE_EPOCH_ACTIVE_SHIFT 0u

@@ -4,6 +4,7 @@ module tb_cfg;
   // register map and images as the interface document gives them
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_PARAMS = 12'h004;
+  localparam logic [11:0] A_VERSION = 12'h008;
   localparam logic [11:0] A_EPOCH = 12'h010;
   localparam logic [11:0] A_COMMIT = 12'h014;
   localparam logic [11:0] A_TBL_CMD = 12'h020;
@@ -16,6 +17,7 @@ module tb_cfg;
   localparam logic [11:0] A_RX_STRAY = 12'h0a8;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
+  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0000;
   localparam logic [31:0] PARAMS_EXPECTED = {8'd51, 8'd32, 4'd12, 4'd8, 8'd64};
 
   localparam logic [1:0] OKAY = 2'b00;
@@ -652,8 +654,7 @@ module tb_cfg;
 
   task automatic test_registers();
     logic [31:0] value;
-    logic [11:0] unmapped[13] = '{
-        12'h008,
+    logic [11:0] unmapped[12] = '{
         12'h00c,
         12'h018,
         12'h01c,
@@ -669,6 +670,7 @@ module tb_cfg;
     };
     expect_read(A_ID, ID_EXPECTED);
     expect_read(A_PARAMS, PARAMS_EXPECTED);
+    expect_read(A_VERSION, VERSION_EXPECTED);
     expect_read(A_EPOCH, 32'h0);
     expect_read(A_COMMIT, 32'h0);
     expect_read(A_TBL_CMD, 32'h0);
@@ -690,12 +692,14 @@ module tb_cfg;
     // read-only registers ignore writes
     expect_write(A_ID, 32'h0, SLVERR);
     expect_write(A_PARAMS, 32'h0, SLVERR);
+    expect_write(A_VERSION, 32'h0, SLVERR);
     expect_write(A_EPOCH, 32'h1, SLVERR);
     expect_write(A_TBL_TAG, 32'h1f, SLVERR);
     expect_write(A_RX_DROPPED, 32'h0, SLVERR);
     expect_write(A_RX_TRUNCATED, 32'h0, SLVERR);
     expect_write(A_RX_STRAY, 32'h0, SLVERR);
     expect_read(A_ID, ID_EXPECTED);
+    expect_read(A_VERSION, VERSION_EXPECTED);
     expect_read(A_EPOCH, 32'h0);
     expect_read(A_TBL_TAG, 32'h0);
     expect_read(A_RX_DROPPED, RX_DROPPED_VALUE);
