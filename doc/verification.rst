@@ -435,9 +435,10 @@ cycles, and end with the statistics check.
        second error from the other epoch whose report lands two cycles
        before to two cycles after the write back of the value read to
        ``PAR_STATUS``, one run per offset, checking ``PAR_STATUS``,
-       ``PAR_COUNT`` and ``irq`` in every cycle around the write. A write
-       to ``PAR_COUNT`` without a report, one cycle before, with and after
-       a report, and with the reports of both lanes in its cycle
+       ``PAR_COUNT`` and ``irq`` in every cycle around the write. Writes to
+       ``PAR_COUNT`` with no report near them, with a report one cycle
+       before, in and one cycle after their own cycle, and with the reports
+       of both lanes in their cycle
 
 The TLV proof in ``dv/formal/tlv`` runs ``rpe_tlv`` with 16-byte regions
 under SymbiYosys. It follows the first region taken after reset, with
