@@ -162,6 +162,21 @@ def read_table(table):
     return rows
 
 
+# line numbers of a file that differ from its text at a git revision
+def added_lines(relative, revision):
+    result = subprocess.run(
+        ["git", "-C", str(ROOT), "diff", "-U0", revision, "--", relative],
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def random_source(seed, path):
     with open(path, "wb") as handle:
         for block in range(1 << 14):
@@ -195,6 +210,8 @@ def main():
     parser.add_argument("--dry-run", action="store_true")
     parser.add_argument("--units", nargs="*", default=[],
                         help="file name patterns of the units that get new rows (all units by default)")
+    parser.add_argument("--added-since", metavar="REVISION",
+                        help="draw only lines that differ from this git revision")
     args = parser.parse_args()
 
     units = list(rtl_units())
@@ -211,6 +228,7 @@ def main():
     lines = {}
     for path in units:
         relative = path.relative_to(ROOT).as_posix()
+        fresh = added_lines(relative, args.added_since) if args.added_since else None
         reset_depth = 0
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = strip_comment(text)
@@ -230,6 +248,8 @@ def main():
 
             if "\t" in text or (relative, str(number)) in taken:
                 continue
+            if fresh is not None and number not in fresh:
+                continue
             if not faults(code):
                 continue
             key = f"{relative}:{number}"
@@ -247,6 +267,9 @@ def main():
     if len(chosen) < args.count:
         rest = control[half:] + data[args.count - half:]
         chosen += rest[: args.count - len(chosen)]
+
+    if len(chosen) < args.count:
+        sys.exit(f"error: {len(chosen)} lines to draw from, {args.count} rows asked for")
 
     number = max([int(row["id"].lstrip("m")) for row in rows if row["id"].lstrip("m").isdigit()] + [0])
     new_rows = []
