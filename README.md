@@ -82,8 +82,8 @@ record `doc/design_review.rst`. Software sees the block through
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, and then `make mutants`, which must catch every
-row of the table but the two waived equivalent ones and the known survivors
-listed with the known issues. `make formal` and
+row of the table. An equivalent row is replaced rather than waived, and the
+rows replaced so far are listed in `dv/mutants/equivalent.rst`. `make formal` and
 `make test-small` run outside CI. A proof that fails, is undecided or runs
 out of time fails `make formal`.
 
