@@ -212,6 +212,8 @@ def main():
                         help="file name patterns of the units that get new rows (all units by default)")
     parser.add_argument("--added-since", metavar="REVISION",
                         help="draw only lines that differ from this git revision")
+    parser.add_argument("--grep", metavar="PATTERN",
+                        help="draw only lines whose code matches this regular expression")
     args = parser.parse_args()
 
     units = list(rtl_units())
@@ -249,6 +251,8 @@ def main():
             if "\t" in text or (relative, str(number)) in taken:
                 continue
             if fresh is not None and number not in fresh:
+                continue
+            if args.grep and not re.search(args.grep, code):
                 continue
             if not faults(code):
                 continue
