@@ -31,8 +31,20 @@ PY_TESTS := model_selftest dissect_check
 HEADER_TESTS := regs_header regs_pkg
 ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS)
 
+# Every Verilator build compiles through one ccache, mutant copies included. Output
+# grouping is off and files are split small, so that a change to one module
+# recompiles only the files that hold its code.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_NOHASHDIR ?= 1
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
+VERILATOR_SPLIT ?= --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
+export VERILATOR_SPLIT VERILATOR_JOBS
+
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
-	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
+	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +verilator+quiet
 
 # fail when a tool or file is missing
@@ -79,31 +91,32 @@ lint-lists:
 	exit $$status
 
 # elab
-# the whole design is read flat with the blackboxed modules cut out, and each of
-# those is checked alone beside it, because a fully flat run takes over ten minutes
-# (make elab ELAB_BLACKBOX= still runs it)
+# Yosys reads each job below on its own, all in parallel. A job cuts out the modules
+# that another job checks, because read_slang takes minutes over every copy of the
+# merge tree of rpe_md_assemble, so each parameter set of rpe_md_merge in use is read
+# once. "make elab ELAB_JOBS=flat" still reads the whole design in one piece.
 
-ELAB_BLACKBOX ?= rpe_md_assemble
+ELAB_JOBS ?= top md_assemble md_merge_part md_merge_region
+ELAB_top := --top rpe_top --blackboxed-module rpe_md_assemble
+ELAB_md_assemble := --top rpe_md_assemble --allow-toplevel-iface-ports --blackboxed-module rpe_md_merge
+ELAB_md_merge_part := --top rpe_md_merge -G LEAVES=12 -G MARKS=3
+ELAB_md_merge_region := --top rpe_md_merge -G LEAVES=16 -G MARKS=1
+ELAB_flat := --top rpe_top
 
 elab:
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	@start=$$(date +%s); pids=; \
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$(TOP).log \
-		-p "read_slang -f $(RTL_F) --top $(TOP) $(addprefix --blackboxed-module ,$(ELAB_BLACKBOX)); \
-			hierarchy -check -top $(TOP); script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; \
-	for unit in $(ELAB_BLACKBOX); do \
-		TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$unit.log \
-			-p "read_slang -f $(RTL_F) --top $$unit --allow-toplevel-iface-ports; \
-				hierarchy -check -top $$unit; script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; \
-	done; \
+	$(foreach job,$(ELAB_JOBS),TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$(job).log \
+		-p "read_slang -f $(RTL_F) $(ELAB_$(job)); \
+			hierarchy -check -top $(word 2,$(ELAB_$(job))); script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; ) \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
-	for top in $(TOP) $(ELAB_BLACKBOX); do \
-		log=$(BUILD)/elab/$$top.log; \
+	for job in $(ELAB_JOBS); do \
+		log=$(BUILD)/elab/$$job.log; \
 		if grep -q 'Found and reported 0 problems' $$log && ! grep -q '^ERROR' $$log; then \
-			echo "elab: $$top clean, $$(grep -o 'time: [0-9.]*s.*MEM: [0-9.]* MB peak' $$log)"; \
+			echo "elab: $$job clean, $$(grep -o 'time: [0-9.]*s.*MEM: [0-9.]* MB peak' $$log)"; \
 		else \
-			echo "elab: $$top FAILED, see $$log"; grep -E -B2 -A8 '^(ERROR|Warning)' $$log | head -60; status=1; \
+			echo "elab: $$job FAILED, see $$log"; grep -E -B2 -A8 '^(ERROR|Warning)' $$log | head -60; status=1; \
 		fi; \
 	done; \
 	echo "elab: $$(( $$(date +%s) - start )) s"; exit $$status

@@ -4,7 +4,6 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANTS_TABLE:-$root/dv/mutants/mutants.tsv}
 waivers=${MUTANTS_WAIVERS:-$root/dv/mutants/waivers.txt}
-known=${MUTANTS_KNOWN:-$root/dv/mutants/known_survivors.txt}
 work=${MUTANTS_WORK:-$root/build/mutants}
 jobs=${MUTANTS_JOBS:-2}
 default_test=${MUTANTS_DEFAULT_TEST:-random}
@@ -26,11 +25,20 @@ while [ $# -gt 0 ]; do
 done
 selected=" $* "
 
-for tool in rsync make verilator python3; do
+for tool in rsync make verilator slang python3; do
   command -v "$tool" > /dev/null || { echo "error: $tool not found"; exit 1; }
 done
 test -f "$table" || { echo "error: $table missing, draw it with make draw-mutants"; exit 1; }
 mkdir -p "$work"
+
+# The baseline and every copy compile through one ccache, so that a mutant build
+# compiles only the C++ files that its changed line reaches.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=${OBJCACHE-ccache}
+fi
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+build_jobs=${MUTANTS_VERILATOR_JOBS:-2}
 
 # rows to run: id, file, line, old, new, test
 rows=$work/rows.tsv
@@ -89,7 +97,7 @@ run_test() {
   local dir=$1 test=$2
   rm -f "$dir/build/results/$test.log"
   make -C "$dir" --no-print-directory UNIT_TIMEOUT="$limit" TOP_TIMEOUT="$limit" \
-    "build/results/$test.log" > "$dir/make_$test.log" 2>&1 || true
+    VERILATOR_JOBS="$build_jobs" "build/results/$test.log" > "$dir/make_$test.log" 2>&1 || true
   verdict "$dir/build/results/$test.log"
 }
 
@@ -120,10 +128,10 @@ run_mutant() {
   local dir=$work/$id start result where
   start=$(date +%s)
   copy_tree "$dir"
+  # slang elaborates the whole changed design in about a second, where a Verilator lint takes over a minute
   if ! where=$(apply_mutant "$dir/$file" "$line" "$old" "$new"); then
     result=line-gone
-  elif ! (cd "$dir" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module rpe_top \
-    -f rtl/rpe.f -f rtl/rpe_checkers.f > "$dir/lint.log" 2>&1); then
+  elif ! (cd "$dir" && slang --top rpe_top -f rtl/rpe.f -f rtl/rpe_checkers.f > "$dir/lint.log" 2>&1); then
     result=build-error
   elif [ "$apply_only" = 1 ]; then
     result=applied
@@ -142,7 +150,7 @@ run_mutant() {
     | tee "$dir/result.tsv"
 }
 
-export root work limit apply_only
+export root work limit apply_only build_jobs
 export -f copy_tree verdict run_test apply_mutant run_mutant
 
 # every row gets its test
@@ -151,12 +159,21 @@ while IFS=$'\t' read -r id file line old new test; do
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$(test_of "$file" "${test:-}")"
 done < "$rows" > "$jobs_file"
 
+# top-level rows start first, because each builds the whole testbench
+order_file=$work/order.tsv
+awk -F'\t' '$6 !~ /^unit_/' "$jobs_file" > "$order_file"
+awk -F'\t' '$6 ~ /^unit_/' "$jobs_file" >> "$order_file"
+
 # each test must pass on the unchanged design before a failure can count as a kill
 if [ "$apply_only" = 0 ]; then
   base=$work/base
   copy_tree "$base"
-  for test in $(cut -f6 "$jobs_file" | sort -u); do
-    result=$(run_test "$base" "$test")
+  tests=$(cut -f6 "$jobs_file" | sort -u)
+  rm -rf "$base/build/results"
+  make -C "$base" --no-print-directory -k -j "$jobs" UNIT_TIMEOUT="$limit" TOP_TIMEOUT="$limit" \
+    VERILATOR_JOBS="$build_jobs" $(printf 'build/results/%s.log ' $tests) > "$base/make.log" 2>&1 || true
+  for test in $tests; do
+    result=$(verdict "$base/build/results/$test.log")
     echo "baseline $test: $result"
     if [ "$result" != pass ]; then
       echo "error: $test does not pass on the unchanged design, see $base/build/results/$test.log"
@@ -166,7 +183,7 @@ if [ "$apply_only" = 0 ]; then
 fi
 
 # mutants in parallel, one copy each
-tr '\t\n' '\0\0' < "$jobs_file" | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ > /dev/null
+tr '\t\n' '\0\0' < "$order_file" | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ > /dev/null
 
 results=$work/results.tsv
 printf 'id\ttest\tresult\tseconds\tline\n' > "$results"
@@ -198,37 +215,23 @@ if [ -f "$waivers" ]; then
 fi
 [ "$(wc -w <<< "$waived")" -le 2 ] || { echo "error: more than two waived mutants in $waivers"; exit 1; }
 
-# Survivors past the waiver limit are listed with the known issues. They are reported
-# on every run but do not fail it, like a known failing test.
-listed=" "
-if [ -f "$known" ]; then
-  while read -r id reason; do
-    case $id in '' | '#'*) continue ;; esac
-    [ -n "$reason" ] || { echo "error: known survivor $id has no reason"; exit 1; }
-    listed="$listed$id "
-  done < "$known"
-fi
-
-passed=0
-failed=0
-survivors=0
+caught=0
+waived_count=0
+survived=0
 while IFS=$'\t' read -r id test result _; do
   [ "$id" = id ] && continue
   if [ "$result" = killed ]; then
-    passed=$((passed + 1))
+    caught=$((caught + 1))
   elif [ "$result" = survived ] && [[ "$waived" == *" $id "* ]]; then
     echo "waived $id"
-    passed=$((passed + 1))
-  elif [ "$result" = survived ] && [[ "$listed" == *" $id "* ]]; then
-    echo "known survivor $id against $test, listed in the known issues"
-    survivors=$((survivors + 1))
+    waived_count=$((waived_count + 1))
   else
     case $result in
       line-gone | build-error) echo "$id: $result, remove the row from the table" ;;
       *) echo "$id: $result against $test" ;;
     esac
-    failed=$((failed + 1))
+    survived=$((survived + 1))
   fi
 done < "$results"
-echo "$passed passed, $failed failed, $survivors known survivors"
-[ "$failed" -eq 0 ]
+echo "$caught caught, $waived_count waived, $survived survived"
+[ "$survived" -eq 0 ]

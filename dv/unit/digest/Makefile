@@ -7,7 +7,7 @@ VERILATOR_JOBS ?= 2
 run:
 	mkdir -p $(BUILD)
 	cd $(ROOT) && python3 dv/unit/digest/digest_vectors.py --out $(BUILD)/vectors
-	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) -Wno-fatal \
+	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal \
 	  --x-assign unique --x-initial unique --top-module tb_digest \
 	  -Mdir $(BUILD)/obj -f dv/unit/digest/files.f dv/unit/digest/tb_digest.sv \
 	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }

@@ -1,11 +1,12 @@
 ROOT  ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/parse_stage
+VERILATOR_JOBS ?= 2
 
 .PHONY: run lint clean
 
 run:
 	cd $(ROOT) && python3 dv/unit/parse_stage/stage_model.py --out $(BUILD)/vectors
-	cd $(ROOT) && verilator --binary --assert -j 4 -Wno-fatal --x-assign unique --x-initial unique \
+	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module tb_parse_stage \
 	  -Mdir $(BUILD)/obj -f dv/unit/parse_stage/files.f dv/unit/parse_stage/tb_parse_stage.sv
 	cd $(ROOT) && $(BUILD)/obj/Vtb_parse_stage +vectors=$(BUILD)/vectors \

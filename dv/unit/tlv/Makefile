@@ -1,5 +1,6 @@
 ROOT  ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit/tlv
+VERILATOR_JOBS ?= 2
 RTL_F ?= $(ROOT)/rtl/rpe.f
 
 .PHONY: run build lint clean
@@ -9,7 +10,7 @@ run: build
 
 build:
 	mkdir -p $(BUILD)/obj
-	cd $(ROOT) && verilator --binary --assert --timing -j 2 -Wno-fatal --x-assign unique --x-initial unique \
+	cd $(ROOT) && verilator --binary --assert --timing -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module tb_tlv -Mdir $(BUILD)/obj -f $(RTL_F) dv/unit/tlv/tb_tlv.sv
 
 lint:
