@@ -123,9 +123,11 @@ elab:
 
 # test
 
+# the top-level testbench build and the stimulus go first, because every top-level test waits for them
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RESULTS)/,$(addsuffix .log,$(ALL_TESTS))) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log \
+		$(addprefix $(RESULTS)/,$(addsuffix .log,$(ALL_TESTS))) || true
 	@$(MAKE) --no-print-directory summary
 
 summary:

@@ -532,3 +532,89 @@ data file is missing, and when a line of the data or of the
 figures and the cover points, and ends with ``coverage: target met``.
 When any figure of the table above is not reached, it ends with
 ``coverage: target MISSED`` and the figures missed, and exits nonzero.
+
+Continuous integration
+======================
+
+``.ci/run`` runs on a clean clone, as root and with an empty home
+directory. It installs ``tshark``, ``ccache`` and ``rsync`` from the Debian
+packages and scapy from PyPI, and fails when a tool of the flow is missing.
+It runs ``make lint elab test`` with the three targets side by side, then
+``make mutants``. The mutant summary is printed next, and the test summary
+``N passed, N failed`` closes the output.
+
+Make runs as many jobs as ``nproc`` reports. Each Verilator build gets half
+of them, and at least two, so that the unit and top-level builds of the test
+stage fit in 24 GB side by side.
+
+Compiler cache
+--------------
+
+Every Verilator build compiles through one ccache in ``build/ccache``
+(``OBJCACHE=ccache``), and so do the baseline and the mutant copies under
+``build/mutants``. Paths are hashed relative to the tree
+(``CCACHE_BASEDIR``), so a copy finds the entries of the unchanged tree.
+Verilator's file grouping is turned off and its output is split at 4,000
+statements per file and per function (``--output-groups 0 --output-split
+4000 --output-split-cfuncs 4000``), so a change recompiles only the files
+that hold the changed code. Note that a change that adds or removes a
+variable of the model changes the class header that every file includes,
+and the whole testbench is then compiled again.
+
+Elaboration checks
+------------------
+
+``make elab`` runs the jobs below in parallel, each a separate Yosys run
+through ``read_slang`` and ``syn/elab.ys``. Every module is checked for
+latches, combinational loops, and undriven or multiply driven nets in
+exactly one job, with the modules that another job checks cut out as black
+boxes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - job
+     - top
+     - cut out
+   * - ``top``
+     - ``rpe_top``
+     - ``rpe_md_assemble``
+   * - ``md_assemble``
+     - ``rpe_md_assemble``
+     - ``rpe_md_merge``
+   * - ``md_merge_part``
+     - ``rpe_md_merge``, 12 leaves, 3 marks
+     - none
+   * - ``md_merge_region``
+     - ``rpe_md_merge``, 16 leaves, 1 mark
+     - none
+
+Almost all the time of a flat read goes into ``read_slang`` over the merge
+trees and into ``check`` over the netlist they leave. A flat read of
+``rpe_md_assemble`` holds six merge trees and took 366 s of CPU time on a
+quiet machine (236 s in ``read_slang``, 125 s in ``check``), and the part
+merge alone takes 87 s. The two parameter sets are those of the part and
+region merges at the full configuration, and they must follow a change of
+``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. No loop can pass
+through the cut, because ``rpe_md_assemble`` registers every output of its
+merge trees. ``make elab ELAB_JOBS=flat`` still reads the whole design in
+one run.
+
+Mutant run
+----------
+
+``make mutants`` first runs every test that the table names on an
+unchanged copy of the tree, all in parallel, and each must pass. Each row
+is then planted in its own copy, and rows with a top-level test start
+first. The changed design is elaborated whole with slang, which takes about
+a second where a Verilator lint of it takes over a minute, and a row that
+does not elaborate is a build error. The row's test is then built and run.
+
+The run ends with the line ``N caught, N waived, N survived``. A row is
+caught when its test fails or its cycle watchdog fires. A surviving row
+listed in ``dv/mutants/waivers.txt`` (at most two, each with its reason) is
+waived. Every other row counts as survived, including a build error, a
+wall-clock time-out and a line that is no longer found, and ``make
+mutants`` fails unless that count is zero. ``.ci/run`` fails when the line
+is missing.

@@ -37,7 +37,7 @@ if [ "$1" = build ]; then
   mkdir -p "$build"
   rtl_list > "$build/rtl.f"
   sed -e "s|^dv/|$root/dv/|" "$root/dv/tb/tb.f" > "$build/tb.f"
-  verilator --binary -j "$jobs" ${VERILATOR_SPLIT:-} --top-module tb_top $defines \
+  verilator --binary -j "$jobs" --top-module tb_top $defines \
     --x-assign unique --x-initial unique --assert \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
     -CFLAGS -O1 \
