@@ -15,8 +15,10 @@ PYTHON ?= python3
 CC ?= cc
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS ?= 4
-UNIT_TIMEOUT ?= 600
+# wall-clock limits, with room for the builds on two busy cores
+UNIT_TIMEOUT ?= 1800
 TOP_TIMEOUT ?= 1200
+TOP_BUILD_TIMEOUT ?= 3600
 SIM_SEED ?= 1
 
 TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
@@ -247,7 +249,7 @@ $(BUILD)/top/build.stamp: FORCE
 	@mkdir -p $(BUILD)/top
 	@rm -f $@
 	@set +e; ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
-		timeout $(TOP_TIMEOUT) $(TB_RUN) build ) > $(BUILD)/top/build.out 2>&1 && echo ok > $@ || echo failed > $@
+		timeout $(TOP_BUILD_TIMEOUT) $(TB_RUN) build ) > $(BUILD)/top/build.out 2>&1 && echo ok > $@ || echo failed > $@
 	@echo "top-level testbench build: $$(cat $@)"
 
 $(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log FORCE | $(RESULTS)

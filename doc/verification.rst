@@ -554,12 +554,15 @@ Every Verilator build compiles through one ccache in ``build/ccache``
 (``OBJCACHE=ccache``), and so do the baseline and the mutant copies under
 ``build/mutants``. Paths are hashed relative to the tree
 (``CCACHE_BASEDIR``), so a copy finds the entries of the unchanged tree.
-Verilator's file grouping is turned off and its output is split at 4,000
-statements per file and per function (``--output-groups 0 --output-split
-4000 --output-split-cfuncs 4000``), so a change recompiles only the files
-that hold the changed code. Note that a change that adds or removes a
-variable of the model changes the class header that every file includes,
-and the whole testbench is then compiled again.
+The unit testbenches turn Verilator's file grouping off and split its
+output at 4,000 statements per file and per function (``--output-groups 0
+--output-split 4000 --output-split-cfuncs 4000``), so a change recompiles
+only the files that hold the changed code. Note that a change that adds or
+removes a variable of the model changes the class header that every file
+includes, and the whole testbench is then compiled again. The top-level
+testbench keeps the default grouping, because its sources are named by
+absolute path, which the generated code repeats in its messages, so a
+copy misses the cache there in any case.
 
 Elaboration checks
 ------------------
