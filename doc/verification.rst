@@ -602,7 +602,8 @@ region merges at the full configuration, and they must follow a change of
 ``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. No loop can pass
 through the cut, because ``rpe_md_assemble`` registers every output of its
 merge trees. ``make elab ELAB_JOBS=flat`` still reads the whole design in
-one run.
+one run. The longest job is now ``top``, at 231 s of CPU time, 164 s of
+it in ``check``.
 
 Mutant run
 ----------
@@ -621,3 +622,54 @@ waived. Every other row counts as survived, including a build error, a
 wall-clock time-out and a line that is no longer found, and ``make
 mutants`` fails unless that count is zero. ``.ci/run`` fails when the line
 is missing.
+
+Run time
+--------
+
+Before these changes, ``.ci/run`` took 90 minutes on a clean clone on 8
+cores, with 413 minutes of CPU time. Lint and the tests took 21 minutes
+with the 16 minutes of ``make elab`` beside them, and the 42 mutant rows
+took about 65 minutes, because every row built its testbench from scratch.
+The steps below were measured alone, in CPU seconds, with the commands that
+``make elab`` and ``make mutants`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - step
+     - before
+     - after
+   * - ``make elab``, ``rpe_md_assemble``
+     - 366, one flat job
+     - 168, three jobs
+   * - ``make elab``, ``rpe_top`` without ``rpe_md_assemble``
+     - 231
+     - 231
+   * - ``make mutants``, whole-design check of one row
+     - 100, Verilator lint
+     - 0.7, slang
+   * - ``make mutants``, ``unit_stats`` build in a row's copy
+     - 37
+     - 8, from the cache
+   * - ``make mutants``, baseline tests
+     - one after another
+     - all in parallel
+
+The clean-clone figures are taken with the commands below, the second
+pinned to two cores.
+
+.. code-block:: sh
+
+   git clone --branch wt-ci <repository> /tmp/ci_meas8
+   cd /tmp/ci_meas8
+   env HOME=/tmp/ci_home8 CI=true /usr/bin/time -v bash .ci/run
+   env HOME=/tmp/ci_home2 CI=true /usr/bin/time -v taskset -c 0,1 bash .ci/run
+
+No clean-clone figure has been taken for this flow yet, on 8 cores or on
+two. Every attempt ran while other builds on the same machine held its
+load average between 35 and 54 on 8 cores. In the first two attempts the
+top-level testbench build reached its former 20-minute wall-clock limit,
+with about 1.5 minutes of CPU time spent in Verilator by then. The build
+limit is now 60 minutes (``TOP_BUILD_TIMEOUT``) and the unit limit 30
+minutes (``UNIT_TIMEOUT``), which leave room for two busy cores.
