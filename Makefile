@@ -33,9 +33,9 @@ PY_TESTS := model_selftest dissect_check
 HEADER_TESTS := regs_header regs_pkg
 ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS)
 
-# Every Verilator build compiles through one ccache, mutant copies included. Output
-# grouping is off and files are split small, so that a change to one module
-# recompiles only the files that hold its code.
+# Every Verilator build compiles through one ccache, mutant copies included. Unit
+# testbenches turn output grouping off and split files small, so that a change to
+# one module recompiles only the files that hold its code.
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_BASEDIR ?= $(CURDIR)
