@@ -559,3 +559,144 @@ data file is missing, and when a line of the data or of the
 figures and the cover points, and ends with ``coverage: target met``.
 When any figure of the table above is not reached, it ends with
 ``coverage: target MISSED`` and the figures missed, and exits nonzero.
+
+Continuous integration
+======================
+
+``.ci/run`` runs on a clean clone, as root and with an empty home
+directory. It installs ``tshark``, ``ccache`` and ``rsync`` from the Debian
+packages and scapy from PyPI, and fails when a tool of the flow is missing.
+It runs ``make lint elab test`` with the three targets side by side, then
+``make mutants``. The mutant summary is printed next, and the test summary
+``N passed, N failed`` closes the output.
+
+Make runs as many jobs as ``nproc`` reports. Each Verilator build gets half
+of them, and at least two, so that the unit and top-level builds of the test
+stage fit in 24 GB side by side.
+
+Compiler cache
+--------------
+
+Every Verilator build compiles through one ccache in ``build/ccache``
+(``OBJCACHE=ccache``), and so do the baseline and the mutant copies under
+``build/mutants``. Paths are hashed relative to the tree
+(``CCACHE_BASEDIR``), so a copy finds the entries of the unchanged tree.
+The unit testbenches turn Verilator's file grouping off and split its
+output at 4,000 statements per file and per function (``--output-groups 0
+--output-split 4000 --output-split-cfuncs 4000``), so a change recompiles
+only the files that hold the changed code. Note that a change that adds or
+removes a variable of the model changes the class header that every file
+includes, and the whole testbench is then compiled again. The top-level
+testbench keeps the default grouping, because its sources are named by
+absolute path, which the generated code repeats in its messages, so a
+copy misses the cache there in any case.
+
+Elaboration checks
+------------------
+
+``make elab`` runs the jobs below in parallel, each a separate Yosys run
+through ``read_slang`` and ``syn/elab.ys``. Every module is checked for
+latches, combinational loops, and undriven or multiply driven nets in
+exactly one job, with the modules that another job checks cut out as black
+boxes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - job
+     - top
+     - cut out
+   * - ``top``
+     - ``rpe_top``
+     - ``rpe_md_assemble``
+   * - ``md_assemble``
+     - ``rpe_md_assemble``
+     - ``rpe_md_merge``
+   * - ``md_merge_part``
+     - ``rpe_md_merge``, 12 leaves, 3 marks
+     - none
+   * - ``md_merge_region``
+     - ``rpe_md_merge``, 16 leaves, 1 mark
+     - none
+
+Almost all the time of a flat read goes into ``read_slang`` over the merge
+trees and into ``check`` over the netlist they leave. A flat read of
+``rpe_md_assemble`` holds six merge trees and took 366 s of CPU time on a
+quiet machine (236 s in ``read_slang``, 125 s in ``check``), and the part
+merge alone takes 87 s. The two parameter sets are those of the part and
+region merges at the full configuration, and they must follow a change of
+``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. No loop can pass
+through the cut, because ``rpe_md_assemble`` registers every output of its
+merge trees. ``make elab ELAB_JOBS=flat`` still reads the whole design in
+one run. The longest job is now ``top``, at 231 s of CPU time, 164 s of
+it in ``check``.
+
+Mutant run
+----------
+
+``make mutants`` first runs every test that the table names on an
+unchanged copy of the tree, all in parallel, and each must pass. Each row
+is then planted in its own copy, and rows with a top-level test start
+first. The changed design is elaborated whole with slang, which takes about
+a second where a Verilator lint of it takes over a minute, and a row that
+does not elaborate is a build error. The row's test is then built and run.
+
+The run ends with the line ``N caught, N waived, N survived``. A row is
+caught when its test fails or its cycle watchdog fires. A surviving row
+listed in ``dv/mutants/waivers.txt`` (at most two, each with its reason) is
+waived. Every other row counts as survived, including a build error, a
+wall-clock time-out and a line that is no longer found, and ``make
+mutants`` fails unless that count is zero. ``.ci/run`` fails when the line
+is missing.
+
+Run time
+--------
+
+Before these changes, ``.ci/run`` took 90 minutes on a clean clone on 8
+cores, with 413 minutes of CPU time. Lint and the tests took 21 minutes
+with the 16 minutes of ``make elab`` beside them, and the 42 mutant rows
+took about 65 minutes, because every row built its testbench from scratch.
+The steps below were measured alone, in CPU seconds, with the commands that
+``make elab`` and ``make mutants`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - step
+     - before
+     - after
+   * - ``make elab``, ``rpe_md_assemble``
+     - 366, one flat job
+     - 168, three jobs
+   * - ``make elab``, ``rpe_top`` without ``rpe_md_assemble``
+     - 231
+     - 231
+   * - ``make mutants``, whole-design check of one row
+     - 100, Verilator lint
+     - 0.7, slang
+   * - ``make mutants``, ``unit_stats`` build in a row's copy
+     - 37
+     - 8, from the cache
+   * - ``make mutants``, baseline tests
+     - one after another
+     - all in parallel
+
+The clean-clone figures are taken with the commands below, the second
+pinned to two cores.
+
+.. code-block:: sh
+
+   git clone --branch wt-ci <repository> /tmp/ci_meas8
+   cd /tmp/ci_meas8
+   env HOME=/tmp/ci_home8 CI=true /usr/bin/time -v bash .ci/run
+   env HOME=/tmp/ci_home2 CI=true /usr/bin/time -v taskset -c 0,1 bash .ci/run
+
+No clean-clone figure has been taken for this flow yet, on 8 cores or on
+two. Every attempt ran while other builds on the same machine held its
+load average between 35 and 54 on 8 cores. In the first two attempts the
+top-level testbench build reached its former 20-minute wall-clock limit,
+with about 1.5 minutes of CPU time spent in Verilator by then. The build
+limit is now 60 minutes (``TOP_BUILD_TIMEOUT``) and the unit limit 30
+minutes (``UNIT_TIMEOUT``), which leave room for two busy cores.
