@@ -273,26 +273,33 @@ formal:
 	@$(call need,sby yosys yosys-smtbmc yices-smt2)
 	@test -n "$(FORMAL_SBY)" || { echo "error: no proofs under dv/formal"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@status=0; \
+	@status=0; total=0; begin=$$(date +%s); \
 	for file in $(FORMAL_SBY); do \
-		name=$$(basename $$(dirname $$file))_$$(basename $$file .sby); \
-		work=$(abspath $(BUILD)/formal)/$$name; \
-		start=$$(date +%s); \
-		( cd $$(dirname $$file) && ulimit -v $(FORMAL_MEMORY_KB) \
-			&& timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$file) ) > $(BUILD)/formal/$$name.log 2>&1; \
-		result=$$(grep -o -E 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
-		mode=$$(awk '$$1 == "mode" { print $$2; exit }' $$file); \
-		depth=$$(awk '$$1 == "depth" { print $$2; exit }' $$file); \
-		case "$$mode" in bmc) bound="bounded, depth $$depth";; prove) bound="unbounded";; *) bound="$$mode";; esac; \
-		seconds=$$(( $$(date +%s) - start )); \
-		if test "$$result" = PASS; then \
-			echo "formal: $$name PASS ($$bound, $$seconds s)"; \
-		else \
-			echo "formal: $$name FAILED ($${result:-no result}, $$bound, $$seconds s), see $(BUILD)/formal/$$name.log"; \
-			grep -E 'Assert failed|summary|counterexample' $(BUILD)/formal/$$name.log | head -10; \
-			status=1; \
-		fi; \
+		proof=$$(basename $$(dirname $$file))_$$(basename $$file .sby); \
+		tasks=$$(sby --dumptasks $$file); \
+		for task in $${tasks:-.}; do \
+			if test "$$task" = .; then name=$$proof; task=; else name=$${proof}_$$task; fi; \
+			work=$(abspath $(BUILD)/formal)/$$name; \
+			start=$$(date +%s); \
+			( cd $$(dirname $$file) && ulimit -v $(FORMAL_MEMORY_KB) \
+				&& timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$file) $$task ) > $(BUILD)/formal/$$name.log 2>&1; \
+			result=$$(grep -o -E 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
+			config=$$(sby --dumpcfg $$file $$task); \
+			mode=$$(echo "$$config" | awk '$$1 == "mode" { print $$2; exit }'); \
+			depth=$$(echo "$$config" | awk '$$1 == "depth" { print $$2; exit }'); \
+			case "$$mode" in bmc) bound="bounded, depth $$depth";; prove) bound="unbounded";; cover) bound="cover, depth $$depth";; *) bound="$$mode";; esac; \
+			seconds=$$(( $$(date +%s) - start )); \
+			total=$$(( total + 1 )); \
+			if test "$$result" = PASS; then \
+				echo "formal: $$name PASS ($$bound, $$seconds s)"; \
+			else \
+				echo "formal: $$name FAILED ($${result:-no result}, $$bound, $$seconds s), see $(BUILD)/formal/$$name.log"; \
+				grep -E 'Assert failed|summary|counterexample' $(BUILD)/formal/$$name.log | head -10; \
+				status=1; \
+			fi; \
+		done; \
 	done; \
+	echo "formal: $$total runs in $$(( $$(date +%s) - begin )) s"; \
 	exit $$status
 
 # synthesis at the ASAP7 slow corner and timing at 384 MHz, each unit alone at

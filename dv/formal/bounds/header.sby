@@ -1,14 +1,22 @@
+[tasks]
+view
+length
+checks
+
 [options]
-mode bmc
-depth 6
+mode prove
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc --nopresat yices
 
 [script]
-read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_HEADER -f rtl/rpe.f rpe_bounds_formal.sv --top rpe_bounds_formal
-prep -top rpe_bounds_formal
+view: read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_VIEW -f rtl/rpe.f rpe_header_lemmas.sv rpe_header_formal.sv --top rpe_header_formal
+length: read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_LENGTH -f rtl/rpe.f rpe_header_lemmas.sv rpe_header_formal.sv --top rpe_header_formal
+checks: read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_CHECKS -f rtl/rpe.f rpe_header_lemmas.sv rpe_header_formal.sv --top rpe_header_formal
+prep -top rpe_header_formal
 
 [files]
 rtl ../../../rtl
-rpe_bounds_formal.sv
+rpe_header_lemmas.sv
+rpe_header_formal.sv

@@ -6,7 +6,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_MINIMUM -f rtl/rpe.f rpe_bounds_formal.sv --top rpe_bounds_formal
+read_slang -D RPE_CONFIG_SMALL -f rtl/rpe.f rpe_bounds_formal.sv --top rpe_bounds_formal
 prep -top rpe_bounds_formal
 
 [files]

@@ -1,0 +1,30 @@
+module rpe_header_formal
+  import rpe_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            advance,
+    input slot_t                           slot_in,
+    input match_rsp_t                      match_rsp,
+    input flag_store_t [FLAG_PROFILES-1:0] flag_prof,
+    input tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof
+);
+
+  slot_t      slot_out;
+  match_req_t match_req;
+
+  rpe_parse_stage #(
+      .STAGE(0)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (advance),
+      .slot_in  (slot_in),
+      .slot_out (slot_out),
+      .match_req(match_req),
+      .match_rsp(match_rsp),
+      .flag_prof(flag_prof),
+      .tlv_prof (tlv_prof)
+  );
+
+endmodule
