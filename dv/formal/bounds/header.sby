@@ -14,7 +14,7 @@ smtbmc --nopresat yices
 view: read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_VIEW -f rtl/rpe.f rpe_header_lemmas.sv rpe_header_formal.sv --top rpe_header_formal
 length: read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_LENGTH -f rtl/rpe.f rpe_header_lemmas.sv rpe_header_formal.sv --top rpe_header_formal
 checks: read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_CHECKS -f rtl/rpe.f rpe_header_lemmas.sv rpe_header_formal.sv --top rpe_header_formal
-prep -top rpe_header_formal
+prep -flatten -top rpe_header_formal
 
 [files]
 rtl ../../../rtl

@@ -1,10 +1,22 @@
 [tasks]
-prove
+fetch lemma
+position_0 lemma
+position_4 lemma
+position_8 lemma
+position_12 lemma
+source lemma
+step_2 lemma
+step_8 lemma
+step_32 lemma
+collect lemma
+timing
 cover
 
 [options]
-prove: mode bmc
-prove: depth 8
+lemma: mode prove
+lemma: depth 1
+timing: mode bmc
+timing: depth 8
 cover: mode cover
 cover: depth 8
 
@@ -12,9 +24,21 @@ cover: depth 8
 smtbmc --nopresat yices
 
 [script]
-read_slang -f rtl/rpe.f rpe_tlv_formal.sv --top rpe_tlv_formal
-prep -top rpe_tlv_formal
+fetch: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_FETCH -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+position_0: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=0 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+position_4: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=4 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+position_8: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=8 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+position_12: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=12 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+source: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_SOURCE -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+step_2: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_2 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+step_8: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_8 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+step_32: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_32 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+collect: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_COLLECT -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+timing: read_slang -D RPE_CONFIG_SMALL -D RPE_TLV_TIMING -f rtl/rpe.f rpe_tlv_formal.sv --top rpe_tlv_formal
+cover: read_slang -D RPE_CONFIG_SMALL -D RPE_TLV_TIMING -f rtl/rpe.f rpe_tlv_formal.sv --top rpe_tlv_formal
+prep -flatten -top rpe_tlv_formal
 
 [files]
-../../../rtl
+rtl ../../../rtl
+rpe_tlv_lemmas.sv
 rpe_tlv_formal.sv

@@ -1,0 +1,348 @@
+module rpe_tlv_lemmas
+  import rpe_pkg::*;
+#(
+    parameter int REGION_BYTES = TLV_REGION_BYTES,
+    parameter int PTR_W = $clog2(REGION_BYTES + 1),
+    parameter int LIMIT_W = $clog2(TLV_RECORDS + 1),
+    parameter int SOURCE_END_W = 9
+) (
+    input logic                                     clk,
+    input logic      [             WINDOW_W-1:0]    window,
+    input region_t                                  region,
+    input tlv_prof_t                                prof,
+    input logic      [         REGION_BYTES-1:0][7:0] bytes_c1,
+    input logic      [                PTR_W-1:0]    region_end_c1,
+    input logic      [                      2:0]    header_bytes_c1,
+    input logic      [                      2:0]    min_length_c1,
+    input logic      [              LIMIT_W-1:0]    limit_c1,
+    input logic      [            TLV_TYPES-1:0][SOURCE_END_W-1:0] source_end_c1,
+    input logic      [         REGION_BYTES-1:0][7:0] bytes_1,
+    input logic      [                PTR_W-1:0]    region_end_1,
+    input tlv_prof_t                                prof_1,
+    input logic      [                      2:0]    header_bytes_1,
+    input logic      [                      2:0]    min_length_1,
+    input logic      [            TLV_TYPES-1:0][SOURCE_END_W-1:0] source_end_1,
+    input logic      [                      7:0]    offset_1,
+    input logic      [              DEPTH_W-1:0]    depth_1,
+    input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_c2,
+    input logic      [         REGION_BYTES-1:0]    error_c2,
+    input record_t   [         REGION_BYTES-1:0]    records_c2,
+    input logic                                     first_2,
+    input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_2,
+    input logic      [         REGION_BYTES-1:0]    reached_c3,
+    input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_c3,
+    input logic      [         REGION_BYTES-1:0]    reached_3,
+    input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_3,
+    input logic      [         REGION_BYTES-1:0]    reached_c4,
+    input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_c4,
+    input logic      [         REGION_BYTES-1:0]    reached_4,
+    input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_4,
+    input logic      [         REGION_BYTES-1:0]    reached_c5,
+    input logic      [         REGION_BYTES-1:0]    reached_5,
+    input logic      [         REGION_BYTES-1:0]    error_5,
+    input record_t   [         REGION_BYTES-1:0]    records_5,
+    input logic      [              LIMIT_W-1:0]    limit_5,
+    input logic      [         REGION_BYTES-1:0]    starts_c6,
+    input exc_e                                     exc_c6,
+    input record_t   [          TLV_RECORDS-1:0]    records_c6
+);
+
+  localparam int LENGTH_W = 13;
+  // 255 x 15 + 255 fits in 12 bits, so the length is exact at that width
+  localparam int PRODUCT_W = 12;
+  localparam int SOURCE_W = 16;
+  localparam logic [PTR_W-1:0] TERMINAL = PTR_W'(REGION_BYTES);
+
+  typedef logic [REGION_BYTES:0][PTR_W-1:0] table_t;
+  typedef logic [REGION_BYTES-1:0] set_t;
+
+  // The lemmas hold for every value of the registers, so they are checked in
+  // the first cycle only, where the registers without reset are free.
+  logic lemma_step = 1'b1;
+
+  always_ff @(posedge clk) lemma_step <= 1'b0;
+
+  // position table shape
+  function automatic logic rising(table_t jump);
+    rising = jump[REGION_BYTES] == TERMINAL;
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      if (jump[p] <= PTR_W'(p) || jump[p] > TERMINAL) rising = 1'b0;
+    end
+  endfunction
+
+  // the table followed serially
+  function automatic table_t power(table_t jump, int steps);
+    logic [PTR_W-1:0] q;
+    for (int p = 0; p <= REGION_BYTES; p++) begin
+      q = PTR_W'(p);
+      for (int s = 0; s < steps; s++) q = jump[q];
+      power[p] = q;
+    end
+  endfunction
+
+  // positions met in the first steps of the walk from 0
+  function automatic set_t orbit(table_t jump, logic first, int steps);
+    logic [PTR_W-1:0] q;
+    orbit = '0;
+    q = '0;
+    for (int s = 0; s < steps; s++) begin
+      if (first && q < TERMINAL) orbit[q] = 1'b1;
+      q = jump[q];
+    end
+  endfunction
+
+  // walk over the reached positions in region order
+  typedef struct packed {
+    set_t                           starts;
+    exc_e                           exc;
+    record_t [TLV_RECORDS-1:0]      records;
+  } walk_t;
+
+  function automatic walk_t walk(set_t reached, set_t error, record_t [REGION_BYTES-1:0] records,
+                                 logic [LIMIT_W-1:0] limit);
+    int   n;
+    logic done;
+    walk = '0;
+    walk.exc = EXC_NONE;
+    n = 0;
+    done = 1'b0;
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      if (!done && reached[p]) begin
+        walk.starts[p] = 1'b1;
+        if (n >= int'(limit)) begin
+          walk.exc = EXC_TLV_LIMIT;
+          done = 1'b1;
+        end else if (error[p]) begin
+          walk.exc = EXC_TLV_LENGTH;
+          done = 1'b1;
+        end else begin
+          if (records[p].valid && n < TLV_RECORDS) walk.records[n] = records[p];
+          n = n + 1;
+        end
+      end
+    end
+  endfunction
+
+  // a set and every position one entry of the table leads to from it
+  function automatic set_t image(set_t from, table_t jump);
+    image = from;
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      if (from[p] && jump[p] < TERMINAL) image[jump[p]] = 1'b1;
+    end
+  endfunction
+
+  // one step of the walk of the interface specification
+  typedef struct packed {
+    logic [PTR_W-1:0] next;
+    logic             error;
+    record_t          record;
+  } position_t;
+
+  // Bytes past the region are read as they are, because a field is only used
+  // when the header fits inside the region.
+  function automatic logic [7:0] region_byte(logic [REGION_BYTES-1:0][7:0] bytes, int index);
+    if (index >= REGION_BYTES) return 8'h00;
+    return bytes[index];
+  endfunction
+
+  function automatic position_t position(logic [REGION_BYTES-1:0][7:0] bytes,
+                                         logic [PTR_W-1:0] region_end, tlv_prof_t profile,
+                                         logic [7:0] offset, logic [DEPTH_W-1:0] depth, int p);
+    logic [7:0]          lead;
+    logic [7:0]          field;
+    logic                pad;
+    logic                list_end;
+    int                  header;
+    logic [LENGTH_W-1:0] length;
+    int                  least;
+    logic [7:0]          kind;
+    logic                hit;
+    tlv_type_t           entry;
+    logic [LENGTH_W-1:0] source_end;
+
+    position = '0;
+    position.next = TERMINAL;
+    if (p >= int'(region_end)) return position;
+
+    lead = region_byte(bytes, p);
+    pad = profile.pad1_enable && lead == profile.pad1_type;
+    list_end = !pad && profile.end_enable && lead == profile.end_type;
+    header = int'(profile.type_off > profile.len_off ? profile.type_off : profile.len_off) + 1;
+    least = profile.min_tlv == 3'd0 ? 1 : int'(profile.min_tlv);
+    field = region_byte(bytes, p + int'(profile.len_off)) & profile.len_mask;
+    length = LENGTH_W'(PRODUCT_W'(field) * PRODUCT_W'(profile.len_mult) + PRODUCT_W'(profile.len_add));
+    kind = region_byte(bytes, p + int'(profile.type_off)) & profile.type_mask;
+
+    hit = 1'b0;
+    entry = '0;
+    for (int t = TLV_TYPES - 1; t >= 0; t--) begin
+      if (profile.types[t].enable && profile.types[t].tlv_type == kind) begin
+        hit = 1'b1;
+        entry = profile.types[t];
+      end
+    end
+    source_end = LENGTH_W'(entry.src_off) + LENGTH_W'(entry.len_m1) + 1'b1;
+
+    if (pad) begin
+      if (p + 1 < int'(region_end)) position.next = PTR_W'(p + 1);
+    end else if (!list_end) begin
+      if (p + header > int'(region_end) || length < LENGTH_W'(least) ||
+          LENGTH_W'(p) + length > LENGTH_W'(region_end) || (hit && source_end > length)) begin
+        position.error = 1'b1;
+      end else begin
+        if (LENGTH_W'(p) + length < LENGTH_W'(region_end)) position.next = PTR_W'(LENGTH_W'(p) + length);
+        if (hit) begin
+          position.record.valid  = 1'b1;
+          position.record.frame  = entry.frame;
+          position.record.depth  = depth;
+          position.record.md_off = entry.md_off;
+          position.record.len_m1 = entry.len_m1;
+          position.record.source = SOURCE_W'(offset) + SOURCE_W'(p) + SOURCE_W'(entry.src_off);
+        end
+      end
+    end
+  endfunction
+
+  // cycle 1 values the later steps rely on
+  function automatic logic fetched(tlv_prof_t profile, logic [2:0] header_bytes,
+                                   logic [2:0] min_length,
+                                   logic [TLV_TYPES-1:0][SOURCE_END_W-1:0] source_end,
+                                   logic [PTR_W-1:0] region_end);
+    fetched = (header_bytes == 3'(profile.type_off > profile.len_off ? profile.type_off :
+                                  profile.len_off) + 3'd1) &&
+        (min_length == (profile.min_tlv == 3'd0 ? 3'd1 : profile.min_tlv)) &&
+        (region_end <= TERMINAL);
+    for (int t = 0; t < TLV_TYPES; t++) begin
+      if (int'(source_end[t]) != int'(profile.types[t].src_off) + int'(profile.types[t].len_m1) + 1) begin
+        fetched = 1'b0;
+      end
+    end
+  endfunction
+
+`ifdef RPE_LEMMA_FETCH
+  // a byte index the solver picks freely, held from cycle to cycle
+  logic [7:0] probe;
+
+  always_ff @(posedge clk) probe <= probe;
+
+  // region bytes, end and resolved profile fields
+  always_comb begin
+    if (lemma_step) begin
+      if (region.length <= 9'(REGION_BYTES)) begin
+        assert (fetched(prof, header_bytes_c1, min_length_c1, source_end_c1, region_end_c1));
+        assert (region_end_c1 == PTR_W'(region.length));
+        assert (limit_c1 == ((prof.count_limit == 5'd0 || int'(prof.count_limit) > TLV_RECORDS) ?
+                             LIMIT_W'(TLV_RECORDS) : LIMIT_W'(prof.count_limit)));
+          if (int'(probe) < REGION_BYTES) begin
+          if (int'(region.offset) + int'(probe) < WINDOW_BYTES) begin
+            assert (bytes_c1[probe] == window[8*(int'(region.offset)+int'(probe))+:8]);
+          end else begin
+            assert (bytes_c1[probe] == 8'h00);
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_POSITION
+  // Positions against one step of the serial walk, four to a run, because
+  // the solver takes far longer on all sixteen at once. The pointer of a
+  // failing TLV is never followed, so it only has to keep the table rising.
+  localparam int FIRST = `RPE_LEMMA_POSITION;
+
+  always_comb begin
+    if (lemma_step) begin
+      position_t want;
+      assume (fetched(prof_1, header_bytes_1, min_length_1, source_end_1, region_end_1));
+      for (int p = FIRST; p < FIRST + 4 && p < REGION_BYTES; p++) begin
+        want = position(bytes_1, region_end_1, prof_1, offset_1, depth_1, p);
+        if (!want.error) assert (jump_c2[p] == want.next);
+        assert (error_c2[p] == want.error);
+        assert (records_c2[p].valid == want.record.valid);
+        if (want.record.valid) assert (records_c2[p] == want.record);
+      end
+      assert (rising(jump_c2));
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_SOURCE
+  // a record reads its own TLV only, so it stays inside the region
+  always_comb begin
+    if (lemma_step) begin
+      logic [LENGTH_W-1:0] tlv_start;
+      logic [LENGTH_W-1:0] tlv_end;
+      assume (fetched(prof_1, header_bytes_1, min_length_1, source_end_1, region_end_1));
+      for (int p = 0; p < REGION_BYTES; p++) begin
+        tlv_start = LENGTH_W'(offset_1) + LENGTH_W'(p);
+        tlv_end = LENGTH_W'(offset_1) + LENGTH_W'(jump_c2[p] == TERMINAL ? region_end_1 : jump_c2[p]);
+        if (records_c2[p].valid) begin
+          assert (LENGTH_W'(records_c2[p].source) >= tlv_start);
+          assert (LENGTH_W'(records_c2[p].source) + LENGTH_W'(records_c2[p].len_m1) < tlv_end);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_STEP_2
+  // steps of 1 and 2 against four serial steps
+  always_comb begin
+    if (lemma_step) begin
+      assume (rising(jump_2));
+      assert (jump_c3 == power(jump_2, 4));
+      assert (reached_c3 == orbit(jump_2, first_2, 4));
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_STEP_8
+  // steps of 4 and 8 against serial steps of the table taken in
+  always_comb begin
+    if (lemma_step) begin
+      assume (rising(jump_3));
+      assert (jump_c4 == power(jump_3, 4));
+      assert (reached_c4 == image(image(reached_3, jump_3), power(jump_3, 2)));
+      assert (rising(jump_c4));
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_STEP_32
+  // steps of 16 and 32 against serial steps of the table taken in
+  always_comb begin
+    if (lemma_step) begin
+      assume (rising(jump_4));
+      assert (reached_c5 == image(image(reached_4, jump_4), power(jump_4, 2)));
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_COLLECT
+  // starts, exception and records in walk order
+  always_comb begin
+    if (lemma_step) begin
+      walk_t want;
+      assume (limit_5 >= LIMIT_W'(1) && limit_5 <= LIMIT_W'(TLV_RECORDS));
+      for (int p = 0; p < REGION_BYTES; p++) begin
+        if (error_5[p]) assume (!records_5[p].valid);
+      end
+      want = walk(reached_5, error_5, records_5, limit_5);
+      assert (starts_c6 == want.starts);
+      assert (exc_c6 == want.exc);
+      assert (records_c6 == want.records);
+    end
+  end
+`endif
+
+endmodule
+
+bind rpe_tlv rpe_tlv_lemmas #(
+    .REGION_BYTES(REGION_BYTES),
+    .PTR_W       (PTR_W),
+    .LIMIT_W     (LIMIT_W),
+    .SOURCE_END_W(SOURCE_END_W)
+) u_lemmas (
+    .*
+);
