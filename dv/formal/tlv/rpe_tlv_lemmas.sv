@@ -52,6 +52,7 @@ module rpe_tlv_lemmas
   localparam int PRODUCT_W = 12;
   localparam int SOURCE_W = 16;
   localparam logic [PTR_W-1:0] TERMINAL = PTR_W'(REGION_BYTES);
+  localparam int COUNT_W = $clog2(REGION_BYTES + 1) + 1;
 
   typedef logic [REGION_BYTES:0][PTR_W-1:0] table_t;
   typedef logic [REGION_BYTES-1:0] set_t;
@@ -100,24 +101,24 @@ module rpe_tlv_lemmas
 
   function automatic walk_t walk(set_t reached, set_t error, record_t [REGION_BYTES-1:0] records,
                                  logic [LIMIT_W-1:0] limit);
-    int   n;
-    logic done;
+    logic [COUNT_W-1:0] n;
+    logic               done;
     walk = '0;
     walk.exc = EXC_NONE;
-    n = 0;
+    n = '0;
     done = 1'b0;
     for (int p = 0; p < REGION_BYTES; p++) begin
       if (!done && reached[p]) begin
         walk.starts[p] = 1'b1;
-        if (n >= int'(limit)) begin
+        if (n >= COUNT_W'(limit)) begin
           walk.exc = EXC_TLV_LIMIT;
           done = 1'b1;
         end else if (error[p]) begin
           walk.exc = EXC_TLV_LENGTH;
           done = 1'b1;
         end else begin
-          if (records[p].valid && n < TLV_RECORDS) walk.records[n] = records[p];
-          n = n + 1;
+          if (records[p].valid && n < COUNT_W'(TLV_RECORDS)) walk.records[n] = records[p];
+          n = n + 1'b1;
         end
       end
     end
@@ -320,7 +321,24 @@ module rpe_tlv_lemmas
 `endif
 
 `ifdef RPE_LEMMA_COLLECT
-  // starts, exception and records in walk order
+  // starts and exception in walk order
+  always_comb begin
+    if (lemma_step) begin
+      walk_t want;
+      assume (limit_5 >= LIMIT_W'(1) && limit_5 <= LIMIT_W'(TLV_RECORDS));
+      want = walk(reached_5, error_5, records_5, limit_5);
+      assert (starts_c6 == want.starts);
+      assert (exc_c6 == want.exc);
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_RECORDS
+  // records in walk order, one output slot picked freely per run
+  logic [7:0] probe;
+
+  always_ff @(posedge clk) probe <= probe;
+
   always_comb begin
     if (lemma_step) begin
       walk_t want;
@@ -329,9 +347,7 @@ module rpe_tlv_lemmas
         if (error_5[p]) assume (!records_5[p].valid);
       end
       want = walk(reached_5, error_5, records_5, limit_5);
-      assert (starts_c6 == want.starts);
-      assert (exc_c6 == want.exc);
-      assert (records_c6 == want.records);
+      if (int'(probe) < TLV_RECORDS) assert (records_c6[probe] == want.records[probe]);
     end
   end
 `endif

@@ -9,6 +9,7 @@ step_2 lemma
 step_8 lemma
 step_32 lemma
 collect lemma
+records lemma
 timing
 cover
 
@@ -34,6 +35,7 @@ step_2: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_2 -f rtl/rpe.f rpe_tlv_
 step_8: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_8 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 step_32: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_32 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 collect: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_COLLECT -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+records: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_RECORDS -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 timing: read_slang -D RPE_CONFIG_SMALL -D RPE_TLV_TIMING -f rtl/rpe.f rpe_tlv_formal.sv --top rpe_tlv_formal
 cover: read_slang -D RPE_CONFIG_SMALL -D RPE_TLV_TIMING -f rtl/rpe.f rpe_tlv_formal.sv --top rpe_tlv_formal
 prep -flatten -top rpe_tlv_formal
