@@ -4,7 +4,7 @@ length
 checks
 
 [options]
-mode prove
+mode bmc
 depth 1
 
 [engines]

@@ -124,6 +124,35 @@ module rpe_tlv_lemmas
     end
   endfunction
 
+  // the record of the n-th TLV of the walk goes to output slot n
+  function automatic record_t [TLV_RECORDS-1:0] slots(set_t reached, set_t error,
+                                                     record_t [REGION_BYTES-1:0] records,
+                                                     logic [LIMIT_W-1:0] limit);
+    logic [REGION_BYTES-1:0][COUNT_W-1:0] preceding;
+    set_t                                 visited;
+    logic [COUNT_W-1:0]                   n;
+    logic                                 done;
+    n = '0;
+    done = 1'b0;
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      preceding[p] = n;
+      visited[p] = !done && reached[p];
+      if (visited[p]) begin
+        if (n >= COUNT_W'(limit) || error[p]) done = 1'b1;
+        else n = n + 1'b1;
+      end
+    end
+    slots = '0;
+    for (int r = 0; r < TLV_RECORDS; r++) begin
+      for (int p = 0; p < REGION_BYTES; p++) begin
+        if (visited[p] && preceding[p] == COUNT_W'(r) && COUNT_W'(r) < COUNT_W'(limit) &&
+            records[p].valid) begin
+          slots[r] = records[p];
+        end
+      end
+    end
+  endfunction
+
   // a set and every position one entry of the table leads to from it
   function automatic set_t image(set_t from, table_t jump);
     image = from;
@@ -341,13 +370,13 @@ module rpe_tlv_lemmas
 
   always_comb begin
     if (lemma_step) begin
-      walk_t want;
+      record_t [TLV_RECORDS-1:0] want;
       assume (limit_5 >= LIMIT_W'(1) && limit_5 <= LIMIT_W'(TLV_RECORDS));
       for (int p = 0; p < REGION_BYTES; p++) begin
         if (error_5[p]) assume (!records_5[p].valid);
       end
-      want = walk(reached_5, error_5, records_5, limit_5);
-      if (int'(probe) < TLV_RECORDS) assert (records_c6[probe] == want.records[probe]);
+      want = slots(reached_5, error_5, records_5, limit_5);
+      if (int'(probe) < TLV_RECORDS) assert (records_c6[probe] == want[probe]);
     end
   end
 `endif

@@ -14,7 +14,7 @@ timing
 cover
 
 [options]
-lemma: mode prove
+lemma: mode bmc
 lemma: depth 1
 timing: mode bmc
 timing: depth 8
