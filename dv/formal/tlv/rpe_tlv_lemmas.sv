@@ -283,7 +283,9 @@ module rpe_tlv_lemmas
 
   always_comb begin
     if (lemma_step) begin
-      position_t want;
+      position_t           want;
+      logic [LENGTH_W-1:0] tlv_start;
+      logic [LENGTH_W-1:0] tlv_end;
       assume (fetched(prof_1, header_bytes_1, min_length_1, source_end_1, region_end_1));
       for (int p = FIRST; p < FIRST + 4 && p < REGION_BYTES; p++) begin
         want = position(bytes_1, region_end_1, prof_1, offset_1, depth_1, p);
@@ -291,27 +293,17 @@ module rpe_tlv_lemmas
         assert (error_c2[p] == want.error);
         assert (records_c2[p].valid == want.record.valid);
         if (want.record.valid) assert (records_c2[p] == want.record);
-      end
-      assert (rising(jump_c2));
-    end
-  end
-`endif
 
-`ifdef RPE_LEMMA_SOURCE
-  // a record reads its own TLV only, so it stays inside the region
-  always_comb begin
-    if (lemma_step) begin
-      logic [LENGTH_W-1:0] tlv_start;
-      logic [LENGTH_W-1:0] tlv_end;
-      assume (fetched(prof_1, header_bytes_1, min_length_1, source_end_1, region_end_1));
-      for (int p = 0; p < REGION_BYTES; p++) begin
+        // a record reads its own TLV only, so it stays inside the region
         tlv_start = LENGTH_W'(offset_1) + LENGTH_W'(p);
-        tlv_end = LENGTH_W'(offset_1) + LENGTH_W'(jump_c2[p] == TERMINAL ? region_end_1 : jump_c2[p]);
+        tlv_end = LENGTH_W'(offset_1) +
+            LENGTH_W'(jump_c2[p] == TERMINAL ? region_end_1 : jump_c2[p]);
         if (records_c2[p].valid) begin
           assert (LENGTH_W'(records_c2[p].source) >= tlv_start);
           assert (LENGTH_W'(records_c2[p].source) + LENGTH_W'(records_c2[p].len_m1) < tlv_end);
         end
       end
+      assert (rising(jump_c2));
     end
   end
 `endif

@@ -4,7 +4,6 @@ position_0 lemma
 position_4 lemma
 position_8 lemma
 position_12 lemma
-source lemma
 step_2 lemma
 step_8 lemma
 step_32 lemma
@@ -30,7 +29,6 @@ position_0: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=0 -f rtl/rpe.f 
 position_4: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=4 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 position_8: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=8 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 position_12: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_POSITION=12 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
-source: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_SOURCE -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 step_2: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_2 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 step_8: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_8 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 step_32: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_32 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
