@@ -94,13 +94,11 @@ module rpe_tlv_lemmas
 
   // walk over the reached positions in region order
   typedef struct packed {
-    set_t                           starts;
-    exc_e                           exc;
-    record_t [TLV_RECORDS-1:0]      records;
+    set_t starts;
+    exc_e exc;
   } walk_t;
 
-  function automatic walk_t walk(set_t reached, set_t error, record_t [REGION_BYTES-1:0] records,
-                                 logic [LIMIT_W-1:0] limit);
+  function automatic walk_t walk(set_t reached, set_t error, logic [LIMIT_W-1:0] limit);
     logic [COUNT_W-1:0] n;
     logic               done;
     walk = '0;
@@ -117,7 +115,6 @@ module rpe_tlv_lemmas
           walk.exc = EXC_TLV_LENGTH;
           done = 1'b1;
         end else begin
-          if (records[p].valid && n < COUNT_W'(TLV_RECORDS)) walk.records[n] = records[p];
           n = n + 1'b1;
         end
       end
@@ -347,7 +344,7 @@ module rpe_tlv_lemmas
     if (lemma_step) begin
       walk_t want;
       assume (limit_5 >= LIMIT_W'(1) && limit_5 <= LIMIT_W'(TLV_RECORDS));
-      want = walk(reached_5, error_5, records_5, limit_5);
+      want = walk(reached_5, error_5, limit_5);
       assert (starts_c6 == want.starts);
       assert (exc_c6 == want.exc);
     end
