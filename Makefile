@@ -282,8 +282,9 @@ formal:
 			work=$(abspath $(BUILD)/formal)/$$name; \
 			start=$$(date +%s); \
 			( cd $$(dirname $$file) && ulimit -v $(FORMAL_MEMORY_KB) \
-				&& timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$file) $$task ) > $(BUILD)/formal/$$name.log 2>&1; \
-			result=$$(grep -o -E 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(BUILD)/formal/$$name.log | tail -1 | cut -c7-); \
+				&& timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$file) $$task ) > $(BUILD)/formal/$$name.log 2>&1 \
+				|| true; \
+			result=$$(grep -o -E 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(BUILD)/formal/$$name.log | tail -1 | cut -c7- || true); \
 			config=$$(sby --dumpcfg $$file $$task); \
 			mode=$$(echo "$$config" | awk '$$1 == "mode" { print $$2; exit }'); \
 			depth=$$(echo "$$config" | awk '$$1 == "depth" { print $$2; exit }'); \
@@ -294,7 +295,7 @@ formal:
 				echo "formal: $$name PASS ($$bound, $$seconds s)"; \
 			else \
 				echo "formal: $$name FAILED ($${result:-no result}, $$bound, $$seconds s), see $(BUILD)/formal/$$name.log"; \
-				grep -E 'Assert failed|summary|counterexample' $(BUILD)/formal/$$name.log | head -10; \
+				grep -E 'Assert failed|summary|counterexample' $(BUILD)/formal/$$name.log | head -10 || true; \
 				status=1; \
 			fi; \
 		done; \
