@@ -270,7 +270,7 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_MEMORY_KB ?= 6000000
 
 formal:
-	@$(call need,sby yosys yosys-smtbmc yices-smt2)
+	@$(call need,sby yosys yosys-smtbmc yices-smt2 bitwuzla)
 	@test -n "$(FORMAL_SBY)" || { echo "error: no proofs under dv/formal"; exit 1; }
 	@mkdir -p $(BUILD)/formal
 	@status=0; total=0; begin=$$(date +%s); \

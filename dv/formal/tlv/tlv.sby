@@ -21,7 +21,8 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-smtbmc --nopresat yices
+step_32: smtbmc --nopresat bitwuzla
+~step_32: smtbmc --nopresat yices
 
 [script]
 fetch: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_FETCH -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
