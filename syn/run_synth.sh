@@ -1,11 +1,16 @@
 #!/bin/bash
 # Synthesize and time each unit given on the command line, then write the report
-# over every unit given. With --report-only the units are not run again.
+# over every unit given. With --report-only the units are not run again, and
+# with --sta-only their netlists are timed again.
 set -u
 
 report_only=0
+sta_only=0
 if [ "${1:-}" = --report-only ]; then
   report_only=1
+  shift
+elif [ "${1:-}" = --sta-only ]; then
+  sta_only=1
   shift
 fi
 
@@ -45,14 +50,17 @@ test -f "$SYNTH_SEQ_LIB" || SYNTH_SEQ_LIB=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_2
 export SYNTH_MACRO_LIBS=$macro_libs
 export SYNTH_PERIOD=2604
 export SYNTH_FILE_LIST=$root/rtl/rpe.f
+export SYNTH_NOSHARE=${SYNTH_NOSHARE:-}
 export TMPDIR=/tmp
 
 status=0
 for unit in "$@"; do
   [ $report_only = 1 ] && break
   out=$build/$unit
-  rm -rf "$out"
-  mkdir -p "$out"
+  if [ $sta_only = 0 ]; then
+    rm -rf "$out"
+    mkdir -p "$out"
+  fi
   export SYNTH_UNIT=$unit SYNTH_OUT=$out
   export SYNTH_BLACKBOXES=
   if [ "$unit" = rpe_top ]; then
@@ -62,7 +70,9 @@ for unit in "$@"; do
   (
     cd "$root" || exit 1
     ulimit -v "$memory_kb"
-    timeout "$timeout_s" yosys -q -l "$out/yosys.log" -c syn/synth.tcl > /dev/null 2>&1 || exit 1
+    if [ $sta_only = 0 ]; then
+      timeout "$timeout_s" yosys -q -l "$out/yosys.log" -c syn/synth.tcl > /dev/null 2>&1 || exit 1
+    fi
     timeout "$timeout_s" sta -no_init -no_splash -exit syn/sta.tcl > "$out/sta.log" 2>&1 || exit 1
   )
   result=$?
@@ -87,7 +97,8 @@ report=$build/report.txt
 {
   echo "ASAP7 RVT slow corner, clock 2604 ps, cells include buffers"
   echo
-  printf '%-16s %9s %8s %8s %9s %6s  %s\n' unit cells buffers flops slack depth "start -> end"
+  printf '%-16s %9s %8s %8s %9s %6s %9s  %s\n' unit cells buffers flops slack depth internal \
+    "start -> end"
   for unit in "$@"; do
     summary=$build/$unit/summary.txt
     if ! grep -q 'slack=' "$summary" 2> /dev/null; then
@@ -101,9 +112,14 @@ report=$build/report.txt
     elif [ "$(field flops "$summary")" = 0 ]; then
       note=" (no registers, body pending)"
     fi
-    printf '%-16s %9s %8s %8s %9s %6s  %s -> %s%s\n' "$unit" "$(field cells "$summary")" \
+    printf '%-16s %9s %8s %8s %9s %6s %9s  %s -> %s%s\n' "$unit" "$(field cells "$summary")" \
       "$(field buffers "$summary")" "$(field flops "$summary")" "$(field slack "$summary")" \
-      "$(field depth "$summary")" "$(field start "$summary")" "$(field end "$summary")" "$note"
+      "$(field depth "$summary")" "$(field internal "$summary")" "$(field start "$summary")" \
+      "$(field end "$summary")" "$note"
+  done
+  echo
+  for unit in "$@"; do
+    grep -h '^NAMED ' "$build/$unit/named.txt" 2> /dev/null | sed "s/^NAMED /$unit /"
   done
   for unit in "$@"; do
     paths=$build/$unit/paths.txt

@@ -30,8 +30,13 @@ read_slang {*}$slang_args
 hierarchy -check -top $unit
 
 # coarse synthesis, then refuse any memory the flow would refuse
+# the resource sharing pass is skipped where its SAT queries run for over half an hour
 set kogge_stone $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
-synth -top $unit -flatten -noabc -extra-map $kogge_stone -run :fine
+set synth_args [list -top $unit -flatten -noabc -extra-map $kogge_stone]
+if {[lsearch -exact $::env(SYNTH_NOSHARE) $unit] >= 0} {
+  lappend synth_args -noshare
+}
+synth {*}$synth_args -run :fine
 
 set memory_report [open $out/memories.txt w]
 set oversize 0
@@ -55,7 +60,7 @@ if {$oversize} {
   error "memory over $memory_max_bits bits left to flip-flops, see $out/memories.txt"
 }
 
-synth -top $unit -flatten -noabc -extra-map $kogge_stone -run fine:
+synth {*}$synth_args -run fine:
 
 # cell mapping
 chformal -remove
