@@ -8,15 +8,35 @@ read_verilog $out/netlist.v
 link_design $::env(SYNTH_UNIT)
 read_sdc [file dirname [info script]]/rpe.sdc
 
+# cells on the data path of a timing path, counted by their output pins
+proc path_depth {path_end} {
+  set depth 0
+  foreach point [lrange [get_property $path_end points] 1 end] {
+    if {[get_property [get_property $point pin] direction] eq "output"} {
+      incr depth
+    }
+  }
+  return $depth
+}
+
+proc path_line {path_end} {
+  format "slack=%.1f start=%s end=%s depth=%d" [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] [path_depth $path_end]
+}
+
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $out/paths.txt
 set registers [all_registers -clock_pins]
-set internal_slack none
+set internal_line "internal=none"
 if {[llength $registers] > 0} {
   report_checks -path_delay max -from $registers -to [all_registers -data_pins] \
     -fields {fanout cap slew} -digits 1 > $out/internal.txt
   set internal [find_timing_paths -path_delay max -from $registers -to [all_registers -data_pins]]
   if {[llength $internal] > 0} {
-    set internal_slack [format %.1f [get_property [lindex $internal 0] slack]]
+    set internal_end [lindex $internal 0]
+    set internal_line [format "internal=%.1f internal_start=%s internal_end=%s internal_depth=%d" \
+      [get_property $internal_end slack] [get_full_name [get_property $internal_end startpoint]] \
+      [get_full_name [get_property $internal_end endpoint]] [path_depth $internal_end]]
   }
 }
 
@@ -42,31 +62,16 @@ foreach {label unit from_pattern to_pattern} $named_paths {
     error "named path $label: no timed path"
   }
   set named_report [open $out/named.txt a]
-  puts $named_report [format "NAMED %s slack=%.1f start=%s end=%s" $label \
-    [get_property [lindex $found 0] slack] \
-    [get_full_name [get_property [lindex $found 0] startpoint]] \
-    [get_full_name [get_property [lindex $found 0] endpoint]]]
+  puts $named_report "NAMED $label [path_line [lindex $found 0]]"
   close $named_report
   report_checks -path_delay max -from $from_pins -to $to_pins \
     -fields {fanout cap slew} -digits 1 >> $out/named.txt
 }
 
-# worst setup path as one line, with the cells on its data path
+# worst setup path as one line
 set worst [find_timing_paths -path_delay max -group_path_count 1]
-set depth 0
 if {[llength $worst] == 0} {
-  puts "RESULT unit=$::env(SYNTH_UNIT) slack=none start=none end=none depth=0 internal=$internal_slack"
+  puts "RESULT unit=$::env(SYNTH_UNIT) slack=none start=none end=none depth=0 $internal_line"
 } else {
-  set path_end [lindex $worst 0]
-  set points [get_property $path_end points]
-  foreach point [lrange $points 1 end] {
-    set pin [get_property $point pin]
-    if {[get_property $pin direction] eq "output"} {
-      incr depth
-    }
-  }
-  set start [get_full_name [get_property $path_end startpoint]]
-  set end [get_full_name [get_property $path_end endpoint]]
-  puts [format "RESULT unit=%s slack=%.1f start=%s end=%s depth=%d internal=%s" \
-    $::env(SYNTH_UNIT) [get_property $path_end slack] $start $end $depth $internal_slack]
+  puts "RESULT unit=$::env(SYNTH_UNIT) [path_line [lindex $worst 0]] $internal_line"
 }
