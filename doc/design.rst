@@ -284,7 +284,7 @@ the same width, and slots of stages that are not built read as zero. The
 skid FIFO keeps 64 beats in the small configuration, because the top-level
 tests stream at line rate into a receiver that stalls. ``SKID_DEPTH`` and
 ``HOLD_WAIT`` remain top-level parameters in both configurations.
-=======
+
 Lane tail
 =========
 
@@ -347,7 +347,7 @@ The tail uses an engine's result only through a register or the
 extractor's first stage, so ``rpe_tlv`` must drive ``result`` from its own
 output register. In cycle t0 the region selection (a 12-input priority pick
 and a region mux) lies ahead of the engine's window fetch.
-=======
+
 Synthesis and timing
 ====================
 
