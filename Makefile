@@ -298,9 +298,12 @@ formal:
 # synthesis at the ASAP7 slow corner and timing at 384 MHz, each unit alone at
 # full size and the top with its units as black boxes
 
-SYNTH_UNITS ?= rpe_parse_stage rpe_xmatch rpe_tlv rpe_lane_tail rpe_ingress rpe_egress rpe_cfg \
-	rpe_top
+SYNTH_UNITS ?= rpe_parse_stage rpe_xmatch rpe_tlv rpe_md_extract rpe_md_assemble rpe_lane_tail \
+	rpe_ingress rpe_egress rpe_cfg rpe_top
 SYNTH_TOP_BLACKBOXES := rpe_parse_stage rpe_xmatch rpe_md_extract rpe_md_assemble rpe_tlv
+# the lane tail is timed around its extractor and assembler, which run alone
+# (SYNTH_TAIL_BLACKBOXES= synthesizes the three together)
+SYNTH_TAIL_BLACKBOXES ?= rpe_md_extract rpe_md_assemble
 # units whose resource sharing pass runs for over half an hour
 SYNTH_NOSHARE ?= rpe_tlv
 
@@ -308,7 +311,8 @@ synth:
 	@$(call need,yosys sta)
 	@test -d "$${FLOW_HOME:-}/platforms/asap7" || { echo "error: FLOW_HOME holds no asap7 platform"; exit 1; }
 	@SYNTH_BUILD=$(abspath $(BUILD)/synth) SYNTH_TOP_BLACKBOXES="$(SYNTH_TOP_BLACKBOXES)" \
-		SYNTH_NOSHARE="$(SYNTH_NOSHARE)" bash syn/run_synth.sh $(SYNTH_UNITS)
+		SYNTH_TAIL_BLACKBOXES="$(SYNTH_TAIL_BLACKBOXES)" SYNTH_NOSHARE="$(SYNTH_NOSHARE)" \
+		bash syn/run_synth.sh $(SYNTH_UNITS)
 
 # top-level test on the ASAP7 macro path, with behavioural models of the macros
 

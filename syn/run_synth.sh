@@ -65,6 +65,8 @@ for unit in "$@"; do
   export SYNTH_BLACKBOXES=
   if [ "$unit" = rpe_top ]; then
     export SYNTH_BLACKBOXES="${SYNTH_TOP_BLACKBOXES:-}"
+  elif [ "$unit" = rpe_lane_tail ]; then
+    export SYNTH_BLACKBOXES="${SYNTH_TAIL_BLACKBOXES:-}"
   fi
   start=$(date +%s)
   (
@@ -107,7 +109,7 @@ report=$build/report.txt
       continue
     fi
     note=
-    if [ "$unit" = rpe_top ]; then
+    if [ "$unit" = rpe_top ] || { [ "$unit" = rpe_lane_tail ] && [ -n "${SYNTH_TAIL_BLACKBOXES:-}" ]; }; then
       note=" (units black boxed)"
     elif [ "$(field flops "$summary")" = 0 ]; then
       note=" (no registers, body pending)"
