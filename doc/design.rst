@@ -352,7 +352,11 @@ Synthesis and timing
 ====================
 
 ``make synth`` synthesizes each unit alone at full size and times it at
-the slow corner. The whole block is several million cells, which does not
+the slow corner. The units are ``rpe_parse_stage``, ``rpe_xmatch``,
+``rpe_tlv``, ``rpe_lane_tail`` (with ``rpe_md_extract`` and
+``rpe_md_assemble``), ``rpe_ingress``, ``rpe_egress`` and ``rpe_cfg``
+(with table control, parity capture, the digest with its SHA-256 core, and
+the statistics). The whole block is several million cells, which does not
 fit in the memory of one run. The top is therefore synthesized with the
 leaf units ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_md_extract``,
 ``rpe_md_assemble`` and ``rpe_tlv`` as black boxes, and the paths between
@@ -369,16 +373,21 @@ Each unit goes through the same steps:
 #. The generic script runs without its ABC step (``synth -noabc``, as
    ``SYNTH_ARGS = -noabc`` in the OpenROAD flow), with the flow's
    Kogge-Stone carry map. A memory left over 4,096 bits stops the run.
+   ``rpe_tlv`` skips the resource sharing pass (``SYNTH_NOSHARE``),
+   because its SAT queries on this unit ran for over 30 minutes without
+   finishing.
 #. Flip-flops are mapped by ``dfflibmap`` and the logic by ABC onto the
    ASAP7 RVT cells of the slow (SS) Liberty files, with the flow's
    don't-use list. ABC also builds buffer trees on register outputs and
    ports, against a ``BUFx2_ASAP7_75t_R`` driver and the flow's load.
 #. OpenSTA times the netlist against ``syn/rpe.sdc``, with no wire load.
+   It reports the worst setup path, the worst path between two registers
+   of the unit, and the paths named in ``syn/named_paths.tcl``.
 
 The Liberty files are used where they lie in
 ``$FLOW_HOME/platforms/asap7``. Results go to ``build/synth``: one folder
-per unit and ``report.txt``, which holds the table printed by the target
-and each unit's worst setup path in full.
+per unit and ``report.txt``, which holds the table printed by the target,
+the named paths, and each unit's worst setup path in full.
 
 Constraints
 -----------
@@ -428,14 +437,15 @@ cannot come to rely on either.
 Results
 -------
 
-Figures from ``make synth``. Cells include the buffers that ABC inserts.
-Slack is the worst setup slack of the unit at 2,604 ps, and depth counts
-the cells on that path, buffers included. Register to register is the
-worst path that starts and ends inside the unit.
+Figures from ``make synth`` on the present tree. Cells include the buffers
+that ABC inserts. Slack is the worst setup slack of the unit at 2,604 ps,
+and depth counts the cells on that path, buffers included. Register to
+register is the worst path that starts and ends on registers of the unit,
+and it leaves out the port budgets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 10 10 10 8 34
+   :widths: 16 9 8 9 8 6 26 18
 
    * - unit
      - cells
@@ -443,57 +453,126 @@ worst path that starts and ends inside the unit.
      - flip-flops
      - slack (ps)
      - depth
-     - worst path, and register to register slack
+     - worst path
+     - register to register (ps)
    * - ``rpe_parse_stage``
-     - 99,931
-     - 10,538
-     - 14,488
-     - 195.6
-     - 15
-     - ``slot_1`` (next-protocol offset) to the key on ``match_req``
-       within its 900 ps budget. Register to register 1,317.7 ps
-       (``flag_profile_1`` to ``flag_offset_2``).
+     - 101,699
+     - 10,798
+     - 14,501
+     - 210.9
+     - 13
+     - ``slot_1`` (next-protocol offset) to the key on ``match_req``,
+       within its 900 ps budget
+     - 1,361.9, depth 24 (``flag_profile_1`` to ``flag_offset_2``)
    * - ``rpe_xmatch``
-     - 133,187
-     - 13,969
-     - 12,480
-     - 413.0
+     - 133,239
+     - 13,993
+     - 12,448
+     - 309.9
+     - 17
+     - key on ``req`` to the hit index on ``rsp``, within the 1,000 ps
+       compare budget
+     - 2,377.7, depth 4 (stored entry hold)
+   * - ``rpe_tlv``
+     - 401,227
+     - 62,932
+     - 9,156
+     - 1,010.4
+     - 20
+     - ``advance`` through the buffer tree of its enable to the cycle 2
+       pointer registers
+     - 1,212.9, depth 26 (cycle 1 profile to the cycle 2 records)
+   * - ``rpe_lane_tail``
+     - 80,208
+     - 5,902
+     - 24,457
+     - 711.8
      - 14
-     - key on ``req`` to the hit index on ``rsp`` within the 1,000 ps
-       compare budget. Register to register 1,973.2 ps.
+     - ``slot`` through the region pick and mux to ``engine_region``, port
+       to port, with ``rpe_md_extract`` and ``rpe_md_assemble`` as black
+       boxes
+     - 1,977.8, depth 11 (engine exception to the status register)
+   * - ``rpe_md_extract``
+     - 498,288
+     - 80,189
+     - 20,816
+     - 1,430.9
+     - 11
+     - ``records`` to the coarse shift data registers
+     - 1,941.7, depth 11 (coarse shift to the area data registers)
    * - ``rpe_ingress``
-     - 49,888
-     - 4,964
-     - 13,352
-     - 1,172.1
-     - 3
-     - ``advance`` to the skid FIFO read hold register. Register to
-       register 1,498.4 ps (normaliser state to FIFO framing).
+     - 49,734
+     - 4,945
+     - 13,355
+     - 606.5
+     - 15
+     - skid FIFO ``level`` to the write of the FIFO's error flags
+     - the same path
    * - ``rpe_egress``
      - 62,870
      - 8,260
      - 16,435
      - 1,257.7
      - 3
-     - ``beat_in`` valid to the delay line macro write enable. Register
-       to register 1,356.2 ps.
+     - ``beat_in`` valid to the delay line macro write enable
+     - 1,356.2, depth 5 (``advance`` to the same enable)
    * - ``rpe_cfg``
-     - 51,766
-     - 13,044
-     - 8,572
-     - 1,485.1
-     - 10
-     - ``s_axil_wvalid`` to the staging registers. Register to register
-       1,949.2 ps.
-   * - ``rpe_md_assemble``
-     - 122,868
-     - 14,950
-     - 7,619
-     - 1,483.6
-     - 8
-     - ``area_select`` to the part merge registers. Register to register
-       2,189.6 ps.
+     - 111,313
+     - 17,781
+     - 15,184
+     - 916.7
+     - 25
+     - ``s_axil_araddr`` through the statistics read decode to the high
+       half hold register
+     - 1,455.1, depth 24 (SHA-256 round, ``e`` to ``a``)
 
-``rpe_tlv``, ``rpe_digest`` and ``rpe_stats`` are stubs and have no
-figure yet. ``rpe_md_extract`` and the top have not yet been measured by
-``make synth``.
+The paths below are named in ``syn/named_paths.tcl`` and reported by
+``make synth`` whether or not they are the worst of their unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 10 8 36
+
+   * - path
+     - unit
+     - slack (ps)
+     - depth
+     - start and end
+   * - SHA-256 round, one per cycle
+     - ``rpe_cfg``
+     - 1,455.1
+     - 24
+     - ``u_core`` working variable ``e`` to ``a``
+   * - statistics counters, 48 bits, two packets per cycle
+     - ``rpe_cfg``
+     - 1,595.7
+     - 20
+     - low word bit 0 to the registered carry of ``u_pkt_in``
+   * - statistics node counters, up to 24 visits per cycle
+     - ``rpe_cfg``
+     - 1,519.3
+     - 23
+     - low word bit 0 to bit 31 of a node counter
+   * - TLV doubling steps of 1 and 2
+     - ``rpe_tlv``
+     - 1,460.9
+     - 20
+     - ``jump_2`` to ``reached_3``
+   * - TLV doubling steps of 4 and 8
+     - ``rpe_tlv``
+     - 1,426.7
+     - 20
+     - ``jump_3`` to ``reached_4``
+   * - TLV doubling steps of 16 and 32
+     - ``rpe_tlv``
+     - 1,425.4
+     - 21
+     - ``jump_4`` to ``reached_5``
+
+Every figure above meets 2,604 ps, so no unit needed a pipeline change,
+and the latency stays at 51 cycles. The lane tail was run first with its
+extractor and assembler inside it, and that run was stopped after 15
+minutes in the frontend on a loaded machine. The three are therefore
+synthesized separately (``SYNTH_TAIL_BLACKBOXES``), and the paths between
+them are covered by the port budgets. ``rpe_md_assemble`` and the top
+have not been measured on the present tree.
