@@ -353,10 +353,10 @@ Synthesis and timing
 
 ``make synth`` synthesizes each unit alone at full size and times it at
 the slow corner. The units are ``rpe_parse_stage``, ``rpe_xmatch``,
-``rpe_tlv``, ``rpe_lane_tail`` (with ``rpe_md_extract`` and
-``rpe_md_assemble``), ``rpe_ingress``, ``rpe_egress`` and ``rpe_cfg``
-(with table control, parity capture, the digest with its SHA-256 core, and
-the statistics). The whole block is several million cells, which does not
+``rpe_tlv``, ``rpe_md_extract``, ``rpe_md_assemble``, ``rpe_lane_tail``
+(with those two as black boxes), ``rpe_ingress``, ``rpe_egress`` and
+``rpe_cfg`` (with table control, parity capture, the digest with its
+SHA-256 core, and the statistics). The whole block is several million cells, which does not
 fit in the memory of one run. The top is therefore synthesized with the
 leaf units ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_md_extract``,
 ``rpe_md_assemble`` and ``rpe_tlv`` as black boxes, and the paths between
@@ -437,9 +437,10 @@ cannot come to rely on either.
 Results
 -------
 
-Figures from ``make synth`` on the present tree. Cells include the buffers
-that ABC inserts. Slack is the worst setup slack of the unit at 2,604 ps,
-and depth counts the cells on that path, buffers included. Register to
+Figures from ``make synth`` on the present tree, one unit at a time. Cells
+include the buffers that ABC inserts. Slack is the worst setup slack of
+the unit at 2,604 ps, and depth counts the cells on that path after the
+launching register, buffers included. Register to
 register is the worst path that starts and ends on registers of the unit,
 and it leaves out the port budgets.
 
