@@ -501,6 +501,14 @@ and it leaves out the port budgets.
      - 11
      - ``records`` to the coarse shift data registers
      - 1,941.7, depth 11 (coarse shift to the area data registers)
+   * - ``rpe_md_assemble``
+     - 192,065
+     - 21,400
+     - 10,947
+     - 1,456.2
+     - 10
+     - ``engine_keep`` to the region data registers
+     - 2,189.6, depth 7 (``block_valid`` to the output registers)
    * - ``rpe_ingress``
      - 49,734
      - 4,945
@@ -575,5 +583,5 @@ and the latency stays at 51 cycles. The lane tail was run first with its
 extractor and assembler inside it, and that run was stopped after 15
 minutes in the frontend on a loaded machine. The three are therefore
 synthesized separately (``SYNTH_TAIL_BLACKBOXES``), and the paths between
-them are covered by the port budgets. ``rpe_md_assemble`` and the top
-have not been measured on the present tree.
+them are covered by the port budgets. The top has not been measured on the
+present tree.
