@@ -128,7 +128,7 @@ corner, and no layout figure is claimed yet.
 | mutants past the waiver limit | Four rows of the mutant table are equivalent faults, and at most two may be waived. `m012` and `m027` are waived, and `m038` (a default that every merge leaf overwrites) and `m040` (a stop stage read only after a stop) are listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports them without failing. Their equivalence is argued in that file, not proved with eqy. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
-| synthesis not finished | `make synth` did not reach the top on the present tree, so 384 MHz is not shown for the logic between the units (ingress, egress, configuration and lane glue together). On a loaded machine `rpe_tlv` took 41 minutes and `rpe_md_extract` 25, most of it in ABC. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
+| synthesis not finished | `make synth` did not reach the top on the present tree, so no figure covers the units together. On a loaded machine `rpe_tlv` took 41 minutes and `rpe_md_extract` 25, most of it in ABC. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend. |
 | no layout | `make pnr` is not written, so timing is shown only before placement and the netlist is not simulated. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
