@@ -308,6 +308,74 @@ synth:
 	@SYNTH_BUILD=$(abspath $(BUILD)/synth) SYNTH_TOP_BLACKBOXES="$(SYNTH_TOP_BLACKBOXES)" \
 		bash syn/run_synth.sh $(SYNTH_UNITS)
 
+# layout on ASAP7 with OpenROAD-flow-scripts, each unit from syn/pnr/<unit>/config.mk
+# into build/pnr/<unit> from a clean folder, then the figures of every unit
+
+.PHONY: pnr gate-test
+
+PNR_UNITS ?= rpe_xmatch rpe_ingress
+PNR_CORES ?= 4
+PNR := $(BUILD)/pnr
+
+pnr:
+	@$(call need,openroad yosys $(PYTHON))
+	@test -f "$${FLOW_HOME:-}/Makefile" || { echo "error: FLOW_HOME holds no flow"; exit 1; }
+	@mkdir -p $(PNR)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+		config=$(CURDIR)/syn/pnr/$$unit/config.mk; \
+		test -f $$config || { echo "pnr: $$config missing"; status=1; continue; }; \
+		rm -rf $(PNR)/$$unit; mkdir -p $(PNR)/$$unit; start=$$(date +%s); \
+		if env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$$config \
+			WORK_HOME=$(abspath $(PNR))/$$unit NUM_CORES=$(PNR_CORES) > $(PNR)/$$unit/flow.log 2>&1; then \
+			echo "pnr: $$unit routed in $$(( $$(date +%s) - start )) s"; \
+		else \
+			tail -20 $(PNR)/$$unit/flow.log; echo "pnr: $$unit FAILED, see $(PNR)/$$unit/flow.log"; status=1; \
+		fi; \
+	done; \
+	$(PYTHON) syn/pnr/pnr_report.py --build $(PNR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# the routed rpe_xmatch (small) from unknown register values: in Icarus with the
+# ASAP7 cell models for reset and known outputs, then the unit testbench in
+# Verilator on the same netlist with the cells read from their Liberty
+
+GATE := $(BUILD)/gate
+GATE_NETLIST := $(PNR)/rpe_xmatch/results/asap7/rpe_xmatch/base/6_final.v
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
+
+gate-test:
+	@$(call need,iverilog vvp yosys verilator)
+	@$(call need_file,$(GATE_NETLIST))
+	@for file in $(GATE_CELLS) $(GATE_LIBS); do $(call need_file,$$file); done
+	@rm -rf $(GATE)
+	@mkdir -p $(GATE)
+	@iverilog -g2012 -DRPE_CONFIG_SMALL -o $(GATE)/reset.vvp rtl/rpe_pkg.sv dv/gate/tb_xmatch_reset.sv \
+		$(GATE_NETLIST) $(GATE_CELLS) > $(GATE)/reset_build.log 2>&1 \
+		|| { tail -20 $(GATE)/reset_build.log; echo "gate-test: Icarus build FAILED"; exit 1; }
+	@timeout $(UNIT_TIMEOUT) vvp -n $(GATE)/reset.vvp > $(GATE)/reset.log 2>&1 || true
+	@grep -q 'TEST gate_xmatch_reset PASS' $(GATE)/reset.log \
+		|| { tail -20 $(GATE)/reset.log; echo "gate-test: reset FAILED"; exit 1; }
+	@echo "gate-test: $$(grep 'unknown before reset' $(GATE)/reset.log), all known after reset"
+	@TMPDIR=/tmp yosys -q -l $(GATE)/yosys.log \
+		-p "$(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
+			read_verilog $(GATE_NETLIST); hierarchy -check -top rpe_xmatch; flatten; \
+			write_verilog -noattr $(GATE)/netlist_flat.v" > /dev/null 2>&1 \
+		|| { tail -20 $(GATE)/yosys.log; echo "gate-test: netlist flattening FAILED"; exit 1; }
+	@verilator --binary --timing -j $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
+		--x-assign unique --x-initial unique +define+RPE_CONFIG_SMALL --top-module tb_xmatch \
+		-Mdir $(GATE)/obj rtl/rpe_pkg.sv $(GATE)/netlist_flat.v dv/unit/xmatch/tb_xmatch.sv \
+		> $(GATE)/unit_build.log 2>&1 \
+		|| { tail -20 $(GATE)/unit_build.log; echo "gate-test: Verilator build FAILED"; exit 1; }
+	@timeout $(UNIT_TIMEOUT) $(GATE)/obj/Vtb_xmatch $(SIM_ARGS) > $(GATE)/unit.log 2>&1 || true
+	@grep -q 'TEST xmatch PASS' $(GATE)/unit.log \
+		|| { tail -20 $(GATE)/unit.log; echo "gate-test: unit testbench FAILED"; exit 1; }
+	@echo "gate-test: unit testbench on the routed netlist, $$(head -1 $(GATE)/unit.log)"
+
 # top-level test on the ASAP7 macro path, with behavioural models of the macros
 
 MACRO_TEST ?= five_tuple

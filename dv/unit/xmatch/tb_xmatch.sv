@@ -8,7 +8,7 @@ module tb_xmatch;
   localparam int KEY_VALUE_LSB = 340;
   localparam int KEY_MASK_LSB = 308;
   localparam int DESC_BITS = 308;
-  localparam int TB_ENTRIES = 32;
+  localparam int TB_ENTRIES = ENTRIES;
   localparam int LANES = 2;
   localparam int SEED = 11;
   localparam int CYCLES = 20000;

@@ -1,0 +1,125 @@
+`timescale 1ns / 1ps
+module tb_xmatch_reset;
+  import rpe_pkg::*;
+
+  localparam int LANES = SEGMENTS;
+  localparam int CYCLES = 500;
+  localparam int SEED = 5;
+  localparam int STORE_BITS = $bits(match_store_t);
+  localparam int REQ_BITS = LANES * $bits(match_req_t);
+  localparam int RSP_BITS = LANES * $bits(match_rsp_t);
+
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           wr_en;
+  logic         [ENTRY_IDX_W-1:0] wr_index;
+  logic         [  STORE_BITS-1:0] wr_store;
+  logic         [ENTRY_IDX_W-1:0] rd_index;
+  logic         [  STORE_BITS-1:0] rd_store;
+  logic         [    REQ_BITS-1:0] req;
+  logic         [    RSP_BITS-1:0] rsp;
+  match_rsp_t   [      LANES-1:0] rsp_fields;
+
+  int                             errors = 0;
+  int                             unknown_at_start = 0;
+  int                             seed = SEED;
+
+  always #5 clk = !clk;
+
+  // flat vectors at the netlist, fields for the checks
+  assign rsp_fields = rsp;
+
+  // the routed netlist has no parameters, so LANES is the package default
+  rpe_xmatch u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (wr_en),
+      .wr_index(wr_index),
+      .wr_store(wr_store),
+      .rd_index(rd_index),
+      .rd_store(rd_store),
+      .req     (req),
+      .rsp     (rsp)
+  );
+
+  function automatic int count_unknown(input logic [STORE_BITS+RSP_BITS-1:0] value);
+    int count = 0;
+    for (int b = 0; b < $bits(value); b++) begin
+      if (value[b] !== 1'b0 && value[b] !== 1'b1) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic drive_random();
+    wr_en    = ($random(seed) % 3) == 0;
+    wr_index = ENTRY_IDX_W'($random(seed));
+    for (int b = 0; b < STORE_BITS; b++) begin
+      wr_store[b] = $random(seed);
+    end
+    rd_index = ENTRY_IDX_W'($random(seed));
+    for (int b = 0; b < REQ_BITS; b++) begin
+      req[b] = $random(seed);
+    end
+  endtask
+
+  initial begin
+    wr_en    = 1'b0;
+    wr_index = '0;
+    wr_store = '0;
+    rd_index = '0;
+    req      = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      req[(lane+1)*$bits(match_req_t)-1] = 1'b1;
+    end
+
+    // every register starts unknown
+    #1;
+    unknown_at_start = count_unknown({rd_store, rsp});
+    $display("%0d output bits unknown before reset", unknown_at_start);
+    if (unknown_at_start == 0) begin
+      $display("error: outputs known before reset, the start state is not unknown");
+      errors++;
+    end
+
+    // a reset table holds no member, so nothing hits and nothing reports parity
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    if (count_unknown({rd_store, rsp}) != 0) begin
+      $display("error: %0d output bits unknown after reset", count_unknown({rd_store, rsp}));
+      errors++;
+    end
+    if (rd_store !== '0) begin
+      $display("error: read port not clear after reset");
+      errors++;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rsp_fields[lane].hit !== 1'b0 || rsp_fields[lane].parity_err !== 1'b0 ||
+          rsp_fields[lane].action_parity_err !== 1'b0 || rsp_fields[lane].action !== '0) begin
+        $display("error: lane %0d responds after reset", lane);
+        errors++;
+      end
+    end
+
+    // known inputs keep every output known
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      drive_random();
+      #1;
+      if (count_unknown({rd_store, rsp}) != 0) begin
+        if (errors < 10) $display("error: unknown output bits in cycle %0d", cycle);
+        errors++;
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST gate_xmatch_reset PASS");
+    end else begin
+      $display("TEST gate_xmatch_reset FAIL %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

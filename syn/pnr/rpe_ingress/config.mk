@@ -1,0 +1,9 @@
+export DESIGN_NAME = rpe_ingress_flat
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+export VERILOG_FILES += $(PNR_ROOT)/syn/pnr/rpe_ingress/rpe_ingress_flat.sv
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
