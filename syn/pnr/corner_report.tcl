@@ -14,5 +14,7 @@ foreach corner $::env(CORNERS) {
     set total [sta::total_negative_slack -$check -corner $corner]
     puts $report [format "corner %s %s worst %.2f total %.2f" $corner $check $worst $total]
   }
+  set power [lindex [sta::design_power [sta::find_scene $corner]] 3]
+  puts $report [format "corner %s power %.6e" $corner $power]
 }
 close $report

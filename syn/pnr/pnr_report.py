@@ -40,23 +40,28 @@ def read_json(path):
         raise ReportError(f"{path} unreadable: {error}")
 
 
-def corner_slacks(path):
+def corner_figures(path):
     if not path.is_file():
         raise ReportError(f"{path} missing")
-    slacks = {}
+    figures = {}
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"corner (\w+) (max|min) worst (\S+) total (\S+)", line.strip())
-        if not match:
-            raise ReportError(f"{path}: unparsed line {line!r}")
-        corner, check, worst, total = match.groups()
+        slack = re.fullmatch(r"corner (\w+) (max|min) worst (\S+) total (\S+)", line.strip())
+        power = re.fullmatch(r"corner (\w+) power (\S+)", line.strip())
         try:
-            slacks[corner, check] = (float(worst), float(total))
+            if slack:
+                corner, check, worst, total = slack.groups()
+                figures[corner, check] = (float(worst), float(total))
+            elif power:
+                corner, watts = power.groups()
+                figures[corner, "power"] = float(watts)
+            else:
+                raise ReportError(f"{path}: unparsed line {line!r}")
         except ValueError:
             raise ReportError(f"{path}: unparsed figure in {line!r}")
-    for needed in [("WC", "max"), ("BC", "min")]:
-        if needed not in slacks:
-            raise ReportError(f"{path}: no {needed[1]} slack at {needed[0]}")
-    return slacks
+    for needed in [("WC", "max"), ("BC", "min"), ("WC", "power")]:
+        if needed not in figures:
+            raise ReportError(f"{path}: no {needed[1]} figure at {needed[0]}")
+    return figures
 
 
 def unit_row(unit, build):
@@ -72,24 +77,21 @@ def unit_row(unit, build):
     reports = build / unit / "reports" / base
     final = read_json(logs / "6_report.json")
     route = read_json(logs / "5_2_route.json")
-    slacks = corner_slacks(reports / "6_corners.rpt")
+    figures = corner_figures(reports / "6_corners.rpt")
 
     source = logs / "6_report.json"
-    power_key = "finish__power__total__corner:WC"
-    if power_key not in final:
-        power_key = "finish__power__total"
     return {
         "unit": unit,
         "size": size,
-        "setup WNS WC (ps)": slacks["WC", "max"][0],
-        "setup TNS WC (ps)": slacks["WC", "max"][1],
-        "hold WNS BC (ps)": slacks["BC", "min"][0],
+        "setup WNS WC (ps)": figures["WC", "max"][0],
+        "setup TNS WC (ps)": figures["WC", "max"][1],
+        "hold WNS BC (ps)": figures["BC", "min"][0],
         "area (um2)": metric(final, "finish__design__instance__area", source),
         "utilisation (%)": 100 * metric(final, "finish__design__instance__utilization", source),
         "cells": int(metric(final, "finish__design__instance__count__stdcell", source)),
         "macros": int(metric(final, "finish__design__instance__count__macros", source)),
         "DRC": int(metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")),
-        "power WC (mW)": 1e3 * metric(final, power_key, source),
+        "power WC (mW)": 1e3 * figures["WC", "power"],
     }
 
 

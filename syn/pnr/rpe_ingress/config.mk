@@ -7,3 +7,6 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# 12,072 ports need pins on every track of the die edge
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
