@@ -497,3 +497,148 @@ worst path that starts and ends inside the unit.
 ``rpe_tlv``, ``rpe_digest`` and ``rpe_stats`` are stubs and have no
 figure yet. ``rpe_md_extract`` and the top have not yet been measured by
 ``make synth``.
+
+Layout
+======
+
+``make pnr`` takes each unit in ``PNR_UNITS`` through OpenROAD-flow-scripts
+(``$FLOW_HOME``, platform ``asap7``) from synthesis to a routed layout, in
+``build/pnr/<unit>``, and then prints the table below with
+``syn/pnr/pnr_report.py``. Each unit has a ``config.mk`` in
+``syn/pnr/<unit>``, which includes the shared settings of
+``syn/pnr/common.mk`` and the shared constraints of
+``syn/pnr/constraint.sdc``. The flow reads ``rtl/rpe.f`` through its slang
+frontend with ``SYNTHESIS`` and ``RPE_ASAP7_MACROS`` defined, and adds
+``RPE_CONFIG_SMALL`` for a unit laid out at the small configuration. Setup is
+checked at the slow corner (WC, RVT SS Liberty) and hold at the fast corner
+(BC, RVT FF), both after routing, with parasitics extracted by OpenRCX.
+
+The flow reads the top module's ports as plain nets, so a unit with
+interface ports is laid out inside a flat-port wrapper in ``syn/pnr``
+(``rpe_ingress_flat``), which only joins each interface to its ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - unit
+     - size
+     - reason
+   * - ``rpe_xmatch``
+     - small
+     - the match path that sets the clock. At full size its 32 entries
+       hold about 150 kbit of flip-flops (133,187 cells in synthesis),
+       well past the 9 GB that one run may take on the shared build
+       machine.
+   * - ``rpe_ingress``
+     - full
+     - the unit with RAM macros. The skid FIFO is 32 ``fakeregfile_64x64``
+       macros, and the unit is smaller than ``rpe_egress`` (49,888 cells
+       against 62,870 in ``make synth``).
+
+The other units were not laid out. ``rpe_egress`` is larger than
+``rpe_ingress`` and holds the same number of macros. ``rpe_parse_stage``
+has 99,931 cells at full size in ``make synth``, and its 256-byte window
+is the same in the small configuration, so it was not tried.
+
+Layout constraints
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - constraint
+     - value and reason
+   * - clock ``clk``
+     - 2,604 ps (384 MHz), propagated after clock tree synthesis, no
+       uncertainty
+   * - maximum port delays
+     - as in synthesis: 651 ps on every port, and the match lookup split
+       of 900 ps key, 1,000 ps compare and 704 ps use
+   * - minimum port delays
+     - 0 ps on every input and output, because a neighbouring register can
+       change its output right at its clock edge and a register needs its
+       data held just past the edge
+   * - reference of the port delays
+     - the clock pin of one flip-flop of the unit (``-reference_pin``).
+       Every unit hangs on the same balanced clock tree, so a neighbour's
+       registers see the same insertion delay. Taken from the ideal edge,
+       every table write bit of ``rpe_xmatch`` missed hold by up to the
+       whole insertion delay (124 ps), and hold repair stopped at its buffer
+       limit.
+   * - port drive and load
+     - ``BUFx2_ASAP7_75t_R`` on inputs, 2 fF on outputs
+   * - ``rst_n``
+     - timed like any input, because the flow buffers it
+
+Other settings are ``SYNTH_ARGS = -noabc``, 40 % core utilisation,
+placement density 0.60, a 2 um halo around each macro, and four threads.
+
+Layout results
+--------------
+
+The flow was run unit by unit with the command and configuration that
+``make pnr`` uses. No unit has reached the end of the flow yet, so the
+report of ``make pnr`` fails and no figure after detailed routing is
+claimed. The figures below are the flow's own after global routing, with
+parasitics estimated from the global routes, and slack per corner from
+``syn/pnr/corner_report.tcl`` run on the global-route database.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 11 11 11 10 9 9 15
+
+   * - unit
+     - size
+     - setup WNS at WC (ps)
+     - setup TNS at WC (ps)
+     - hold WNS at BC (ps)
+     - area (um²)
+     - utilisation
+     - cells
+     - power at WC (mW)
+   * - ``rpe_xmatch``
+     - small
+     - +312.3
+     - 0
+     - +32.4
+     - 2,093.4
+     - 42.7 %
+     - 17,795
+     - 1.98
+
+Cells include tap cells and the clock tree. Power uses the flow's default
+switching activity, not a simulation. At the fast corner the hold slack of
+``rpe_xmatch`` is +32.4 ps and no hold buffer was needed. The detailed
+router was still in its first pass (1,547 violations left at 90 %) when
+these figures were taken, so the router DRC count is not known.
+
+``rpe_ingress`` holds 52,225 cells and 32 macros. The first attempt
+stopped at pin placement, because its 12,072 ports need more positions
+than a die edge of 810 um gives at the default spacing of two tracks. The
+second attempt places pins on every track (``PLACE_PINS_ARGS``) and was
+in global placement when these figures were taken, so no timing after
+placement is known for it. Macro placement alone took 14 minutes on the
+loaded build machine.
+
+Gate-level test
+---------------
+
+``make gate-test`` runs the routed ``rpe_xmatch`` netlist from ``make pnr``
+twice. Icarus Verilog first simulates it with the ASAP7 cell models of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (the RVT files and
+``empty.v``) under ``dv/gate/tb_xmatch_reset.sv``. Every register starts
+unknown. The testbench checks that outputs are unknown before reset, that
+every output bit is known and clear after three reset cycles, and that
+every output stays known over 500 cycles of random known inputs. Then
+Yosys reads the cells from their Liberty views, flattens the netlist, and
+Verilator runs the unit testbench ``dv/unit/xmatch/tb_xmatch.sv`` on it
+with random initial values. Its expected values come from the reference
+rules of the testbench, not from the netlist.
+
+The routed netlist was not ready when these results were taken. Both steps
+were run by hand on the synthesized netlist of the same flow
+(``1_2_yosys.v``) and passed: 1,019 output bits were unknown before reset
+and none after it, and the unit testbench passed its 40,000 checks.
+``make gate-test`` itself has not been run.
