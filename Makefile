@@ -374,7 +374,7 @@ gate-test:
 	@timeout $(UNIT_TIMEOUT) $(GATE)/obj/Vtb_xmatch $(SIM_ARGS) > $(GATE)/unit.log 2>&1 || true
 	@grep -q 'TEST xmatch PASS' $(GATE)/unit.log \
 		|| { tail -20 $(GATE)/unit.log; echo "gate-test: unit testbench FAILED"; exit 1; }
-	@echo "gate-test: unit testbench on the routed netlist, $$(head -1 $(GATE)/unit.log)"
+	@echo "gate-test: unit testbench on $(notdir $(GATE_NETLIST)), $$(head -1 $(GATE)/unit.log)"
 
 # top-level test on the ASAP7 macro path, with behavioural models of the macros
 

@@ -637,8 +637,8 @@ Verilator runs the unit testbench ``dv/unit/xmatch/tb_xmatch.sv`` on it
 with random initial values. Its expected values come from the reference
 rules of the testbench, not from the netlist.
 
-The routed netlist was not ready when these results were taken. Both steps
-were run by hand on the synthesized netlist of the same flow
-(``1_2_yosys.v``) and passed: 1,019 output bits were unknown before reset
-and none after it, and the unit testbench passed its 40,000 checks.
-``make gate-test`` itself has not been run.
+The routed netlist was not ready when these results were taken, so
+``make gate-test`` was run on the synthesized netlist of the same flow
+(``GATE_NETLIST`` set to its ``1_2_yosys.v``) and passed: 1,019 output bits
+were unknown before reset and none after it, and the unit testbench passed
+its 40,000 checks. It has not been run on the routed netlist.
