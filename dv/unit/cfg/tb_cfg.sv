@@ -1046,7 +1046,9 @@ module tb_cfg;
   endtask
 
   initial begin
-    void'($urandom(32'd20261));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(32'd20261 + 32'(seed) - 1));
     apply_reset(4);
     $display("[%0d] reset_and_first_access", cycle);
     test_reset_and_first_access();

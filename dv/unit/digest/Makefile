@@ -1,4 +1,5 @@
 ROOT  ?= $(abspath ../../..)
+SIM_SEED ?= 1
 BUILD ?= $(ROOT)/build/unit/digest
 VERILATOR_JOBS ?= 2
 
@@ -12,7 +13,7 @@ run:
 	  -Mdir $(BUILD)/obj -f dv/unit/digest/files.f dv/unit/digest/tb_digest.sv \
 	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
 	cd $(ROOT) && $(BUILD)/obj/Vtb_digest +vectors=$(BUILD)/vectors \
-	  +verilator+rand+reset+2 +verilator+seed+1
+	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
 
 clean:
 	rm -rf $(BUILD)

@@ -636,7 +636,9 @@ module tb_digest;
   endtask
 
   initial begin
-    void'($urandom(32'd20263));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(32'd20263 + 32'(seed) - 1));
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/unit/digest/vectors";
     apply_reset(4);
     $display("[%0d] core", cycle);

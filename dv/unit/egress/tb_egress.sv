@@ -241,7 +241,9 @@ module tb_egress;
   endtask
 
   initial begin
-    void'($urandom(32'd5150));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(32'd5150 + 32'(seed) - 1));
     apply_reset();
     run(400, 0, 70);
     run(3000, 1, 80);

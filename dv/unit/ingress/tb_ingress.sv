@@ -1043,7 +1043,8 @@ module tb_ingress;
   initial begin
     int seed;
     int peeks_before;
-    if ($value$plusargs("seed=%d", seed)) begin
+    // seed 1 keeps the stream drawn from +verilator+seed
+    if ($value$plusargs("seed=%d", seed) && seed != 1) begin
       void'($urandom(seed));
     end
     errors = 0;

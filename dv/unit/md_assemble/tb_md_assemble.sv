@@ -490,7 +490,9 @@ module tb_md_assemble;
   initial begin
     slot_t   s;
     answer_t a;
-    void'($urandom(32'd20261220));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(32'd20261220 + 32'(seed) - 1));
     errors = 0;
     checked = 0;
     cycle = 0;

@@ -1,4 +1,5 @@
 ROOT  ?= $(abspath ../../..)
+SIM_SEED ?= 1
 BUILD ?= $(ROOT)/build/unit/root_lookup
 
 .PHONY: run clean
@@ -8,7 +9,7 @@ run:
 	cd $(ROOT) && verilator --binary --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module tb_root_lookup \
 	  -Mdir $(BUILD)/obj -f dv/unit/root_lookup/files.f
-	cd $(ROOT) && $(BUILD)/obj/Vtb_root_lookup +verilator+rand+reset+2 +verilator+seed+1
+	cd $(ROOT) && $(BUILD)/obj/Vtb_root_lookup +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 clean:
 	rm -rf $(BUILD)

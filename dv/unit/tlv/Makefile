@@ -1,11 +1,12 @@
 ROOT  ?= $(abspath ../../..)
+SIM_SEED ?= 1
 BUILD ?= $(ROOT)/build/unit/tlv
 RTL_F ?= $(ROOT)/rtl/rpe.f
 
 .PHONY: run build lint clean
 
 run: build
-	cd $(ROOT) && $(BUILD)/obj/Vtb_tlv +verilator+rand+reset+2 +verilator+seed+1
+	cd $(ROOT) && $(BUILD)/obj/Vtb_tlv +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
 
 build:
 	mkdir -p $(BUILD)/obj

@@ -563,8 +563,9 @@ module tb_tlv;
   initial begin
     int total;
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = SEED;
-    void'($urandom(seed));
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(SEED + seed - 1));
     directed();
     random_regions();
     total = stimulus.size();

@@ -1,0 +1,2 @@
+-f rtl/rpe.f
+dv/unit/tlv/tb_tlv.sv
