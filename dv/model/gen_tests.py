@@ -2,6 +2,7 @@
 import argparse
 import copy
 import logging
+import os
 import random
 import sys
 
@@ -9,6 +10,7 @@ sys.dont_write_bytecode = True
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(1, str(Path(__file__).resolve().parent.parent / "coverage"))
 logging.getLogger("scapy").setLevel(logging.ERROR)
 
 from scapy.all import (Dot1AD, Dot1Q, Ether, GRE, ICMP, IP, IPv6, IPv6ExtHdrDestOpt,  # noqa: E402
@@ -18,6 +20,7 @@ from scapy.contrib.geneve import GENEVE, GeneveOptions  # noqa: E402
 from scapy.layers.vxlan import VXLAN  # noqa: E402
 
 import counters  # noqa: E402
+from cover_lines import cover_line  # noqa: E402
 import cpl  # noqa: E402
 import digest  # noqa: E402
 import rpe_config  # noqa: E402
@@ -33,8 +36,20 @@ PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config
                 | rpe_config.SKID_DEPTH)
 
 
+# randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
+SEEDED_TESTS = {"random", "throughput", "linerate", "hold", "commit", "stats", "tlv_options", "tlv_errors"}
+run_seed = int(os.environ.get("SIM_SEED", "1"))
+
+
+def test_seed(name, seed):
+    if name not in SEEDED_TESTS or run_seed == 1:
+        return seed
+    return seed * 1000003 + run_seed
+
+
 class Stim:
     def __init__(self, name, seed):
+        seed = test_seed(name, seed)
         self.name = name
         self.lines = [f"# {name}", f"M seed {seed}"]
         self.next_id = 0
@@ -86,6 +101,7 @@ class Stim:
             self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
+            self.lines.append(cover_line(ident, epoch, graph, result, data, err, model_seg, hold))
             if len(expect) == 1:
                 self.stats.add(result)
                 self.capture.report(result.par)
@@ -519,6 +535,12 @@ def test_exceptions(folder):
     loader = Loader()
     graph = cpl.case("exceptions")
     epoch = setup(stim, loader, graph)
+    exception_traffic(stim, graph, epoch)
+    stim.drain()
+    return stim.save(folder)
+
+
+def exception_traffic(stim, graph, epoch):
     rng = stim.rng
     expect = [(graph, epoch)]
 
@@ -576,8 +598,6 @@ def test_exceptions(folder):
     stim.comment("CONFIG")
     send(ether(rng, 0x88B6) / payload(rng, 40))
     send(ether(rng) / Dot1Q(vlan=7, type=0x88B6) / payload(rng, 40))
-    stim.drain()
-    return stim.save(folder)
 
 
 def five_tuple_packet(rng, size):
@@ -1418,6 +1438,64 @@ def test_tlv_errors(folder):
     return stim.save(folder)
 
 
+def epoch_traffic(stim, name, graph, epoch):
+    rng = stim.rng
+    expect = [(graph, epoch)]
+    if name == "exceptions":
+        exception_traffic(stim, graph, epoch)
+        return
+    if name == "random":
+        for flags in range(8):
+            pkt = ether(rng) / ipv4(rng) / gre(rng, flags >> 2, flags >> 1 & 1, flags & 1) / ipv6(rng) / tcp(rng)
+            stim.packet(pad_to(rng, pkt, 64), expect, port=rng.randrange(16))
+    else:
+        for _ in range(2):
+            stim.packet(bytes(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 17 + [0] * 3))), expect)
+    for _ in range(150 if name == "random" else 100):
+        seg = rng.choice(["a", "a", 0, 1])
+        if name == "random":
+            data = bytes(random_packet(rng))
+            size = random_size(rng, len(data))
+            stim.packet(pad_to(rng, data[:size], size), expect, port=rng.randrange(16), seg=seg)
+            continue
+        hbh = ipv6_option_bytes(rng, 8 * rng.randrange(1, 4) - 2)
+        gen_region = geneve_option_bytes(rng, rng.randrange(1, 6))
+        tcp_region = tcp_option_bytes(rng, 4 * rng.randrange(1, 10))
+        if rng.randrange(2):
+            hbh = corrupt(rng, hbh, rpe_model.tlv_walk(graph.nodes["hbh"].tlvs, hbh)[1])
+        else:
+            tcp_region = corrupt(rng, tcp_region, rpe_model.tlv_walk(graph.nodes["tcp"].tlvs, tcp_region)[1])
+        if rng.randrange(2):
+            pkt = ether(rng) / ipv6(rng) / hbh_raw(hbh, 6) / tcp_raw(rng, tcp_region)
+        else:
+            pkt = (ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x6558, gen_region) / ether(rng)
+                   / ipv6(rng, nh=0) / hbh_raw(hbh, 6) / tcp_raw(rng, tcp_region))
+        stim.packet(pad_to(rng, bytes(pkt), len(pkt)), expect, port=rng.randrange(16), seg=seg)
+
+
+def test_epochs(folder):
+    stim = Stim("epochs", 122)
+    loader = Loader()
+    for name in ("exceptions", "random", "tlv"):
+        graph = cpl.case(name)
+        for first_commit in (False, True):
+            stim.knobs()
+            stim.drain()
+            stim.reset(3)
+            stim.stats.clear()
+            loader.reset()
+            # a commit of the empty tables first puts the graph in epoch 0
+            if first_commit:
+                stim.ops(loader.commit())
+                stim.wait(8)
+            epoch = setup(stim, loader, graph)
+            for idle_pct, bp_pct in ((0, 0), (20, 30)):
+                stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct)
+                epoch_traffic(stim, name, graph, epoch)
+    stim.drain()
+    return stim.save(folder)
+
+
 def random_packet_bytes(rng):
     data = bytes(random_packet(rng, budget=1))
     return pad_to(rng, data, 64)
@@ -1569,15 +1647,19 @@ TESTS = {
     "parity_capture": test_parity_capture,
     "tlv_options": test_tlv_options,
     "tlv_errors": test_tlv_errors,
+    "epochs": test_epochs,
 }
 
 
 def main():
+    global run_seed
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/tests")
     parser.add_argument("--test", action="append", choices=sorted(TESTS))
     parser.add_argument("--summary", action="store_true")
+    parser.add_argument("--seed", type=int, default=run_seed)
     args = parser.parse_args()
+    run_seed = args.seed
     Path(args.out).mkdir(parents=True, exist_ok=True)
     for name in args.test or TESTS:
         path = TESTS[name](args.out)

@@ -183,6 +183,8 @@ module rpe_tb_tx_monitor
       open_epoch = 1 - open_epoch;
       open_variant = open_packet.variant[open_epoch];
     end
+    tb_top.u_coverage.sample_packet(s, open_packet.id, open_status, admit_cycle,
+                                    admission != null && admission.frozen);
   endfunction
 
   function automatic void finish_packet(int s);

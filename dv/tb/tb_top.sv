@@ -147,6 +147,19 @@ module tb_top;
       .s_axil_rresp  (s_axil_rresp)
   );
 
+  rpe_tb_coverage u_coverage (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tsop  (s_axis_tsop),
+      .s_axis_teop  (s_axis_teop),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tsop  (m_axis_tsop),
+      .m_axis_teop  (m_axis_teop),
+      .advance      (dut.advance)
+  );
+
   string test_name;
   string stim_dir;
   string stim_path;
@@ -545,6 +558,8 @@ module tb_top;
       end
 
       "E", "N": ;
+
+      "V": u_coverage.note_features(fields);
 
       "S": begin
         if (fields.size() != 2 || !is_decimal(fields[1])) begin
