@@ -22,7 +22,7 @@ SIM_SEED ?= 1
 TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tcp_options bounds runt exceptions commit random throughput linerate \
 	hold reset commit_offsets drain overflow \
-	parity parity_capture digest stats tlv_options tlv_errors
+	parity parity_capture digest stats tlv_options tlv_errors epochs
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
@@ -348,14 +348,15 @@ clean:
 FORCE:
 
 # coverage
-# one top-level build with line, branch and cover point counters runs every
-# top-level test two at a time, then each unit testbench is rebuilt likewise and
-# run alone, and the merged data is reported for rtl/ without the bound checkers
+# one top-level build with line, branch, cover point and covergroup counters runs
+# every top-level test two at a time, then each unit testbench is rebuilt likewise
+# and run alone, and the merged data is reported for rtl/ without the bound checkers
 
 .PHONY: coverage
 
 COV := $(BUILD)/cov
 COV_TARGET ?= 90
+COV_UNIT_TARGET ?= 80
 COV_VERILATOR_JOBS ?= 2
 COV_PARALLEL ?= 2
 COV_BUILD_TIMEOUT ?= 3600
@@ -392,15 +393,22 @@ coverage:
 		-Mdir $(COV)/obj -o tb_top -f $(COV)/rtl.f -f $(COV)/tb.f > $(COV)/build.log 2>&1 \
 		|| { tail -40 $(COV)/build.log; echo "coverage: top-level build failed"; exit 1; }; \
 	echo "coverage: built in $$(( $$(date +%s) - start )) s"
-	@status=0; \
-	$(MAKE) --no-print-directory -k -j $(COV_PARALLEL) $(COV_TOP_DATA) || status=1; \
-	$(MAKE) --no-print-directory -k -j 1 $(COV_UNIT_DATA) || status=1; \
+	@$(MAKE) --no-print-directory -k -j $(COV_PARALLEL) $(COV_TOP_DATA) || true
+	@$(MAKE) --no-print-directory -k -j 1 $(COV_UNIT_DATA) || true
+	@# figures come from the runs that passed, and a failed run still fails the target
+	@missing=; present=; \
+	for data in $(COV_DATA); do if test -s $$data; then present="$$present $$data"; \
+		else missing="$$missing $$(basename $$data .dat)"; fi; done; \
+	test -n "$$present" || { echo "coverage: no run wrote its data"; exit 1; }; \
+	verilator_coverage --write $(COV)/merged.dat $$present > $(COV)/logs/merge.log 2>&1 \
+		|| { cat $(COV)/logs/merge.log; echo "coverage: merge failed"; exit 1; }; \
+	status=0; \
+	$(PYTHON) dv/coverage/coverage_report.py --data $(COV)/merged.dat \
+		--exclusions dv/coverage/exclusions.txt --out $(COV) --target $(COV_TARGET) \
+		--unit-target $(COV_UNIT_TARGET) || status=$$?; \
+	if test -n "$$missing"; then \
+		echo "coverage: FAILED, no data from$$missing, so the figures above leave those runs out"; status=1; fi; \
 	exit $$status
-	@for data in $(COV_DATA); do test -s $$data || { echo "coverage: $$data missing"; exit 1; }; done
-	@verilator_coverage --write $(COV)/merged.dat $(COV_DATA) > $(COV)/logs/merge.log 2>&1 \
-		|| { cat $(COV)/logs/merge.log; echo "coverage: merge failed"; exit 1; }
-	@$(PYTHON) dv/coverage/coverage_report.py --data $(COV)/merged.dat \
-		--exclusions dv/coverage/exclusions.txt --out $(COV) --target $(COV_TARGET)
 
 # a passing run leaves through $$finish (+finish), which writes the data file
 $(COV_TOP_DATA): $(COV)/data/%.dat: FORCE
@@ -442,3 +450,102 @@ $(COV)/data/unit_%.dat: FORCE
 		tail -20 $(COV)/logs/unit_$*.log; rm -f $@; echo "coverage: unit_$* FAILED, exit $$status"; exit 1; fi; \
 	test -s $@ || { echo "coverage: unit_$* wrote no $@"; exit 1; }; \
 	echo "coverage: unit_$* pass"
+
+# regression over seeds
+# every randomized test runs once per seed of SEEDS into build/regress/seed_<n>, on
+# one top-level build and one build of each unit testbench, with the stimulus drawn
+# for that seed
+
+.PHONY: regress
+
+REGRESS := $(BUILD)/regress
+SEEDS ?= 1 2 3
+REGRESS_TOP ?= random throughput linerate overflow hold commit commit_offsets drain stats \
+	tlv_options tlv_errors
+REGRESS_UNITS ?= $(UNITS)
+REGRESS_STIM := $(sort $(foreach test,$(REGRESS_TOP),$(or $(STIM_OF_$(test)),$(test))))
+REGRESS_RUNS := $(REGRESS_TOP) $(addprefix unit_,$(REGRESS_UNITS))
+REGRESS_UNIT_STAMPS := $(foreach unit,$(REGRESS_UNITS),$(REGRESS)/unit/$(unit)/build.stamp)
+REGRESS_STIM_STAMPS := $(foreach seed,$(SEEDS),$(REGRESS)/seed_$(seed)/tests.stamp)
+REGRESS_LOGS := $(foreach seed,$(SEEDS),$(addprefix $(REGRESS)/seed_$(seed)/,$(addsuffix .log,$(REGRESS_RUNS))))
+
+# unit testbenches read the seed as +seed as well
+SIM_ARGS += +seed=$(SIM_SEED)
+seed_args = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+quiet +seed=$(1)
+
+# unit vector generators that take the seed
+VECTOR_SEED_parse_stage := --seed
+
+regress:
+	@$(call need,verilator timeout $(PYTHON))
+	@rm -rf $(REGRESS)/seed_*
+	@mkdir -p $(REGRESS)
+	@$(MAKE) --no-print-directory $(BUILD)/top/build.stamp
+	@test "$$(cat $(BUILD)/top/build.stamp)" = ok \
+		|| { tail -40 $(BUILD)/top/build.out; echo "regress: top-level testbench build failed"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(REGRESS_LOGS) || true
+	@passed=0; failed=0; \
+	for seed in $(SEEDS); do \
+		seed_passed=0; failures=; \
+		for run in $(REGRESS_RUNS); do \
+			log=$(REGRESS)/seed_$$seed/$$run.log; \
+			if test -f $$log && grep -q -x 'EXIT 0' $$log && grep -q -E '^\s*TEST \S+ PASS' $$log \
+				&& ! grep -q -E '^\s*TEST \S+ FAIL' $$log; then \
+				seed_passed=$$((seed_passed + 1)); \
+			else \
+				failures="$$failures $$run"; \
+			fi; \
+		done; \
+		seed_failed=$$(echo $$failures | wc -w); \
+		passed=$$((passed + seed_passed)); failed=$$((failed + seed_failed)); \
+		echo "seed $$seed: $$seed_passed passed, $$seed_failed failed$${failures:+, failing:}$$failures"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+$(REGRESS_STIM_STAMPS): $(REGRESS)/seed_%/tests.stamp:
+	@rm -rf $(@D)/tests $@
+	@mkdir -p $(@D)/tests
+	@$(PYTHON) dv/model/gen_tests.py --seed $* --out $(@D)/tests $(addprefix --test ,$(REGRESS_STIM)) \
+		> $(@D)/gen_tests.log 2>&1 \
+		|| { tail -20 $(@D)/gen_tests.log; echo "regress: seed $* stimulus failed"; exit 1; }
+	@touch $@
+
+$(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
+	@rm -rf $(@D)/obj $@
+	@mkdir -p $(@D)
+	@dir=dv/unit/$*; \
+	test -f $$dir/files.f && test -f $$dir/tb_$*.sv \
+		|| { echo "regress: missing $$dir/files.f or $$dir/tb_$*.sv"; exit 1; }; \
+	first=$$(grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*[-+]' $$dir/files.f | head -1); \
+	list="-F $$dir/files.f"; test -f "$$first" && list="-f $$dir/files.f"; \
+	extra=$$dir/tb_$*.sv; grep -q "tb_$*\.sv" $$dir/files.f && extra=; \
+	timeout $(TOP_TIMEOUT) $(VERILATOR_SIM) --top-module tb_$* -Mdir $(@D)/obj $$list $$extra \
+		> $(@D)/build.log 2>&1 \
+		|| { tail -30 $(@D)/build.log; echo "regress: unit_$* build failed"; exit 1; }
+	@touch $@
+
+# one run, $(1) the seed and $(2) the test, into a log that ends with its exit status
+regress_top = set +e; ( set -e; \
+		test -f $(@D)/tests/$(or $(STIM_OF_$(2)),$(2)).stim || { echo "missing stimulus"; false; }; \
+		timeout $(TOP_TIMEOUT) $(BUILD)/top/obj/tb_top +test=$(2) +stimdir=$(abspath $(@D)/tests) \
+			$(call seed_args,$(1)) ) > $@ 2>&1; \
+	echo "EXIT $$?" >> $@; echo "seed $(1) $(2): $$(grep -E '^TEST ' $@ | tail -1)"
+
+regress_unit = set +e; ( set -e; \
+		$(if $(COV_VECTORS_$(2)),$(PYTHON) $(COV_VECTORS_$(2)) \
+			$(if $(VECTOR_SEED_$(2)),$(VECTOR_SEED_$(2)) $(1)) --out $(@D)/vectors_$(2);) \
+		timeout $(UNIT_TIMEOUT) $(REGRESS)/unit/$(2)/obj/Vtb_$(2) \
+			$(if $(COV_VECTORS_$(2)),+vectors=$(@D)/vectors_$(2)) $(call seed_args,$(1)) ) > $@ 2>&1; \
+	echo "EXIT $$?" >> $@; echo "seed $(1) unit_$(2): $$(grep -E '^\s*TEST ' $@ | tail -1 | sed 's/^ *//')"
+
+define regress_seed
+$(REGRESS)/seed_$(1)/%.log: $(REGRESS)/seed_$(1)/tests.stamp
+	@$$(call regress_top,$(1),$$*)
+
+$(REGRESS)/seed_$(1)/unit_%.log: $(REGRESS)/unit/%/build.stamp
+	@mkdir -p $$(@D)
+	@$$(call regress_unit,$(1),$$*)
+endef
+
+$(foreach seed,$(SEEDS),$(eval $(call regress_seed,$(seed))))

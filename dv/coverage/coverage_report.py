@@ -71,10 +71,12 @@ def merge_sources(points, root):
     for fields, count in points:
         fields = dict(fields)
         fields["f"] = relative(fields["f"], root)
-        stem = pathlib.Path(fields["f"]).stem
-        fields["page"] = fields["page"].split("/", 1)[0] + "/" + stem
-        fields["h"] = stem
-        key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
+        if fields["t"] != "covergroup":
+            stem = pathlib.Path(fields["f"]).stem
+            fields["page"] = fields["page"].split("/", 1)[0] + "/" + stem
+            fields["h"] = stem
+        key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""),
+               fields.get("h", ""))
         if key in merged:
             merged[key][1] += count
         else:
@@ -193,6 +195,7 @@ def main():
     parser.add_argument("--out", type=pathlib.Path, required=True)
     parser.add_argument("--root", type=pathlib.Path, default=pathlib.Path.cwd())
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--unit-target", type=float, default=80.0)
     args = parser.parse_args()
     root = args.root.resolve()
 
@@ -205,6 +208,7 @@ def main():
                   if fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/")
                   and not fields["f"].endswith("_checker.sv")]
         covers = [(fields, count) for fields, count in points if fields["t"] == "user"]
+        bins = [(fields, count) for fields, count in points if fields["t"] == "covergroup"]
         if not design:
             raise ReportError(f"{args.data} holds no rtl/ line or branch points")
         design, excluded = apply_exclusions(design, exclusions, args.exclusions)
@@ -248,6 +252,8 @@ def main():
     line_percent = percent(*total["line"])
     branch_percent = percent(*total["branch"])
     print(f"{'total rtl/':36} {format_figure(total['line'])} {format_figure(total['branch'])}")
+    low_units = [file_name for file_name, line, branch in sorted(rows)
+                 if percent(*line) < args.unit_target or percent(*branch) < args.unit_target]
     # a module that no testbench elaborates has no points at all, which is told
     # apart from a module of instances and assignments by its procedural code
     measured = {file_name for file_name, _, _ in rows}
@@ -283,22 +289,47 @@ def main():
         print("  none found")
     print("")
 
+    # covergroup bins, by group and item
+    print("covergroup bins")
+    missed_bins = []
+    groups = {}
+    for fields, count in bins:
+        group, _, name = fields["h"].partition(".")
+        hit, total = groups.get(group, (0, 0))
+        groups[group] = (hit + (count > 0), total + 1)
+        if count == 0:
+            missed_bins.append(fields["h"])
+    for group, (hit, total) in sorted(groups.items()):
+        print(f"  {group:24} {hit:5}/{total:<5} bins hit")
+    if not bins:
+        print("  none found")
+    for name in sorted(missed_bins):
+        print(f"  never hit: {name}")
+    print("")
+
     misses = []
     if line_percent < args.target:
         misses.append(f"lines {line_percent:.1f}%")
     if branch_percent < args.target:
         misses.append(f"branches {branch_percent:.1f}%")
+    if low_units:
+        misses.append(f"{len(low_units)} files under {args.unit_target:g}% ({', '.join(low_units)})")
+    if not bins:
+        misses.append("no covergroup bins in the data")
+    if missed_bins:
+        misses.append(f"{len(missed_bins)} covergroup bins never hit")
     if unmeasured:
         misses.append(f"{len(unmeasured)} modules not elaborated ({', '.join(unmeasured)})")
     if missed_covers:
         misses.append(f"{len(missed_covers)} cover points never hit ({', '.join(missed_covers)})")
     if misses:
         print(f"coverage: target MISSED, {'; '.join(misses)}")
-        print(f"coverage: the target is {args.target:g}% of lines and of branches, every module "
-              "elaborated and every cover point hit")
+        print(f"coverage: the target is {args.target:g}% of lines and of branches in total, "
+              f"{args.unit_target:g}% in every file, every module elaborated, and every cover point "
+              "and covergroup bin hit")
         return 1
     print(f"coverage: target met, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
-          f"every cover point hit (target {args.target:g}%)")
+          f"every file at {args.unit_target:g}% or more, every cover point and bin hit")
     return 0
 
 
