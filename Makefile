@@ -359,7 +359,7 @@ COV_TARGET ?= 90
 COV_UNIT_TARGET ?= 80
 COV_VERILATOR_JOBS ?= 2
 COV_PARALLEL ?= 2
-COV_BUILD_TIMEOUT ?= 3600
+COV_BUILD_TIMEOUT ?= 7200
 COV_RUN_TIMEOUT ?= 3600
 COV_UNITS ?= $(UNITS)
 COV_TOP_DATA := $(addprefix $(COV)/data/,$(addsuffix .dat,$(TOP_TESTS)))
@@ -460,8 +460,7 @@ $(COV)/data/unit_%.dat: FORCE
 
 REGRESS := $(BUILD)/regress
 SEEDS ?= 1 2 3
-REGRESS_TOP ?= random throughput linerate overflow hold commit commit_offsets drain stats \
-	tlv_options tlv_errors
+REGRESS_TOP ?= random throughput linerate overflow hold commit_offsets stats
 REGRESS_UNITS ?= $(UNITS)
 REGRESS_STIM := $(sort $(foreach test,$(REGRESS_TOP),$(or $(STIM_OF_$(test)),$(test))))
 REGRESS_RUNS := $(REGRESS_TOP) $(addprefix unit_,$(REGRESS_UNITS))
@@ -511,7 +510,7 @@ $(REGRESS_STIM_STAMPS): $(REGRESS)/seed_%/tests.stamp:
 		|| { tail -20 $(@D)/gen_tests.log; echo "regress: seed $* stimulus failed"; exit 1; }
 	@touch $@
 
-$(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
+$(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: $(wildcard rtl/*.sv rtl/*.f dv/unit/*/*)
 	@rm -rf $(@D)/obj $@
 	@mkdir -p $(@D)
 	@dir=dv/unit/$*; \

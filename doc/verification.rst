@@ -23,6 +23,7 @@ The generator writes one file per top-level test, build/tests/<test>.stim, one c
 - `S <decimal n>`: wait until every queued packet has been sent, then n more cycles.
 - `D`: wait until every expected packet has left the transmit port (the cycle watchdog fails the test if that takes over 200,000 cycles).
 - `N <id> <epoch> <cut> <exception> <nodes>`: the walk behind the `E` line of packet id for that epoch, as the statistics counters see it: the exception code in hexadecimal and the ids of the nodes it processed up to its stop node, comma-separated in hexadecimal (`-` for none). cut is 0 for the packet as sent, and 128 or 256 (decimal) for the same packet cut by the skid FIFO after that many bytes.
+- `V <id> <epoch> <gre> <region0> <region1>`: features of the walk behind the `E` line of packet id for that epoch that the ports do not show, read only by the covergroups. gre is the C, K and S flags of the first GRE node passed, as a decimal value from 0 to 7 (C is bit 2), or `-`. Each region is `-` or two decimal digits for the first two TLV regions: the length format (0 IPv6 options, 1 TCP options, 2 Geneve options, 3 other) and the last TLV of the region (0 other, 1 Pad1, 2 PadN, 3 end of list, 4 zero-length Geneve option, 5 a TLV error).
 - `U <addr> <data> <mask> <decimal n>`: AXI4-Lite read repeated until (rdata & mask) == data, at most n times, each response OKAY.
 - `I <0|1>`: checks the level of irq now.
 - `K`: waits as `D`, then 8 cycles, and checks every statistics counter as at the end of a test.
@@ -193,6 +194,36 @@ packets from that file, with their own ``E`` lines.
        ``NODE`` counter must lie between the count of the packets admitted
        after c and that count plus the packets in flight. A clear on an idle
        link and more traffic then precede the end-of-test check.
+
+Seeds
+=====
+
+``SIM_SEED`` (default 1) selects the random streams of a run. The
+randomized generator tests (``random``, ``throughput``, ``linerate``,
+``hold``, ``commit``, ``stats``, ``tlv_options`` and ``tlv_errors``) draw
+their stimulus from their own seed when ``SIM_SEED`` is 1, and from that
+seed times 1,000,003 plus ``SIM_SEED`` otherwise. The seed is written to
+the file's ``M seed`` line, so the testbench's idle beats, backpressure and
+register handshake gaps follow it as well. ``commit_offsets`` and ``drain``
+reuse the ``commit`` stimulus and ``overflow`` reuses ``random``, so they
+change with it too. The other top-level tests are directed and keep their
+fixed stimulus. Every unit testbench takes ``+seed=<n>`` and
+``+verilator+seed+<n>`` from ``SIM_SEED``, and ``unit_parse_stage`` passes
+it to its vector generator. Seed 1 keeps the streams of every test as they
+were before the seed could be chosen, so a fixed seed gives the same run.
+
+``make regress SEEDS="1 2 3 ..."`` builds the top-level testbench and each
+unit testbench once, draws the stimulus of every seed into
+``build/regress/seed_<n>/tests``, and runs ``random``, ``throughput``,
+``linerate``, ``overflow``, ``hold``, ``commit_offsets`` and ``stats`` and
+every unit testbench on each seed, ``JOBS`` at a time, with each run's log
+in ``build/regress/seed_<n>``. ``REGRESS_TOP`` and ``REGRESS_UNITS`` change
+the lists. It prints one line per finished run, then one
+line per seed with its counts and the runs that failed, and ends with
+``N passed, N failed`` over every run of every seed. A run passes only
+with a ``TEST <name> PASS`` line, no ``FAIL`` line and exit status 0. A
+failing seed is kept with the known issues of the README, never dropped
+from the list.
 
 Small configuration
 ===================
@@ -391,6 +422,12 @@ cycles, and end with the statistics check.
    * - ``random``, ``throughput``, ``linerate``
      - random graphs features with backpressure, 20,000 back-to-back
        64-byte frames, and a 64- to 9,216-byte mix at 400 Gb/s
+   * - ``epochs``
+     - the ``exceptions``, ``random`` and ``tlv`` graphs each loaded
+       once into epoch 1 and once into epoch 0 (after a commit of the empty
+       tables), with and without backpressure, so that every exception code
+       but ``PARITY``, every GRE flag combination, every TLV length format
+       and encapsulation depths 0 to 3 are seen in both epochs
    * - ``stats``
      - every counter after reset, after traffic with backpressure and MAC
        errors, after a clear on an idle link and under traffic, and after a
@@ -435,15 +472,17 @@ Coverage
 
 ``make coverage`` builds the top-level testbench a second time, into
 ``build/cov``, with Verilator line and branch counters (``--coverage-line``)
-and the cover points of the bound checkers (``--coverage-user``). Every
+and the cover points and covergroups (``--coverage-user``). Every
 top-level test of ``make test`` runs against that build on the same
 stimulus and seed, two at a time. Each unit testbench is then built with
 the same counters and run alone. A top-level run is given ``+finish``, so
 that a passing run leaves through ``$finish`` and writes its data file.
-``verilator_coverage`` merges the data files, and
+``verilator_coverage`` merges the data files of the runs that passed, and
 ``dv/coverage/coverage_report.py`` prints the figures of every file in
 ``rtl/`` and their total, taken from the design unit report of
-``verilator_coverage``.
+``verilator_coverage``, then the cover points, then every covergroup
+bin that was never hit. A run that fails still fails the target, and the
+report names it.
 
 Verilator counts a line point for every statement block and every case
 item, and a branch point for each arm of an ``if`` (a missing ``else``
@@ -471,12 +510,12 @@ kept for points the design cannot reach.
    * - figure
      - target
    * - line points of ``rtl/``
-     - at least 90% hit
+     - at least 90% hit in total, and at least 80% in every file
    * - branch points of ``rtl/``
-     - at least 90% hit
+     - at least 90% hit in total, and at least 80% in every file
    * - modules of ``rtl/`` with procedural code
      - every one elaborated by the top-level or a unit testbench
-   * - cover points
+   * - cover points and covergroup bins
      - every one hit at least once
 
 The cover points are the ``cover property`` statements of the bound
@@ -506,6 +545,51 @@ counts the hits of both lanes in all twelve stages.
      - a commit taken, and a commit written during a drain
    * - ``rpe_digest_checker``, ``c_refused_start``, ``c_done``
      - a digest request that is not started, and a finished digest
+
+Covergroups
+-----------
+
+The covergroups of ``dv/tb/rpe_tb_coverage.sv`` are sampled in the
+top-level testbench. Framing is sampled at both stream ports on every
+valid beat. Every other group is sampled once per packet, when the monitor
+takes its start segment, from the status word at the port and, for what
+the ports do not show, from the packet's ``V`` line for the epoch it
+carries. A packet counts as stalled when ``dut.advance`` was low in any
+cycle from its admission up to that start segment. Crosses are plain,
+because Verilator ignores ``binsof``, and Verilator's
+``get_coverage()`` returns 0, so the bins are read from the data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - group
+     - sampled value
+     - crosses
+   * - ``cg_framing``
+     - port (receive or transmit), segment, and start, end or both in
+       that segment. A receive beat is stalled when ``dut.advance`` is
+       low, a transmit beat when ``m_axis_tready`` is low.
+     - port by segment by framing by stall
+   * - ``cg_packet``
+     - lane, exception code 0 to 12 and encapsulation depth from the
+       status word, with depth 3 for an ``ENCAP_LIMIT`` at depth 2 (a
+       fourth encapsulation), and the epoch bit
+     - exception by lane by stall, exception by epoch, depth by stall,
+       depth by epoch
+   * - ``cg_gre``
+     - C, K and S of the first GRE node passed, all eight combinations
+     - flags by stall, flags by epoch
+   * - ``cg_tlv``
+     - length format of each parsed TLV region (IPv6, TCP, Geneve
+       options), and a Pad1, a PadN, an end of list or a zero-length
+       Geneve option as the region's last TLV
+     - format by stall, format by epoch, last TLV by stall, last TLV by
+       epoch
+   * - ``cg_commit``
+     - admission at c to c+5 of the latest commit, with or without a
+       freeze in the three unstalled cycles before it, and the epoch
+     - offset by freeze, offset by epoch
 
 Exclusions
 ----------
