@@ -1,4 +1,5 @@
 ROOT  ?= $(abspath ../../..)
+SIM_SEED ?= 1
 BUILD ?= $(ROOT)/build/unit/stats
 VERILATOR_JOBS ?= 2
 
@@ -9,7 +10,7 @@ run:
 	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module tb_stats \
 	  -Mdir $(BUILD)/obj -f dv/unit/stats/files.f
-	cd $(ROOT) && $(BUILD)/obj/Vtb_stats +verilator+rand+reset+2 +verilator+seed+1
+	cd $(ROOT) && $(BUILD)/obj/Vtb_stats +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 clean:
 	rm -rf $(BUILD)
