@@ -534,6 +534,15 @@ and it leaves out the port budgets.
      - ``s_axil_araddr`` through the statistics read decode to the high
        half hold register
      - 1,455.1, depth 24 (SHA-256 round, ``e`` to ``a``)
+   * - ``rpe_top``
+     - 397,364
+     - 44,737
+     - 93,855
+     - 600.4
+     - 14
+     - receive normaliser state to the skid FIFO error flags in
+       ``rpe_ingress``, with the leaf units as black boxes
+     - the same path
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
@@ -583,5 +592,4 @@ and the latency stays at 51 cycles. The lane tail was run first with its
 extractor and assembler inside it, and that run was stopped after 15
 minutes in the frontend on a loaded machine. The three are therefore
 synthesized separately (``SYNTH_TAIL_BLACKBOXES``), and the paths between
-them are covered by the port budgets. The top has not been measured on the
-present tree.
+them are covered by the port budgets.
