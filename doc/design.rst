@@ -580,8 +580,8 @@ Layout results
 
 The flow was run unit by unit with the command and configuration that
 ``make pnr`` uses. No unit has reached the end of the flow yet, so the
-report of ``make pnr`` fails and no figure after detailed routing is
-claimed. The figures below are the flow's own after global routing, with
+report script fails on these runs and no figure after detailed routing
+is claimed. The figures below are the flow's own after global routing, with
 parasitics estimated from the global routes, and slack per corner from
 ``syn/pnr/corner_report.tcl`` run on the global-route database.
 
@@ -610,17 +610,18 @@ parasitics estimated from the global routes, and slack per corner from
 
 Cells include tap cells and the clock tree. Power uses the flow's default
 switching activity, not a simulation. At the fast corner the hold slack of
-``rpe_xmatch`` is +32.4 ps and no hold buffer was needed. The detailed
-router was still in its first pass (1,547 violations left at 90 %) when
-these figures were taken, so the router DRC count is not known.
+``rpe_xmatch`` is +32.4 ps and no hold buffer was needed. The detailed router
+was still working when these figures were taken, with 3,136 violations
+after its first pass and 311 after its second, so the router DRC count
+after routing is not known.
 
 ``rpe_ingress`` holds 52,225 cells and 32 macros. The first attempt
 stopped at pin placement, because its 12,072 ports need more positions
 than a die edge of 810 um gives at the default spacing of two tracks. The
-second attempt places pins on every track (``PLACE_PINS_ARGS``) and was
-in global placement when these figures were taken, so no timing after
-placement is known for it. Macro placement alone took 14 minutes on the
-loaded build machine.
+second attempt places pins on every track (``PLACE_PINS_ARGS``) and had
+finished global placement, but not its repair and legalisation, when
+these figures were taken, so no timing after placement is known for it.
+Macro placement alone took 14 minutes on the loaded build machine.
 
 Gate-level test
 ---------------

@@ -113,7 +113,7 @@ corner, and no layout figure is claimed yet.
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in the six units measured (`rpe_parse_stage`, `rpe_xmatch`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` and the earlier `rpe_md_assemble`), worst +195.6 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch`), measured before the parity report, digest and statistics changes reached those units, per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | not reached: `rpe_xmatch` (small) after global routing has setup +312.3 ps at WC and hold +32.4 ps at BC, with detailed routing unfinished, and `rpe_ingress` did not finish placement (`doc/design.rst`) | `make pnr` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | not reached: `rpe_xmatch` (small) after global routing has setup +312.3 ps at WC and hold +32.4 ps at BC, with detailed routing unfinished, and `rpe_ingress` had not finished placement (`doc/design.rst`) | `make pnr` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
 
 ## Known issues
@@ -131,7 +131,7 @@ corner, and no layout figure is claimed yet.
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | new units not synthesized | `make synth` of `rpe_tlv` at full size did not finish: Yosys spent over 30 minutes in its SAT-based resource sharing pass and the run was stopped. `rpe_lane_tail`, the new `rpe_md_assemble` and `rpe_md_extract`, `rpe_digest` and `rpe_stats` were not synthesized in their present form, so 384 MHz is not shown for them. The figures above are from the units as they stood before the TLV engines joined the lanes. |
 | synthesis of the top | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and paths between units are covered by port budgets in `syn/rpe.sdc`. The top's figure has not been measured through `make synth`. |
-| layout not finished | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Neither run reached the end of the flow: `rpe_xmatch` was still in detailed routing and `rpe_ingress` in global placement, after a first attempt that stopped at pin placement (12,072 ports). So setup at WC, hold at BC and the router DRC count after routing are not shown. `make pnr` has not been run to its end, and `make gate-test` passed on the synthesized netlist (`GATE_NETLIST` set to it) but has not run on the routed one. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
+| layout not finished | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Neither run reached the end of the flow: `rpe_xmatch` was still in detailed routing (311 violations after its second pass) and `rpe_ingress` had just finished global placement, after a first attempt that stopped at pin placement (12,072 ports). So setup at WC, hold at BC and the router DRC count after routing are not shown. `make pnr` has not been run to its end, and `make gate-test` passed on the synthesized netlist (`GATE_NETLIST` set to it) but has not run on the routed one. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
