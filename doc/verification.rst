@@ -668,8 +668,14 @@ pinned to two cores.
 
 No clean-clone figure has been taken for this flow yet, on 8 cores or on
 two. Every attempt ran while other builds on the same machine held its
-load average between 35 and 54 on 8 cores. In the first two attempts the
+load average between 22 and 54 on 8 cores. In the first two attempts the
 top-level testbench build reached its former 20-minute wall-clock limit,
-with about 1.5 minutes of CPU time spent in Verilator by then. The build
-limit is now 60 minutes (``TOP_BUILD_TIMEOUT``) and the unit limit 30
-minutes (``UNIT_TIMEOUT``), which leave room for two busy cores.
+with about 1.5 minutes of CPU time spent in Verilator by then, and the
+two-core run was stopped there. The build limit is now 60 minutes
+(``TOP_BUILD_TIMEOUT``) and the unit limit 30 minutes (``UNIT_TIMEOUT``),
+which leave room for two busy cores. In the third attempt on 8 cores, with
+a load average of 44 falling to 22, lint and every ``make elab`` job were
+clean (elab took 2,087 s of wall-clock time for 375 s of CPU time), the
+top-level build finished after 41 minutes, and 28 of the 41 tests had
+passed and none had failed when the run was stopped after 49 minutes, so
+neither its total nor the mutant stage was measured.
