@@ -676,6 +676,6 @@ two-core run was stopped there. The build limit is now 60 minutes
 which leave room for two busy cores. In the third attempt on 8 cores, with
 a load average of 44 falling to 22, lint and every ``make elab`` job were
 clean (elab took 2,087 s of wall-clock time for 375 s of CPU time), the
-top-level build finished after 41 minutes, and 28 of the 41 tests had
+top-level build finished after 41 minutes, and 40 of the 41 tests had
 passed and none had failed when the run was stopped after 49 minutes, so
 neither its total nor the mutant stage was measured.
