@@ -677,5 +677,5 @@ which leave room for two busy cores. In the third attempt on 8 cores, with
 a load average of 44 falling to 22, lint and every ``make elab`` job were
 clean (elab took 2,087 s of wall-clock time for 375 s of CPU time), the
 top-level build finished after 41 minutes, and 40 of the 41 tests had
-passed and none had failed when the run was stopped after 49 minutes, so
+passed and none had failed when the run was stopped after about 50 minutes, so
 neither its total nor the mutant stage was measured.
