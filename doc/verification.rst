@@ -198,8 +198,9 @@ packets from that file, with their own ``E`` lines.
 Seeds
 =====
 
-``SIM_SEED`` (default 1) selects the random streams of a run. The
-randomized generator tests (``random``, ``throughput``, ``linerate``,
+``SIM_SEED`` (default 1) selects the random streams of a run, and
+``dv/model/gen_tests.py`` reads it from the environment or from
+``--seed``. The randomized generator tests (``random``, ``throughput``, ``linerate``,
 ``hold``, ``commit``, ``stats``, ``tlv_options`` and ``tlv_errors``) draw
 their stimulus from their own seed when ``SIM_SEED`` is 1, and from that
 seed times 1,000,003 plus ``SIM_SEED`` otherwise. The seed is written to
