@@ -138,6 +138,6 @@ corner, and no layout figure is claimed yet.
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
-| coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no line, branch or bin figure is claimed. `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points are not known. |
+| coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no figure for the whole suite is claimed. Over the nine top-level runs of its build that finished (`exceptions`, `tlv_errors`, `epochs`, `parity`, `bounds`, `runt`, `gre_flags`, `reset`, `hold`), without the unit testbenches, lines reached 91.2% and branches 89.6%, with `rpe_cfg`, `rpe_digest`, `rpe_digest_image`, `rpe_sha256_core`, `rpe_sha256_pad` and `rpe_par_capture` under 80%, and 63 of 267 covergroup bins never hit (every commit offset, GRE flags and several exception codes under backpressure, and `PARITY` on a lane). `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points of the whole suite are not known. |
 | seeds | The top-level randomized tests ran on 8 complete seeds, not 20, because the run on a loaded machine was stopped at the deadline. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` still runs every test on seed 1 only. No seed has failed. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
