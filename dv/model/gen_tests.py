@@ -1492,6 +1492,7 @@ def test_epochs(folder):
             for idle_pct, bp_pct in ((0, 0), (20, 30)):
                 stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct)
                 epoch_traffic(stim, name, graph, epoch)
+                stim.drain()
     stim.drain()
     return stim.save(folder)
 
