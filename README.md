@@ -112,7 +112,7 @@ corner, and no layout figure is claimed yet.
 | latency, window close to metadata out | fixed, at most 56 cycles | 51 cycles in every packet of every top-level test, maximum minus minimum 0 | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
-| randomized tests over seeds | every seed passes | 204 runs passed, 0 failed: eight unit testbenches (`tlv`, `cfg`, `digest`, `egress`, `ingress`, `parse_stage`, `root_lookup`, `stats`) on seeds 1 to 20, and `hold`, `stats`, `throughput`, `overflow` and `random` on seeds 2 to 5 and 7 to 10, with three of them on seed 1 and `hold` on seed 6 | `make regress` |
+| randomized tests over seeds | every seed passes | 215 runs passed, 0 failed: eight unit testbenches (`tlv`, `cfg`, `digest`, `egress`, `ingress`, `parse_stage`, `root_lookup`, `stats`) on seeds 1 to 20, and `hold`, `stats`, `throughput`, `overflow` and `random` on seeds 2 to 11, with all but `throughput` on seed 1 and `hold` on seed 12 | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | not measured, see the known issues | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in the six units measured (`rpe_parse_stage`, `rpe_xmatch`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` and the earlier `rpe_md_assemble`), worst +195.6 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch`), measured before the parity report, digest and statistics changes reached those units, per unit in `doc/design.rst` | `make synth` |
@@ -139,5 +139,5 @@ corner, and no layout figure is claimed yet.
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no figure for the whole suite is claimed. Over the nine top-level runs of its build that finished (`exceptions`, `tlv_errors`, `epochs`, `parity`, `bounds`, `runt`, `gre_flags`, `reset`, `hold`), without the unit testbenches, lines reached 91.2% and branches 89.6%, with `rpe_cfg`, `rpe_digest`, `rpe_digest_image`, `rpe_sha256_core`, `rpe_sha256_pad` and `rpe_par_capture` under 80%, and 63 of 267 covergroup bins never hit (every commit offset, GRE flags and several exception codes under backpressure, and `PARITY` on a lane). `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points of the whole suite are not known. |
-| seeds | The top-level randomized tests ran on 8 complete seeds, not 20, because the run on a loaded machine was stopped at the deadline. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` still runs every test on seed 1 only. No seed has failed. |
+| seeds | The top-level randomized tests ran on 10 complete seeds, not 20, because the run on a loaded machine was stopped at the deadline. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` still runs every test on seed 1 only. No seed has failed. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
