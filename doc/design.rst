@@ -612,14 +612,15 @@ Cells include tap cells and the clock tree. Power uses the flow's default
 switching activity, not a simulation. At the fast corner the hold slack of
 ``rpe_xmatch`` is +32.4 ps and no hold buffer was needed. The detailed router
 was still working when these figures were taken, with 3,136 violations
-after its first pass and 311 after its second, so the router DRC count
+after its first pass, 311 after its second and 52 late in its third, so
+the router DRC count
 after routing is not known.
 
 ``rpe_ingress`` holds 52,225 cells and 32 macros. The first attempt
 stopped at pin placement, because its 12,072 ports need more positions
 than a die edge of 810 um gives at the default spacing of two tracks. The
 second attempt places pins on every track (``PLACE_PINS_ARGS``) and had
-finished global placement, but not its repair and legalisation, when
+reached detailed placement, after global placement and repair, when
 these figures were taken, so no timing after placement is known for it.
 Macro placement alone took 14 minutes on the loaded build machine.
 

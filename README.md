@@ -131,7 +131,7 @@ corner, and no layout figure is claimed yet.
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | new units not synthesized | `make synth` of `rpe_tlv` at full size did not finish: Yosys spent over 30 minutes in its SAT-based resource sharing pass and the run was stopped. `rpe_lane_tail`, the new `rpe_md_assemble` and `rpe_md_extract`, `rpe_digest` and `rpe_stats` were not synthesized in their present form, so 384 MHz is not shown for them. The figures above are from the units as they stood before the TLV engines joined the lanes. |
 | synthesis of the top | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and paths between units are covered by port budgets in `syn/rpe.sdc`. The top's figure has not been measured through `make synth`. |
-| layout not finished | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Neither run reached the end of the flow: `rpe_xmatch` was still in detailed routing (311 violations after its second pass) and `rpe_ingress` had just finished global placement, after a first attempt that stopped at pin placement (12,072 ports). So setup at WC, hold at BC and the router DRC count after routing are not shown. `make pnr` has not been run to its end, and `make gate-test` passed on the synthesized netlist (`GATE_NETLIST` set to it) but has not run on the routed one. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
+| layout not finished | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Neither run reached the end of the flow: `rpe_xmatch` was still in detailed routing (52 violations left in its third pass) and `rpe_ingress` was in detailed placement, after a first attempt that stopped at pin placement (12,072 ports). So setup at WC, hold at BC and the router DRC count after routing are not shown. `make pnr` has not been run to its end, and `make gate-test` passed on the synthesized netlist (`GATE_NETLIST` set to it) but has not run on the routed one. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
