@@ -613,8 +613,7 @@ switching activity, not a simulation. At the fast corner the hold slack of
 ``rpe_xmatch`` is +32.4 ps and no hold buffer was needed. The detailed router
 was still working when these figures were taken, with 3,136 violations
 after its first pass, 311 after its second and 52 late in its third, so
-the router DRC count
-after routing is not known.
+the router DRC count after routing is not known.
 
 ``rpe_ingress`` holds 52,225 cells and 32 macros. The first attempt
 stopped at pin placement, because its 12,072 ports need more positions
