@@ -45,8 +45,10 @@ parses as the kernel would.
   with TLV boundaries found by six pointer-doubling steps. The length
   formats of IPv6 options, TCP options and Geneve options are covered by one
   length function. TLV records merge right after their node's records, and
-  a TLV error ends the walk at the region's node. Other regions are
-  reported in the status word by offset and length.
+  a TLV error ends the walk at the region's node. A type entry whose
+  source bytes pass the end of its TLV is a TLV length error, so no record
+  reads outside its own TLV. Other regions are reported in the status word
+  by offset and length.
 - Receive normalisation, a 64-beat skid FIFO with overflow truncation, the
   segment-1 hold and look-ahead, and the head gap fallback.
 - Two epochs with membership bits on every entry, commit governing every
@@ -54,12 +56,15 @@ parses as the kernel would.
 - Backpressure freezes the whole pipeline, so latency is fixed in unstalled
   cycles.
 - Parity and a doubly stored membership bit on every table entry. The
-  first failing table, stage and index is latched in `PAR_STATUS`, later
-  errors are counted, and `irq` is raised when enabled.
+  first failing table, stage and index is latched in `PAR_STATUS`, whose
+  error and overflow bits are write-one-to-clear, every error is counted in
+  `PAR_COUNT`, and `irq` is raised when enabled. A packet carries the parity
+  flag exactly when its walk reported an error.
 - SHA-256 digest of the idle epoch's table image, in an order a driver can
   reproduce, with table commands and commits refused while it runs.
 - 48-bit statistics: a hit counter per node id, a counter per exception
   code, and packets in and out, counted at two packets per clock.
+- `ID` and `VERSION` registers, with `VERSION` reading 1.0 (0x00010000).
 
 The specification is `doc/interface.rst`, the unit structure and timing
 `doc/design.rst`, the test plan `doc/verification.rst` and the review
@@ -80,12 +85,15 @@ record `doc/design_review.rst`. Software sees the block through
 | `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models |
 | `make coverage` | line and branch coverage of `rtl/`, the checkers' cover points and the top-level covergroups, over the top-level and unit tests |
 | `make regress` | the randomized top-level tests and every unit testbench on each seed of `SEEDS`, one line per seed and a closing count |
+| `make pnr` | OpenROAD flow on ASAP7 for each unit of `PNR_UNITS` (`syn/pnr`), then a table of the routed figures |
+| `make gate-test` | the routed `rpe_xmatch` netlist from unknown values in Icarus, and its unit testbench on the same netlist in Verilator |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, and then `make mutants`, which must catch every
 row of the table. An equivalent row is replaced rather than waived, and the
-rows replaced so far are listed in `dv/mutants/equivalent.rst`. `make formal` and
-`make test-small` run outside CI. A proof that fails, is undecided or runs
+rows replaced so far are listed in `dv/mutants/equivalent.rst`. `make formal`,
+`make test-small`, `make regress`, `make coverage`, `make synth` and `make pnr`
+run outside CI. A proof that fails, is undecided or runs
 out of time fails `make formal`.
 
 ## Configurations
