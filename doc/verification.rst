@@ -210,28 +210,45 @@ Proofs
 ======
 
 ``make formal`` runs every ``dv/formal/<proof>/<name>.sby`` with
-SymbiYosys, each from its own folder into ``build/formal``, and prints one
-line per proof with its result and depth. A failed or undecided proof, a
-missing tool and a run past 15 minutes all fail the target. The proofs
-build the small configuration (``-DRPE_CONFIG_SMALL``). Their properties
-are written as immediate assertions or as one-expression ``assert
-property``, which is what Yosys reads. The same properties are written as
-concurrent assertions in ``rtl/rpe_top_checker.sv`` and
-``rtl/rpe_bounds_checker.sv``, which are bound in every top-level test.
+SymbiYosys, each from its own folder into ``build/formal``, and each task of
+a file as its own run. It prints one line per run with its result, its
+depth or ``unbounded``, and its wall-clock time, and at the end the time of
+the whole target. A failed or undecided run, a missing tool and a run past
+``FORMAL_TIMEOUT`` (900 s) or ``FORMAL_MEMORY_KB`` (6 GB) all fail the
+target. The proofs build the small configuration (``-DRPE_CONFIG_SMALL``).
+Their properties are written as immediate assertions or as one-expression
+``assert property``, which is what Yosys reads. The concurrent form of each
+property is in the bound checkers in ``rtl/``, which run in every
+top-level or unit test.
+
+The framing, epoch and minimum-length proofs are bounded checks of a
+harness around whole units. The header and TLV proofs are split into
+lemmas, one per pipeline cycle. A lemma is checked with the registers in
+front of its cycle cut: they are left free and constrained only by the
+assumptions of the lemma, which are exactly what the lemma of the cycle
+before asserts about its combinational outputs. Each lemma is checked in
+the first cycle of a run of depth 1. No register of the design has an
+initial value, so in that cycle every register holds a free value, and the
+check covers every value the registers can hold. A lemma therefore holds in
+every cycle, although ``make formal`` reports it as bounded at depth 1. An
+induction step adds nothing to such a check and made the runs several times
+longer, so it is not run. How the lemmas compose is given below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 16 26
+   :widths: 18 44 14 10 14
 
    * - proof
      - property
      - depth
+     - time
      - concurrent form
    * - ``frame/order``
      - every start segment leaves as the next packet in arrival order, so
        none is lost, repeated or reordered, and nothing leaves that has not
        arrived
      - bounded, 30 cycles
+     - not run
      - ``a_start_is_due_packet``, ``a_start_once``,
        ``a_admission_leaves``
    * - ``frame/latency``
@@ -239,33 +256,122 @@ concurrent assertions in ``rtl/rpe_top_checker.sv`` and
        exactly L (21 at this size) unstalled cycles after its window
        close, with ``m_axis_tready`` free
      - bounded, 28 cycles
+     - over 900 s
      - ``a_start_at_latency``, ``a_admission_leaves``
    * - ``epoch/epoch``
      - a table store never changes an entry, or its membership or parity,
        for an epoch that has packets in the lanes, admits packets or is the
        register's active epoch, across commits and table commands
      - bounded, 16 cycles
+     - 124 s
      - ``a_epoch_entry_stable``
    * - ``bounds/minimum``
      - a node whose minimum length passes the window of a packet not held
        whole ends the walk with ``TRUNCATED`` and writes nothing, and one
        of a packet held whole gets ``LENGTH``
      - bounded, 6 cycles
+     - 40 s
      - ``a_minimum_past_window``, ``a_whole_minimum_length``
-   * - ``bounds/header``
-     - a node whose header passes the window of a packet not held whole,
-       after its minimum and length function have passed, ends the walk
-       with ``TRUNCATED``, and a node that passes never reads past the
-       window
-     - bounded, 6 cycles, not decided
+   * - ``bounds/header``, task ``view``
+     - stage cycle 1: every view byte is the window byte at the cursor plus
+       its index, or zero at and past byte 256, and the mask shift is the
+       index of the lowest set bit of ``len_mask``
+     - depth 1, every register value
+     - 27 s
+     - none
+   * - ``bounds/header``, task ``length``
+     - stage cycle 2: the partial products and the saturation flag give the
+       header length of the length function on the view (a saturated
+       product stands for a length of at least 512), and the sum terms and
+       the minimum check match the node's cursor, minimum, window length
+       and ``tlv_off``
+     - depth 1, every register value
+     - 33 s
+     - none
+   * - ``bounds/header``, task ``checks``
+     - stage cycle 3: a node whose header passes the window of a packet not
+       held whole, after its minimum and length function have passed, ends
+       the walk with ``TRUNCATED`` unless a profile check failed first; a
+       node that passes read nothing past the window; a TLV region runs
+       from at or after the cursor to the header end; and the slot leaves
+       with its window length and a running cursor inside it
+     - depth 1, every register value
+     - 53 s
      - ``a_header_past_window``, ``a_passed_inside_window``
+   * - ``tlv/tlv``, task ``fetch``
+     - cycle 1: the fetched bytes are the window bytes from the region
+       offset (zero at and past byte 256), and the region end, header
+       size, minimum, count limit and per-entry source ends are those of
+       the specification
+     - depth 1, every register value
+     - 11 s
+     - none
+   * - ``tlv/tlv``, tasks ``position_0``, ``position_4``, ``position_8``
+       and ``position_12``
+     - cycle 2: the failure flag and record of every position, and its
+       next position when it does not fail, are one step of the serial walk
+       of the interface specification from that position, and the table
+       rises (every pointer moves forward or to the terminal). A record
+       reads only bytes of its own TLV. Each task checks four positions,
+       because the solver takes far longer on all sixteen at once.
+     - depth 1, every register value
+     - 38 s, 36 s, 35 s, 35 s
+     - ``a_starts_in_region``, ``a_record_fields``, ``a_record_source``
+   * - ``tlv/tlv``, task ``step_2``
+     - cycle 3: the table is four serial steps of the position table, and
+       the reached set holds the positions met in the walk's first four
+       steps
+     - depth 1, every register value
+     - 25 s
+     - none
+   * - ``tlv/tlv``, task ``step_8``
+     - cycle 4: the table is four serial steps of the table taken in, and
+       the reached set is the set taken in widened by one step of that
+       table and then by two
+     - depth 1, every register value
+     - 71 s
+     - none
+   * - ``tlv/tlv``, task ``step_32``
+     - cycle 5: the reached set is widened in the same way
+     - depth 1, every register value
+     - 6 s
+     - none
+   * - ``tlv/tlv``, task ``collect``
+     - cycle 6: starts and exception are those of a walk over the reached
+       positions in region order that stops at the first failing TLV or at
+       the count limit
+     - depth 1, every register value
+     - 11 s
+     - ``a_exc_code``, ``a_limit``
+   * - ``tlv/tlv``, task ``records``
+     - cycle 6: the record in an output slot chosen freely by the solver is
+       the one that walk gives that slot
+     - depth 1, every register value
+     - 65 s
+     - ``a_record_rank``
+   * - ``tlv/tlv``, task ``timing``
+     - no result leaves before the first region taken after reset, and
+       that region leaves exactly six advancing cycles after it was taken
+     - bounded, 8 cycles
+     - 15 s
+     - ``a_latency``, ``a_idle_zero``
+   * - ``tlv/tlv``, task ``cover``
+     - a result with each exception code is reached, and one held through
+       a stall
+     - cover, 8 cycles
+     - 29 s
+     - none
 
-The ``bounds/header`` proof is undecided: yices and bitwuzla both run
-past 15 minutes on the first cycle in which a node leaves the stage, so
-``make formal`` fails on it. Its concurrent form runs in every top-level
-test.
+Every run uses smtbmc with yices except ``step_32``, which uses bitwuzla:
+yices did not finish that lemma in 10 minutes, and bitwuzla takes seconds.
+The times were measured with ``make formal`` on the shared machine, with
+other builds running. The 15 header and TLV runs took 491 s together.
+``epoch/epoch`` and ``bounds/minimum`` were run earlier under a heavier load
+(about 45 processes for 8 cores). At that load ``frame/latency`` reached
+the 900 s limit before Yosys had finished reading the design, and
+``frame/order`` was not run.
 
-The harnesses abstract the design as follows.
+The bounded harnesses abstract the design as follows.
 
 - ``frame``: the whole ``rpe_top`` at the small sizes, with
   ``SKID_DEPTH`` 4 and ``HOLD_WAIT`` 4. Reset is applied in the first
@@ -288,21 +394,87 @@ The harnesses abstract the design as follows.
   the statistics are not included. The read side (every lookup uses the
   packet's stamped epoch and matches member entries only) is left to the
   transition match checker.
-- ``bounds``: one ``rpe_parse_stage`` with every input free, including
-  the 256-byte window and the match response. Walks are assumed to reach
-  the stage with the cursor inside the window, as the header bound of the
-  stage before guarantees, and the length field inside the minimum
-  length, as the driver must keep it. Flag-field and TLV nodes are left
-  out. The header proof also restricts length fields to one byte, as in
-  IPv4, TCP, IPv6 extension headers and Geneve. The header length is
-  recomputed from the length function of the interface specification at
-  full width.
+- ``bounds/minimum``: one ``rpe_parse_stage`` with every input free,
+  including the 256-byte window and the match response. Walks are assumed
+  to reach the stage with the cursor inside the window, as the header
+  lemmas show the stage before leaves them, and the length field inside
+  the minimum length, as the driver must keep it. Flag-field and TLV nodes
+  are left out.
 
 A depth of N cycles covers reset in the first cycle and every input
 sequence over the next N - 1 cycles. At depth 30 the framing proofs see
 the packets that arrive in the first few cycles leave, with backpressure.
-At depth 6 the bound proofs see every node that can enter the stage,
+At depth 6 the minimum proof sees every node that can enter the stage,
 because the stage holds no state from one node to the next.
+
+Header bound
+------------
+
+The header lemmas run one ``rpe_parse_stage`` with every input free,
+including the 256-byte window, any cursor, every length-function
+parameter, the window length, the descriptor and the match response. A
+checker bound into the stage (``dv/formal/bounds/rpe_header_lemmas.sv``)
+states each lemma on the stage's own registers. The header length is
+computed from the length function of the interface specification at 48
+bits.
+
+The stage registers of one node load together on every advance, so the
+registers that a lemma assumes hold what the lemma before it asserts. The
+``view`` lemma ties the view register to the window bytes at the cursor,
+the ``length`` lemma ties the cycle 2 registers to the header length of
+that view, and the ``checks`` lemma gives the outcome of the node from
+them. The region offset and the node's running flag are copied into cycle 2
+from cycle 1 without logic and are assumed in that copied form.
+
+The ``checks`` lemma assumes of the slot in cycle 2 a window length of at
+most 256, a running cursor inside the window and no flag fields, and it
+asserts that the slot leaves with the same window length and a running
+cursor inside it. The lane starts every walk at cursor 0 with the head's
+window length, so every stage of the lane sees slots that meet these
+assumptions. Flag-field nodes are left out because their field sizes add
+to the header length through their own profile. TLV nodes are included:
+their profile's parity and membership checks come before the header bound,
+and the lemma allows their codes when they fail.
+
+TLV engine
+----------
+
+The TLV lemmas run ``rpe_tlv`` with 16-byte regions and a checker bound
+into it (``dv/formal/tlv/rpe_tlv_lemmas.sv``). The window, the region and
+every profile field, type entries included, are free. Regions are 1 to 16
+bytes long, which is the engine's contract.
+
+The lemmas compose as follows. Write J for the position table of cycle 2,
+which the ``position`` lemma ties to the serial walk at every position that
+does not fail, and which rises. The ``step_2`` lemma gives the table J^4
+and the positions met in the first four steps of the walk along J.
+Widening a set S that holds the first n positions of the walk by one step
+of J^n adds the next n positions, because J rises. So the ``step_8``
+lemma, with the table J^4 taken in, gives J^16 and the first 16 positions,
+and the ``step_32`` lemma gives the first 64. A rising table over 16
+positions reaches the terminal in at most 16 steps, so the reached set of
+cycle 5 holds every position of the walk along J, in region order. The
+failure flags, records and count limit pass from cycle 2 to cycle 5
+unchanged.
+
+The serial walk of the specification visits the positions of the walk along
+J up to and including its first failing TLV, because J agrees with it at
+every position that does not fail. A TLV that fails its source bound keeps
+its pointer, so the reached set can hold positions past it. The
+``collect`` and ``records`` lemmas walk the reached set in region order and
+stop at the first failing TLV or at the count limit, which is where the
+serial walk stops, so the starts, exception code and records are those of
+the serial walk. The ``position`` lemmas add that every record's source bytes lie
+inside its own TLV. With the header bound, which places every TLV region inside
+its header and every passing header inside the window, no TLV record reads
+past the window.
+
+The ``timing`` task checks the control path that moves a region from one
+cycle to the next: nothing leaves before the first region taken after
+reset, and that region leaves exactly six advancing cycles after it was
+taken, with any pattern of stalls up to a depth of 8 cycles. The ``cover``
+task reaches a result with each exception code and one held through a
+stall. Back-to-back regions and longer stalls are left to the unit test.
 
 Test plan
 =========
@@ -412,18 +584,6 @@ cycles, and end with the statistics check.
        and a TLV profile, with ``IRQ_ENABLE`` set and clear, the overflow
        bit, a write of 0 and of 1 to ``PAR_STATUS``, and two lanes reporting
        in one cycle
-
-The TLV proof in ``dv/formal/tlv`` runs ``rpe_tlv`` with 16-byte regions
-under SymbiYosys. It follows the first region taken after reset, with
-every profile field symbolic except the type entries (records are left to
-the unit test), 32 symbolic window bytes, any region offset from 0 to 16,
-any length from 1 to 16, and any pattern of stalls. It shows that no
-result leaves before that region, that the region leaves exactly six
-advancing cycles after it was taken, and that its ``starts`` and exception
-equal those of a serial walk of the same bytes. The proof is bounded at a
-depth of 8 cycles from reset, which leaves room for one stall, and its
-cover task reaches a result of each exception code. Longer stalls and
-back-to-back regions are left to the unit test.
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants each one in a copy of the tree and runs the test
