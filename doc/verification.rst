@@ -256,7 +256,7 @@ longer, so it is not run. How the lemmas compose is given below.
        exactly L (21 at this size) unstalled cycles after its window
        close, with ``m_axis_tready`` free
      - bounded, 28 cycles
-     - over 900 s
+     - 662 s
      - ``a_start_at_latency``, ``a_admission_leaves``
    * - ``epoch/epoch``
      - a table store never changes an entry, or its membership or parity,
@@ -366,10 +366,11 @@ Every run uses smtbmc with yices except ``step_32``, which uses bitwuzla:
 yices did not finish that lemma in 10 minutes, and bitwuzla takes seconds.
 The times were measured with ``make formal`` on the shared machine, with
 other builds running. The 15 header and TLV runs took 491 s together.
-``epoch/epoch`` and ``bounds/minimum`` were run earlier under a heavier load
-(about 45 processes for 8 cores). At that load ``frame/latency`` reached
-the 900 s limit before Yosys had finished reading the design, and
-``frame/order`` was not run.
+``frame/latency`` took 662 s in the same session. ``epoch/epoch`` and
+``bounds/minimum`` were run earlier under a heavier load (about 45
+processes for 8 cores), at which ``frame/latency`` reached the 900 s limit
+before Yosys had finished reading the design. ``frame/order`` was not run
+to its end in that session.
 
 The bounded harnesses abstract the design as follows.
 

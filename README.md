@@ -122,7 +122,7 @@ corner, and no layout figure is claimed yet.
 | TLV record past its TLV | A TLV type entry whose source bytes pass the end of the TLV reads the bytes that follow, and bytes at or past the window end read as zero with no truncation code (review row 17). The block does not refuse such a type entry. |
 | parity flag after a TLV error | When a TLV error discards a later node that met a parity error, `PAR_STATUS` latches the error and `irq` rises, but the packet's status carries no parity flag (review row 18). |
 | `PAR_STATUS` clear window | A parity error reported between the driver's read of `PAR_STATUS` and its clear is wiped by the clear, together with `PAR_COUNT` (review row 21). |
-| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The header and TLV lemmas are reported at depth 1 and hold for every register value, but each covers one pipeline cycle, and their composition is argued in `doc/verification.rst`, not proved. Every proof runs at the small configuration with the abstractions listed there: flag-field nodes are left out of the header bound, and the TLV lemmas use 16-byte regions. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off: with about 45 processes on 8 cores `frame/latency` reached the limit before Yosys had read the design, and `make formal` failed on it. The header and TLV lemmas took 491 s together on the same machine. |
+| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The header and TLV lemmas are reported at depth 1 and hold for every register value, but each covers one pipeline cycle, and their composition is argued in `doc/verification.rst`, not proved. Every proof runs at the small configuration with the abstractions listed there: flag-field nodes are left out of the header bound, and the TLV lemmas use 16-byte regions. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off: with about 45 processes on 8 cores `frame/latency` reached the limit before Yosys had read the design, and `make formal` failed on it, while at about 27 it passed in 662 s. The header and TLV lemmas took 491 s together on the same machine. |
 | mutants past the waiver limit | Four rows of the mutant table are equivalent faults, and at most two may be waived. `m012` and `m027` are waived, and `m038` (a default that every merge leaf overwrites) and `m040` (a stop stage read only after a stop) are listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports them without failing. Their equivalence is argued in that file, not proved with eqy. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
