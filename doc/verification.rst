@@ -399,11 +399,11 @@ Every run uses smtbmc with yices except ``step_32``, which uses bitwuzla:
 yices did not finish that lemma in 10 minutes, and bitwuzla takes seconds.
 The times were measured with ``make formal`` on the shared machine, with
 other builds running. The 15 header and TLV runs took 491 s together.
-``frame/latency`` took 662 s in the same session. ``epoch/epoch`` and
+``frame/latency`` took 662 s in the same run. ``epoch/epoch`` and
 ``bounds/minimum`` were run earlier under a heavier load (about 45
 processes for 8 cores), at which ``frame/latency`` reached the 900 s limit
 before Yosys had finished reading the design. ``frame/order`` was not run
-to its end in that session.
+to its end there.
 
 The bounded harnesses abstract the design as follows.
 
@@ -934,7 +934,7 @@ pinned to two cores.
 
 .. code-block:: sh
 
-   git clone --branch wt-ci <repository> /tmp/ci_meas8
+   git clone <repository> /tmp/ci_meas8
    cd /tmp/ci_meas8
    env HOME=/tmp/ci_home8 CI=true /usr/bin/time -v bash .ci/run
    env HOME=/tmp/ci_home2 CI=true /usr/bin/time -v taskset -c 0,1 bash .ci/run
