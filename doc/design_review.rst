@@ -95,7 +95,7 @@ as not run.
      - The shift count moves to cycle 1, the product stays in carry-save
        form, and the added length joins the cursor add in cycle 3. The
        length may saturate above the window size.
-     - ``make synth``: ``rpe_parse_stage`` meets 2,604 ps with +195.6 ps
+     - ``make synth``: ``rpe_parse_stage`` meets 2,604 ps with +210.9 ps
    * - 9
      - The reduced layout build kept every full width and stayed near half a
        million cells, and the action estimate was low by 30 to 100 bits.
