@@ -689,16 +689,18 @@ placement density 0.60, a 2 um halo around each macro, and four threads.
 Layout results
 --------------
 
-The flow was run unit by unit with the command and configuration that
-``make pnr`` uses. No unit has reached the end of the flow yet, so the
-report script fails on these runs and no figure after detailed routing
-is claimed. The figures below are the flow's own after global routing, with
-parasitics estimated from the global routes, and slack per corner from
-``syn/pnr/corner_report.tcl`` run on the global-route database.
+``rpe_xmatch`` at the small configuration was routed to the end of the
+flow. Its first run was stopped after detailed routing had reached zero
+violations but before the routed database was written, and the flow's
+``finish`` target was then run again in the same work folder, so it
+resumed from the global-route database and repeated the detailed routing.
+The figures are those of ``syn/pnr/pnr_report.py`` on that run, with the
+command and configuration of ``make pnr``. A full ``make pnr`` in a clean
+folder has not been run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 11 11 11 10 9 9 15
+   :widths: 16 8 11 11 11 10 9 9 6 15
 
    * - unit
      - size
@@ -708,23 +710,22 @@ parasitics estimated from the global routes, and slack per corner from
      - area (um²)
      - utilisation
      - cells
+     - DRC
      - power at WC (mW)
    * - ``rpe_xmatch``
      - small
-     - +312.3
+     - +316.5
      - 0
-     - +32.4
+     - +28.3
      - 2,093.4
      - 42.7 %
      - 17,795
-     - 1.98
+     - 0
+     - 1.9
 
 Cells include tap cells and the clock tree. Power uses the flow's default
-switching activity, not a simulation. At the fast corner the hold slack of
-``rpe_xmatch`` is +32.4 ps and no hold buffer was needed. The detailed router
-was still working when these figures were taken, with 3,136 violations
-after its first pass, 311 after its second and 52 late in its third, so
-the router DRC count after routing is not known.
+switching activity, not a simulation. No hold buffer was needed at the fast
+corner. The detailed router reached zero violations after its fourth pass.
 
 ``rpe_ingress`` holds 52,225 cells and 32 macros. The first attempt
 stopped at pin placement, because its 12,072 ports need more positions
@@ -749,8 +750,7 @@ Verilator runs the unit testbench ``dv/unit/xmatch/tb_xmatch.sv`` on it
 with random initial values. Its expected values come from the reference
 rules of the testbench, not from the netlist.
 
-The routed netlist was not ready when these results were taken, so
-``make gate-test`` was run on the synthesized netlist of the same flow
-(``GATE_NETLIST`` set to its ``1_2_yosys.v``) and passed: 1,019 output bits
-were unknown before reset and none after it, and the unit testbench passed
-its 40,000 checks. It has not been run on the routed netlist.
+``make gate-test`` passed on the routed netlist (``6_final.v``): 1,019
+output bits were unknown before reset and none after it, and the unit
+testbench passed its 40,000 checks (6,105 hits, 2,312 parity errors and
+105 membership copy mismatches among them).

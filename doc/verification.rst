@@ -939,16 +939,9 @@ pinned to two cores.
    env HOME=/tmp/ci_home8 CI=true /usr/bin/time -v bash .ci/run
    env HOME=/tmp/ci_home2 CI=true /usr/bin/time -v taskset -c 0,1 bash .ci/run
 
-No clean-clone figure has been taken for this flow yet, on 8 cores or on
-two. Every attempt ran while other builds on the same machine held its
-load average between 22 and 54 on 8 cores. In the first two attempts the
-top-level testbench build reached its former 20-minute wall-clock limit,
-with about 1.5 minutes of CPU time spent in Verilator by then, and the
-two-core run was stopped there. The build limit is now 60 minutes
-(``TOP_BUILD_TIMEOUT``) and the unit limit 30 minutes (``UNIT_TIMEOUT``),
-which leave room for two busy cores. In the third attempt on 8 cores, with
-a load average of 44 falling to 22, lint and every ``make elab`` job were
-clean (elab took 2,087 s of wall-clock time for 375 s of CPU time), the
-top-level build finished after 41 minutes, and 40 of the 41 tests had
-passed and none had failed when the run was stopped after about 50 minutes, so
-neither its total nor the mutant stage was measured.
+One clean-clone run on 8 cores, with an empty ``HOME`` and a layout run
+of ``rpe_xmatch`` on four of the cores beside it (load average 8 to 25),
+took 36 minutes 49 seconds of wall-clock time and 156 minutes of CPU time.
+Lint, elab and the 45 tests took 1,032 s, and the 43 mutant rows 1,169 s,
+with 54 % of the compiler runs served from the cache. The two-core figure
+has not been measured. The CPU time alone puts it above 78 minutes.

@@ -112,8 +112,8 @@ and `dv/tb/run_top.sh` builds the testbench for it from the same variable.
 ## Measured results
 
 The rates are simulated cycle counts at the 384 MHz target clock. The
-timing figures are from synthesis before placement, at the ASAP7 slow
-corner, and no layout figure is claimed yet.
+synthesis figures are from before placement at the ASAP7 slow corner, and
+the layout figures are from one unit routed at the small configuration.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -124,7 +124,9 @@ corner, and no layout figure is claimed yet.
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | not measured, see the known issues | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget) Per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | not reached: `rpe_xmatch` (small) after global routing has setup +312.3 ps at WC and hold +32.4 ps at BC, with detailed routing unfinished, and `rpe_ingress` had not finished placement (`doc/design.rst`) | `make pnr` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No other unit was routed (known issues) | `make pnr` |
+| routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
+| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 36 min 49 s on 8 cores (156 CPU minutes) beside a layout run, tests 1,032 s and 43 mutant rows 1,169 s. Two cores not measured | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
 
 ## Known issues
@@ -135,11 +137,13 @@ corner, and no layout figure is claimed yet.
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
-| layout not finished | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Neither run reached the end of the flow: `rpe_xmatch` was still in detailed routing (52 violations left in its third pass) and `rpe_ingress` was in detailed placement, after a first attempt that stopped at pin placement (12,072 ports). So setup at WC, hold at BC and the router DRC count after routing are not shown. `make pnr` has not been run to its end, and `make gate-test` passed on the synthesized netlist (`GATE_NETLIST` set to it) but has not run on the routed one. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
+| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` was routed, and its figures come from a flow run that was resumed from its global-route database, not from one clean `make pnr`. The `rpe_ingress` run (52,225 cells, 32 macros) was stopped in detailed placement on a loaded machine after a first attempt stopped at pin placement (12,072 ports), so no unit with SRAM macros has a layout figure. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no figure for the whole suite is claimed. Over the nine top-level runs of its build that finished (`exceptions`, `tlv_errors`, `epochs`, `parity`, `bounds`, `runt`, `gre_flags`, `reset`, `hold`), without the unit testbenches, lines reached 91.2% and branches 89.6%, with `rpe_cfg`, `rpe_digest`, `rpe_digest_image`, `rpe_sha256_core`, `rpe_sha256_pad` and `rpe_par_capture` under 80%, and 63 of 267 covergroup bins never hit (every commit offset, GRE flags and several exception codes under backpressure, and `PARITY` on a lane). `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points of the whole suite are not known. |
-| seeds | The top-level randomized tests ran on 10 complete seeds, not 20, because the run on a loaded machine was stopped at the deadline. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` still runs every test on seed 1 only. No seed has failed. |
+| seeds | The top-level randomized tests ran on 10 complete seeds, not 20, because the run on a loaded machine was stopped before it ended. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` and `.ci/run` still run every test on seed 1 only, not on two fixed seeds. No seed has failed. |
+| CI on two cores not measured | The clean-clone run of `.ci/run` was timed on 8 cores only. Its 156 minutes of CPU time put a two-core run above 78 minutes, so the 100-minute target on two cores is not shown. |
+| macro read hold flag without reset | On the ASAP7 macro path `rpe_ram_1r1w` keeps a flag of the last cycle's read that selects between the macro output and the held word, and it has no reset. The framing that qualifies the data is reset, so no beat is affected, but a gate-level run of a unit with macros starts with that flag unknown. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
