@@ -281,7 +281,7 @@ longer, so it is not run. How the lemmas compose is given below.
        none is lost, repeated or reordered, and nothing leaves that has not
        arrived
      - bounded, 30 cycles
-     - not run
+     - 336 s
      - ``a_start_is_due_packet``, ``a_start_once``,
        ``a_admission_leaves``
    * - ``frame/latency``
@@ -402,8 +402,9 @@ other builds running. The 15 header and TLV runs took 491 s together.
 ``frame/latency`` took 662 s in the same run. ``epoch/epoch`` and
 ``bounds/minimum`` were run earlier under a heavier load (about 45
 processes for 8 cores), at which ``frame/latency`` reached the 900 s limit
-before Yosys had finished reading the design. ``frame/order`` was not run
-to its end there.
+before Yosys had finished reading the design. ``frame/order`` was run
+alone with ``sby`` on the same tree, on a lightly loaded machine, and
+passed in 336 s.
 
 The bounded harnesses abstract the design as follows.
 
