@@ -309,7 +309,7 @@ Parse semantics
 
 A walk processes one node per stage, at most twelve. The root node is taken
 from the root table. Each node is described by a node descriptor (see
-`Node descriptor`_), and the descriptor of every next node is the action of
+`Node descriptor (308 bits)`_), and the descriptor of every next node is the action of
 the transition entry that matched. All multi-byte header fields used for
 keys, conditions and flag words are read in network byte order; the length
 function loads its field in the little-endian host order of the kernel.
