@@ -158,9 +158,9 @@ Head window
 
 The skid FIFO is read at most once per unstalled cycle. A packet is
 admitted a fixed number of unstalled cycles after its start beat is read,
-the same for both segments. This cycle is called the window close, it is
-the reference point of the latency figure, and every packet has the same
-timing from it on.
+the same for both segments. This cycle is the window close. It is the
+reference point of the latency figure, and every packet has the same timing
+from it on.
 
 The window of a packet that starts in segment 0 is both segments of its
 start beat. The window of a packet that starts in segment 1 is segment 1 of
@@ -309,10 +309,11 @@ Parse semantics
 
 A walk processes one node per stage, at most twelve. The root node is taken
 from the root table. Each node is described by a node descriptor (see
-`Node descriptor (308 bits)`_), and the descriptor of every next node is the action of
-the transition entry that matched. All multi-byte header fields used for
-keys, conditions and flag words are read in network byte order; the length
-function loads its field in the little-endian host order of the kernel.
+`Node descriptor (308 bits)`_), and the descriptor of every next node is
+the action of the transition entry that matched. All multi-byte header
+fields used for keys, conditions and flag words are read in network byte
+order. The length function loads its field in the little-endian host order
+of the kernel.
 Header bytes at or past window offset 256 read as zero.
 
 Node processing
@@ -368,12 +369,12 @@ multiplier, add_length) of the reference's section on parameterized
 functions, with ``len_off``, ``len_bytes``, ``len_mask``, ``len_swap``,
 ``len_mult`` and ``len_add``:
 
-1. v = the ``len_bytes`` bytes at c + ``len_off`` as a little-endian number
-   (``len_bytes`` 0 is taken as 1 and 5 to 7 as 4);
-2. v = (v & ``len_mask``) >> (number of trailing zero bits of ``len_mask``,
-   0 when the mask is 0);
-3. when ``len_swap`` is set, the low ``len_bytes`` bytes of v are reversed;
-4. F = v * ``len_mult`` + ``len_add``.
+1. v is the ``len_bytes`` bytes at c + ``len_off`` as a little-endian
+   number (``len_bytes`` 0 is taken as 1 and 5 to 7 as 4).
+2. v is masked with ``len_mask`` and shifted right by the number of
+   trailing zero bits of ``len_mask`` (0 when the mask is 0).
+3. When ``len_swap`` is set, the low ``len_bytes`` bytes of v are reversed.
+4. F = v × ``len_mult`` + ``len_add``.
 
 IPv4 is F(0, 1, 0x0f, false, 4, 0), TCP F(12, 1, 0xf0, false, 4, 0), an
 IPv6 extension header F(1, 1, 0xff, false, 8, 8) and Geneve
@@ -441,8 +442,8 @@ sources are:
      - window bytes from c + ``arg[7:0]``
    * - ``FLAG``
      - 1
-     - window bytes from the field of flag ``arg[2:0]``; no record when that
-       flag is absent or the node has no flag fields
+     - window bytes from the field of flag ``arg[2:0]``, and no record when
+       that flag is absent or the node has no flag fields
    * - ``OFFSET``
      - 2
      - the cursor c
@@ -894,7 +895,8 @@ and ``wstrb`` are ignored, and every write is a full word.
 The three receive counters are 32 bits, wrap, and clear on reset. A read
 of an unmapped address returns zero with ``SLVERR``, and a write to an
 unmapped or read-only address is ignored with ``SLVERR``. This holds for
-every unmapped word inside 0x080 to 0x09f and 0x400 to 0x7ff as well. Reads
+every unmapped word inside 0x080 to 0x09f, 0x0c0 to 0x0ff and 0x400 to
+0x7ff as well. Reads
 of ``COMMIT``, ``TBL_CMD``, ``DIGEST_CTRL`` and ``STATS_CTRL`` return zero
 with ``OKAY``.
 
@@ -923,7 +925,8 @@ ignored for tables 1 to 3. The idle epoch is the one that is not active.
      - the entry's image to the staging registers, its tag to ``TBL_TAG``
    * - 2
      - ``WRITE``
-     - the staging image to the entry, with its parity; membership unchanged
+     - the staging image to the entry, with its parity, and the membership
+       unchanged
    * - 3
      - ``WRITE_BAD``
      - as ``WRITE``, with inverted parity, to test the parity check
@@ -939,8 +942,8 @@ An entry changes in one cycle, so a walk sees it whole. ``WRITE`` and
 with ``SLVERR`` and changes nothing when its code, table, stage or index is
 out of range, when it is ``WRITE`` or ``WRITE_BAD`` on an entry that is a
 member of the active epoch, when it is any command but ``READ`` while the
-drain is busy, or when it is any command at all while the digest is busy. The parity bit is the XOR of every bit of the
-entry's image.
+drain is busy, or when it is any command at all while the digest is busy.
+The parity bit is the XOR of every bit of the entry's image.
 
 Epochs and commit
 -----------------
