@@ -12,23 +12,95 @@ testbench through one file per test, described below.
 Stimulus files
 ==============
 
-The generator writes one file per top-level test, build/tests/<test>.stim, one command per line, fields separated by single spaces, numbers in hexadecimal without 0x unless noted. The testbench executes the commands in order; register commands block until their response, packet commands only queue the packet for the receive driver (which streams concurrently), so a register write that follows packet commands is issued while those packets are in flight.
-- `#` ... : comment.
-- `M <knob> <decimal value>`: driver knobs, effective from now on: `seed` (reseed the testbench's random source), `idle_pct` (percent chance of an idle cycle before each receive beat), `bp_pct` (percent of cycles with m_axis_tready low), `rate_gbps` (0 = no pacing; otherwise pace the receive side with a token bucket at that line rate: each cycle earns rate_gbps*1e9/384e6/8 bytes, each segment sent costs its bytes and each packet start costs 20 more bytes of preamble and gap).
-- `M bp_mode <0|1>`: transmit ready mode of the testbench. 0 (default) draws m_axis_tready low in bp_pct percent of cycles regardless of m_axis_tvalid; 1 raises m_axis_tready only in cycles in which m_axis_tvalid is high, again refusing bp_pct percent of them.
-- `W <addr> <data> <resp>`: AXI4-Lite write; resp is 0 (OKAY), 2 (SLVERR) or x (not checked).
-- `R <addr> <data> <mask> <resp>`: AXI4-Lite read; checks (rdata & mask) == data and the response.
-- `P <id> <port> <err> <seg> <hold> <hexbytes>`: queue a packet, id in decimal. port 0..f; err 1 sets the MAC error on its end; seg is 0 or 1 to force the start segment (segment 0 of that beat left idle when 1) or a for the next free segment (the driver packs packets back to back, a packet starting in the segment after the previous one's end); hold is a decimal count of idle cycles the driver inserts right after this packet's first beat (0 normally; used for head-gap and missing-next-beat cases). hexbytes are the packet bytes, byte 0 first.
-- `E <id> <out_len> <trunc> <md> <status>`: expected output of packet id: its length in bytes on the transmit port (decimal), whether its end carries m_axis_ttrunc (0/1), the 128-byte metadata block as 256 hex digits (byte 0 first) and the 320-bit status word as 80 hex digits, byte 0 (bits 7:0) first. A packet may have two E lines that differ only in the status epoch bit and in content, one per epoch; the testbench then picks the line whose epoch equals the epoch it predicts for that packet from the cycle each commit took effect (c) and the packet's admission cycle (new epoch when admitted at c+4 or later). A packet with no E line is expected to be dropped.
-- `S <decimal n>`: wait until every queued packet has been sent, then n more cycles.
-- `D`: wait until every expected packet has left the transmit port (the cycle watchdog fails the test if that takes over 200,000 cycles).
-- `N <id> <epoch> <cut> <exception> <nodes>`: the walk behind the `E` line of packet id for that epoch, as the statistics counters see it: the exception code in hexadecimal and the ids of the nodes it processed up to its stop node, comma-separated in hexadecimal (`-` for none). cut is 0 for the packet as sent, and 128 or 256 (decimal) for the same packet cut by the skid FIFO after that many bytes.
-- `V <id> <epoch> <gre> <region0> <region1>`: features of the walk behind the `E` line of packet id for that epoch that the ports do not show, read only by the covergroups. gre is the C, K and S flags of the first GRE node passed, as a decimal value from 0 to 7 (C is bit 2), or `-`. Each region is `-` or two decimal digits for the first two TLV regions: the length format (0 IPv6 options, 1 TCP options, 2 Geneve options, 3 other) and the last TLV of the region (0 other, 1 Pad1, 2 PadN, 3 end of list, 4 zero-length Geneve option, 5 a TLV error).
-- `U <addr> <data> <mask> <decimal n>`: AXI4-Lite read repeated until (rdata & mask) == data, at most n times, each response OKAY.
-- `I <0|1>`: checks the level of irq now.
-- `K`: waits as `D`, then 8 cycles, and checks every statistics counter as at the end of a test.
-- `T <addr> <data> <resp> <offset> <irq>`: AXI4-Lite write placed against the report cycle r of the next packets admitted after the command starts (r is their window close plus 49 cycles, so the link must not stall). The write takes effect in cycle r minus offset (decimal, may be negative), with both handshakes in that cycle, and must respond resp. irq is a string of eight 0 or 1 digits, the level of irq expected in each cycle from three before the write to four after it.
-- `Z <decimal n>`: hold rst_n low for n cycles now, in the middle of whatever traffic is running. Queued and in-flight packets are discarded and their expectations dropped (none of them may appear on the transmit port afterwards); the command after Z is issued in the first cycle after reset.
+The generator (``dv/model/gen_tests.py``) writes one file per top-level
+test, ``build/tests/<test>.stim``, with one command per line. Fields are
+separated by single spaces, and numbers are hexadecimal without ``0x``
+unless the table below says otherwise. A line that starts with ``#`` is a
+comment. The testbench runs the commands in order. Register commands wait
+for their response, while a packet command only queues its packet for the
+receive driver, which streams on its own. A register write that follows
+packet commands is therefore issued while those packets are in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - command
+     - action
+   * - ``M <knob> <value>``
+     - Sets a driver knob from this line on, with a decimal value.
+       ``seed`` reseeds the random source of the testbench, ``idle_pct``
+       is the chance in percent of an idle cycle before each receive beat,
+       ``bp_pct`` is the percentage of cycles with ``m_axis_tready`` low,
+       and ``bp_mode`` (0 or 1) selects the receiver described under
+       `Transmit monitor and scoreboard`_. ``rate_gbps`` paces the receive
+       side with a token bucket (0 for no pacing). The bucket earns
+       ``rate_gbps`` / 3.072 bytes per cycle, a segment costs its bytes and
+       a packet start costs 20 more bytes of preamble and gap.
+   * - ``W <addr> <data> <resp>``
+     - AXI4-Lite write. ``resp`` is 0 (``OKAY``), 2 (``SLVERR``) or ``x``
+       (not checked).
+   * - ``R <addr> <data> <mask> <resp>``
+     - AXI4-Lite read that checks ``(rdata & mask) == data`` and the
+       response.
+   * - ``U <addr> <data> <mask> <n>``
+     - AXI4-Lite read repeated until ``(rdata & mask) == data``, at most
+       ``n`` times (decimal), with every response ``OKAY``.
+   * - ``T <addr> <data> <resp> <offset> <irq>``
+     - AXI4-Lite write placed against the report cycle r of the next
+       packets admitted after the command starts. r is their window close
+       plus 49 cycles, so the link must not stall. The write takes effect
+       in cycle r minus ``offset`` (decimal, may be negative), with both
+       handshakes in that cycle, and must get the response ``resp``.
+       ``irq`` is a string of eight 0 or 1 digits, the level of ``irq``
+       expected in each cycle from three before the write to four after
+       it.
+   * - ``P <id> <port> <err> <seg> <hold> <bytes>``
+     - Queues a packet. ``id`` is decimal, ``port`` is 0 to f, and ``err``
+       1 sets the MAC error on its end. ``seg`` 0 or 1 forces the start
+       segment (segment 0 of that beat stays idle for 1), and ``a`` takes
+       the next free segment, which packs packets back to back. ``hold``
+       is a decimal count of idle cycles inserted right after the packet's
+       first beat, for the head gap and missing next beat cases.
+       ``bytes`` are the packet bytes, byte 0 first.
+   * - ``E <id> <length> <trunc> <md> <status>``
+     - Expected output of packet ``id``: its length in bytes on the
+       transmit port (decimal), whether its end carries ``m_axis_ttrunc``
+       (0 or 1), the metadata block as 256 hex digits and the status word
+       as 80 hex digits, each byte 0 (bits 7:0) first. A packet can have
+       one ``E`` line per epoch, differing in the status epoch bit and in
+       content, and the testbench uses the line of the epoch it predicts
+       (see `Latency and epochs`_). A packet without an ``E`` line is
+       expected to be dropped.
+   * - ``N <id> <epoch> <cut> <exception> <nodes>``
+     - The walk behind the ``E`` line of packet ``id`` for that epoch, as
+       the statistics counters see it. ``exception`` is the exception code
+       and ``nodes`` the ids of the nodes processed up to the stop node,
+       comma-separated, or ``-`` for none. ``cut`` is 0 for the packet as
+       sent, and 128 or 256 (decimal) for the same packet cut by the skid
+       FIFO after that many bytes.
+   * - ``V <id> <epoch> <gre> <region0> <region1>``
+     - Features of the same walk that the ports do not show, read only by
+       the covergroups. ``gre`` is the C, K and S flags of the first GRE
+       node passed, as a decimal value from 0 to 7 (C in bit 2), or ``-``.
+       Each region is ``-`` or two decimal digits for the first two TLV
+       regions: the length format (0 IPv6 options, 1 TCP options, 2
+       Geneve options, 3 other) and the last TLV of the region (0 other,
+       1 Pad1, 2 PadN, 3 end of list, 4 zero-length Geneve option, 5 a TLV
+       error).
+   * - ``S <n>``
+     - Waits until every queued packet has been sent, then ``n`` more
+       cycles (decimal).
+   * - ``D``
+     - Waits until every expected packet has left the transmit port.
+   * - ``K``
+     - Waits as ``D``, then 8 cycles, and checks every statistics counter
+       as at the end of a test.
+   * - ``I <level>``
+     - Checks that ``irq`` is at ``level`` (0 or 1).
+   * - ``Z <n>``
+     - Holds ``rst_n`` low for ``n`` cycles (decimal) in the middle of the
+       traffic, as described under `Commands and reset`_.
 
 Top-level testbench
 ===================
@@ -107,8 +179,9 @@ Commands and reset
 Register commands choose at random (on the fixed seed) whether address and
 data go together or in either order with gaps, and whether the response
 ready waits. ``Z`` drives ``rst_n`` low for the given number of cycles,
-discards queued and expected packets, and issues the next command in the
-first cycle with ``rst_n`` high. A register command at that point must
+discards the queued and expected packets (none of them may leave
+afterwards), and issues the next command in the first cycle with ``rst_n``
+high. A register command at that point must
 complete its handshakes within that cycle or the next. From the second
 cycle of a reset on, ``s_axis_tready``, ``m_axis_tvalid``, every
 AXI4-Lite ready and valid output and ``irq`` must be low, because outputs
@@ -557,6 +630,25 @@ cycles, and end with the statistics check.
    * - ``unit_md_assemble``
      - walk order, later records winning, frames, area clipping,
        immediates, window bytes past 256, and the stop point
+   * - ``unit_xmatch``
+     - ``rpe_xmatch`` against the match rules of the specification, with
+       random entries, some with inverted parity or a mismatched
+       membership copy, lookups in every cycle and reads of the entry
+       written in the cycle before
+   * - ``unit_root_lookup``
+     - ``rpe_root_lookup`` with random root tables, sparse port sets,
+       inverted parity and mismatched membership copies, and entries
+       rewritten under lookups
+   * - ``unit_stats``
+     - ``rpe_stats`` at the full event rate with reads, clears and counters
+       preset near their wrap, and ``rpe_par_capture`` with every start
+       state of ``PAR_STATUS`` bits 0 and 1 against every write and set of
+       reports in one cycle
+   * - ``unit_digest``
+     - padding and compression against ``hashlib``, table images through
+       the configuration block, the requests refused during a digest or a
+       drain, the valid bit, and reset in mid-digest followed by a read or
+       a start in the first cycle
    * - ``model_selftest``, ``dissect_check``
      - the model against hand-computed values, and its header offsets and
        field values against scapy and tshark
@@ -597,6 +689,11 @@ cycles, and end with the statistics check.
    * - ``bounds``, ``runt``, ``exceptions``
      - headers ending at 256 and 257, a 13-byte runt with the MAC error, and
        every exception code the lanes produce
+   * - ``parity``
+     - an entry written with ``WRITE_BAD`` in a match entry at stages 1 and
+       3, a match entry hit at the header limit, the GRE flag-field profile
+       and a root entry, each under traffic and then loaded again until
+       ``WRITE`` has replaced the bad entry
    * - ``commit``, ``commit_offsets``, ``drain``
      - two graphs and a commit under traffic, including beats whose two
        packets straddle it, commits at every offset from c to c+5 of an
@@ -606,7 +703,7 @@ cycles, and end with the statistics check.
        gap, skid FIFO overflow under a long freeze, and reset in
        mid-traffic followed by an access and a packet
    * - ``random``, ``throughput``, ``linerate``
-     - random graphs features with backpressure, 20,000 back-to-back
+     - random graphs and features with backpressure, 20,000 back-to-back
        64-byte frames, and a 64- to 9,216-byte mix at 400 Gb/s
    * - ``epochs``
      - the ``exceptions``, ``random`` and ``tlv`` graphs each loaded
@@ -876,7 +973,7 @@ region merges at the full configuration, and they must follow a change of
 ``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. No loop can pass
 through the cut, because ``rpe_md_assemble`` registers every output of its
 merge trees. ``make elab ELAB_JOBS=flat`` still reads the whole design in
-one run. The longest job is now ``top``, at 231 s of CPU time, 164 s of
+one run. The longest job is ``top``, at 231 s of CPU time, 164 s of
 it in ``check``.
 
 Mutant run
