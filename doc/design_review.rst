@@ -8,8 +8,8 @@ plan for TLV parsing, parity capture, the digest and the statistics was
 reviewed the same way, and its cases follow as rows 17 to 23. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
-unless another target is given. Runs that have not been made yet are marked
-as not run.
+unless another target is given. A run that covers only part of a case
+says which part.
 
 .. list-table::
    :header-rows: 1
@@ -48,8 +48,8 @@ as not run.
      - The drain ends only once the flip has reached admission (c+4) and the
        old epoch's count is zero. Table writes and commits get ``SLVERR``
        until then.
-     - ``drain``; ``make formal`` proof ``epoch/epoch``, bounded at 16
-       cycles at the small configuration
+     - ``drain``, and the ``make formal`` proof ``epoch/epoch``, bounded at
+       16 cycles at the small configuration
    * - 4
      - A header ends at byte 256 of a long packet and TCP follows. The view
        at cursor 256 is zero, so the length function gave 0 and the node
@@ -58,9 +58,10 @@ as not run.
      - The cursor plus the minimum length is checked before any length field
        is read, then the length function, then its minimum, then the full
        bound.
-     - ``bounds``, parse stage unit test; ``make formal`` proves the
-       minimum-length half (``bounds/minimum``, depth 6), the header half
-       (``bounds/header``) is undecided
+     - ``bounds``, parse stage unit test, and the ``make formal`` proofs
+       ``bounds/minimum`` (bounded at 6 cycles) and ``bounds/header`` (one
+       lemma per stage cycle at depth 1, composed by argument), both at
+       the small configuration
    * - 5
      - A TCP option with length 0 leaves the pointer in place, so pointer
        doubling stops where a serial walk never ends. Lengths of 1, and a
@@ -70,8 +71,9 @@ as not run.
        header does not fit, or one that passes the region end is a TLV
        length error, so pointers always move forward.
      - ``unit_tlv`` (every error at every position), ``tlv_errors``
-       (length bytes 0 and 1, a header cut by the region end); the
-       ``make formal`` proof ``tlv/tlv`` has not finished
+       (length bytes 0 and 1, a header cut by the region end), and the
+       ``make formal`` lemmas of ``tlv/tlv`` with 16-byte regions, composed
+       by argument
    * - 6
      - After reset the payload delay line's SRAM words are unwritten or
        stale, and their framing bits left as beats for a delay line's
@@ -79,14 +81,15 @@ as not run.
      - high
      - The per-segment framing travels in reset flip-flops beside the SRAM
        data.
-     - ``reset``; netlist simulation from X not run yet
+     - ``reset``. The netlist simulation from X (``make gate-test``) runs
+       on the routed ``rpe_xmatch`` only, not on ``rpe_egress``.
    * - 7
      - The skid FIFO must write and read every cycle at independent
        addresses and must set an end on an entry already written, which
        one-port macros without a write mask cannot do.
      - medium
      - 1R1W macros for the data and flip-flops for the per-segment framing.
-     - ``overflow``
+     - ``overflow``, ingress unit test
    * - 8
      - Stage cycle 2 chained a 64:1 field load, mask, trailing-zero count,
        shift, swap and a 4-bit multiply with a full carry-propagate add,
@@ -102,9 +105,9 @@ as not run.
      - high
      - Width parameters for the sizes that drive area, synthesis unit by unit
        at full size, and one layout configuration under 40,000 cells.
-     - ``make synth`` gives cell counts per unit at full size; the small
-       configuration exists (``make test-small``), ``make pnr`` is not
-       written
+     - ``make synth`` (cell counts per unit at full size),
+       ``make test-small``, and ``make pnr``, which has routed
+       ``rpe_xmatch`` at the small configuration
    * - 10
      - GRE with checksum, key and sequence puts the key at bytes 8 to 11. A
        fixed-offset rule read the checksum word, and copied other bytes into
@@ -151,7 +154,7 @@ as not run.
        and every member root entry is checked, not only the selected one.
      - ``parity`` and ``parity_capture`` for inverted parity on match
        entries, actions, flag and TLV profiles and root entries, with the
-       ``PAR_STATUS`` latch and ``irq``; ``unit_xmatch`` and
+       ``PAR_STATUS`` latch and ``irq``, and ``unit_xmatch`` and
        ``unit_root_lookup`` for a flipped membership copy
    * - 15
      - Only the first unparsed TLV region was reported, so a packet with
