@@ -27,6 +27,43 @@ interfaces listed below.
 Units and interfaces
 ====================
 
+Every module has its own file in ``rtl/``. ``rtl/rpe.f`` lists the design
+with the package first, and ``rtl/rpe_checkers.f`` lists the bound checker
+modules (``rtl/*_checker.sv``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - unit
+     - modules inside it
+   * - ``rpe_top``
+     - ``rpe_ingress``, two ``rpe_lane``, ``rpe_match_bank``,
+       ``rpe_egress`` and ``rpe_cfg``
+   * - ``rpe_ingress``
+     - ``rpe_rx_normalise``, ``rpe_skid_fifo`` (with ``rpe_ram_1r1w``),
+       ``rpe_head_capture`` and ``rpe_root_lookup``
+   * - ``rpe_lane``
+     - twelve ``rpe_parse_stage``, two ``rpe_tlv`` and ``rpe_lane_tail``
+   * - ``rpe_parse_stage``
+     - ``rpe_hdr_view``, ``rpe_len_fn``, ``rpe_flag_fields``,
+       ``rpe_node_ops``, ``rpe_node_checks`` and ``rpe_rule_records``
+   * - ``rpe_tlv``
+     - ``rpe_hdr_view``, one ``rpe_tlv_position`` per byte position and
+       ``rpe_tlv_collect``
+   * - ``rpe_lane_tail``
+     - ``rpe_status_build``, ``rpe_md_extract``, ``rpe_tlv_merge`` and
+       ``rpe_md_assemble`` (with ``rpe_md_merge``)
+   * - ``rpe_match_bank``
+     - twelve ``rpe_xmatch``, one per stage
+   * - ``rpe_egress``
+     - ``rpe_delay_line`` (with ``rpe_ram_1r1w``) and ``rpe_out_buffer``
+   * - ``rpe_cfg``
+     - ``rpe_axil_slave``, ``rpe_table_ctrl``, ``rpe_epoch_ctrl``,
+       ``rpe_par_capture``, ``rpe_digest`` (with ``rpe_digest_image``,
+       ``rpe_sha256_pad`` and ``rpe_sha256_core``) and ``rpe_stats`` (with
+       ``rpe_stats_counter``)
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -110,9 +147,10 @@ A slot whose walk has ended passes through unchanged. Stage k writes only
 ``records[k]`` and ``regions[k]``.
 
 A beat on ``beat_if`` reaches ``m_axis`` 51 unstalled cycles later,
-through the payload delay line and the output register. It is one write and one read per unstalled cycle into SRAM
-(``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops beside
-it.
+through the payload delay line and the output register. The delay line
+takes one write and one read per unstalled cycle in SRAM
+(``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops
+beside it.
 
 TLV engine
 ==========
@@ -301,7 +339,8 @@ tests stream at line rate into a receiver that stalls. ``SKID_DEPTH`` and
 Lane tail
 =========
 
-The slot that leaves stage 12 in cycle t0 enters ``rpe_lane_tail``. Its
+The slot that leaves the last stage (stage 11) in cycle t0 enters
+``rpe_lane_tail``. Its
 first two valid regions, lowest stage first, become the requests of TLV
 engines 0 and 1, with ``region.valid`` cleared for a region longer than
 64 bytes. Each engine takes the window, its request and the TLV profile
@@ -371,8 +410,8 @@ the slow corner. The units are ``rpe_parse_stage``, ``rpe_xmatch``,
 ``rpe_tlv``, ``rpe_md_extract``, ``rpe_md_assemble``, ``rpe_lane_tail``
 (with those two as black boxes), ``rpe_ingress``, ``rpe_egress`` and
 ``rpe_cfg`` (with table control, parity capture, the digest with its
-SHA-256 core, and the statistics). The whole block is several million cells, which does not
-fit in the memory of one run. The top is therefore synthesized with the
+SHA-256 core, and the statistics). The whole block is several million
+cells, which does not fit in the memory of one run. The top is therefore synthesized with the
 leaf units ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_md_extract``,
 ``rpe_md_assemble`` and ``rpe_tlv`` as black boxes, and the paths between
 units are covered by the port budgets below. The units with interface
