@@ -77,7 +77,7 @@ record `doc/design_review.rst`. Software sees the block through
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, in the full and the small configuration |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests, each ending with the statistics counters read and compared with the model |
+| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests, each ending with the statistics counters read and compared with the model |
 | `make mutants` | the planted-fault table in `dv/mutants` |
 | `make test-small` | the small configuration's top-level test (`five_tuple`), with its own stimulus and expected values from the model at the same sizes |
 | `make formal` | every SymbiYosys proof under `dv/formal`, printing each result and depth |
@@ -123,7 +123,7 @@ the layout figures are from one unit routed at the small configuration.
 | randomized tests over seeds | every seed passes | 215 runs passed, 0 failed: eight unit testbenches (`tlv`, `cfg`, `digest`, `egress`, `ingress`, `parse_stage`, `root_lookup`, `stats`) on seeds 1 to 20, and `hold`, `stats`, `throughput`, `overflow` and `random` on seeds 2 to 11, with all but `throughput` on seed 1 and `hold` on seed 12 | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | not measured, see the known issues | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget) Per unit in `doc/design.rst` | `make synth` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget), per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No other unit was routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 36 min 49 s on 8 cores (156 CPU minutes) beside a layout run, tests 1,032 s and 43 mutant rows 1,169 s. Two cores not measured | `.ci/run` |
@@ -133,12 +133,12 @@ the layout figures are from one unit routed at the small configuration.
 
 | issue | reason |
 |---|---|
-| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The header and TLV lemmas are reported at depth 1 and hold for every register value, but each covers one pipeline cycle, and their composition is argued in `doc/verification.rst`, not proved. Every proof runs at the small configuration with the abstractions listed there: flag-field nodes are left out of the header bound, and the TLV lemmas use 16-byte regions. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off: with about 45 processes on 8 cores `frame/latency` reached the limit before Yosys had read the design, and `make formal` failed on it, while at about 27 it passed in 662 s. The header and TLV lemmas took 491 s together on the same machine. |
+| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The header and TLV lemmas are reported at depth 1 and hold for every register value, but each covers one pipeline cycle, and their composition is argued in `doc/verification.rst`, not proved. Every proof runs at the small configuration with the abstractions listed there. Flag-field nodes are left out of the header bound, and the TLV lemmas use 16-byte regions. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. With about 45 processes on 8 cores `frame/latency` reached the limit before Yosys had read the design, and `make formal` failed on it, while at about 27 it passed in 662 s. The header and TLV lemmas took 491 s together on the same machine. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
 | layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` was routed, and its figures come from a flow run that was resumed from its global-route database, not from one clean `make pnr`. The `rpe_ingress` run (52,225 cells, 32 macros) was stopped in detailed placement on a loaded machine after a first attempt stopped at pin placement (12,072 ports), so no unit with SRAM macros has a layout figure. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
-| elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` checks `rpe_md_assemble` on its own and the rest with it as a black box. `make elab ELAB_BLACKBOX=` runs the flat check. |
+| elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
