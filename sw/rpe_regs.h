@@ -156,10 +156,8 @@
 #define RPE_EXC_TLV_LENGTH 11u
 #define RPE_EXC_TLV_LIMIT 12u
 
-/*
- * Stream sideband fields, images and the status word are wider than a machine
- * word, so their fields are given as the position of the lowest bit and a width.
- */
+/* images and the status word are wider than a machine word, so each field is given as its
+   lowest bit and its width */
 
 /* metadata block and status word */
 #define RPE_MD_BYTES 128u
