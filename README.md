@@ -27,7 +27,7 @@ parses as the kernel would.
 
 ## Features
 
-- Two parse lanes, one packet per lane per clock; lane s takes packets that
+- Two parse lanes, one packet per lane per clock. Lane s takes packets that
   start in segment s, so packets leave in arrival order.
 - Twelve parse stages of three cycles per lane: 64-byte header view at any
   cursor, length function F(field_offset, field_len, field_mask,
