@@ -139,10 +139,11 @@ Pipeline
      - ``rpe_egress``
 
 A parse stage takes a ``slot_t`` in cycle t and hands it on in cycle t + 3.
-Its cycles are: the 64-byte header view at the cursor and the shift count
-of the length mask; the length function, flag presence and prefix sums,
-key, compare, conditions and counter operation; the bound checks,
-exception resolution, action read, cursor advance and the node's records.
+Cycle 1 builds the 64-byte header view at the cursor and the shift count of
+the length mask. Cycle 2 runs the length function, flag presence and prefix
+sums, key, compare, conditions and counter operation. Cycle 3 makes the
+bound checks, exception resolution, action read, cursor advance and the
+node's records.
 A slot whose walk has ended passes through unchanged. Stage k writes only
 ``records[k]`` and ``regions[k]``.
 
