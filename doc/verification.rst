@@ -397,10 +397,10 @@ longer, so it is not run. How the lemmas compose is given below.
    * - ``bounds/header``, task ``checks``
      - stage cycle 3: a node whose header passes the window of a packet not
        held whole, after its minimum and length function have passed, ends
-       the walk with ``TRUNCATED`` unless a profile check failed first; a
-       node that passes read nothing past the window; a TLV region runs
-       from at or after the cursor to the header end; and the slot leaves
-       with its window length and a running cursor inside it
+       the walk with ``TRUNCATED`` unless a profile check failed first. A
+       node that passes read nothing past the window, a TLV region runs
+       from at or after the cursor to the header end, and the slot leaves
+       with its window length and a running cursor inside it.
      - depth 1, every register value
      - 53 s
      - ``a_header_past_window``, ``a_passed_inside_window``
