@@ -155,8 +155,8 @@ module rpe_cfg_checker
     return member[epoch] || member_check[epoch];
   endfunction
 
-  // Only the idle membership bits of an entry in the active epoch may change, because no walk of
-  // the active epoch reads them.
+  // only the idle membership bits of an entry in the active epoch may change, because no walk of
+  // the active epoch reads them
   function automatic logic active_change(input entry_tag_t old_tag, input entry_tag_t new_tag,
                                          input logic image_changed, input logic epoch);
     return (in_epoch(old_tag.member, old_tag.member_check, epoch) ||

@@ -10,8 +10,8 @@ package rpe_pkg;
   localparam int SEG_COUNT_W = 8;
 
   // build configuration
-  // The window stays two segments wide in every configuration, because capture builds it from
-  // one start beat or from segment 1 and the next beat's segment 0.
+  // the window stays two segments wide in every configuration, because capture builds it from
+  // one start beat or from segment 1 and the next beat's segment 0
 `ifdef RPE_CONFIG_SMALL
   localparam int CONFIG_STAGES = 2;
   localparam int CONFIG_ENTRIES = 4;
@@ -378,8 +378,8 @@ package rpe_pkg;
   } slot_t;
 
   // status word beside every start segment
-  // Keep twelve region slots in every build, so that the transmit port and the status layout do
-  // not depend on the number of stages. Slots of stages that are not built read as zero.
+  // keep twelve region slots in every build, so that the transmit port and the status layout do
+  // not depend on the number of stages. slots of stages that are not built read as zero
   localparam int STATUS_REGIONS = 12;
 
   typedef struct packed {
