@@ -1,7 +1,4 @@
 #!/bin/sh
-# Build the top-level testbench once with "run_top.sh build", then run a test
-# with "run_top.sh <test> [seed]". RTL_F overrides the RTL file list, RPE_CONFIG=small
-# builds the small configuration and VERILATOR_JOBS sets the build parallelism.
 set -e
 
 root=$(cd "$(dirname "$0")/../.." && pwd)

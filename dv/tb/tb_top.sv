@@ -425,8 +425,8 @@ module tb_top;
     note_progress();
   endtask
 
-  // The next admission's report cycle r is LATENCY - 2 unstalled cycles after its window close,
-  // and the write is placed at r - offset. Every cycle must advance, so no backpressure is allowed.
+  // the next admission's report cycle r is LATENCY - 2 unstalled cycles after its window close,
+  // and the write is placed at r - offset. every cycle must advance, so no backpressure is allowed
   task automatic timed_write(logic [11:0] address, logic [31:0] data, int expect_resp, int offset,
                              string trace, string where);
     longint seen = admit_total;
@@ -921,9 +921,9 @@ module tb_top;
                      truncated_after - truncated_before, cut_packets));
   endtask
 
-  // A clear under traffic. Packets admitted after the clear cycle c are counted and those that
-  // left by c are not. The walk report of a packet in flight at c lies between its admission and
-  // its output, in a cycle the ports do not show, so its exception and nodes give a range.
+  // a clear under traffic. packets admitted after the clear cycle c are counted and those that
+  // left by c are not. the walk report of a packet in flight at c lies between its admission and
+  // its output, in a cycle the ports do not show, so its exception and nodes give a range
   task automatic directed_stats_clear();
     tb_packet pool[$];
     longint c;

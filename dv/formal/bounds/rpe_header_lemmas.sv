@@ -43,8 +43,8 @@ module rpe_header_lemmas
 
   localparam int WIDE_W = 48;
 
-  // The lemmas hold for every value of the registers, so they are checked in
-  // the first cycle only, where the registers without reset are free.
+  // the lemmas hold for every value of the registers, so they are checked in
+  // the first cycle only, where the registers without reset are free
   logic lemma_step = 1'b1;
 
   always_ff @(posedge clk) lemma_step <= 1'b0;
@@ -98,9 +98,9 @@ module rpe_header_lemmas
     return WIDE_W'(swapped) * WIDE_W'(desc.len_mult) + WIDE_W'(desc.len_add);
   endfunction
 
-  // Stage cycle 2 registers against the node they hold and its header length.
-  // A saturated product stands for any length past the window, and an exact
-  // one is below 15 x 511, so the 15-bit sums of the checks never wrap.
+  // stage cycle 2 registers against the node they hold and its header length.
+  // a saturated product stands for any length past the window, and an exact
+  // one is below 15 x 511, so the 15-bit sums of the checks never wrap
   function automatic logic length_held(desc_t desc, logic [3:0][PRODUCT_W-1:0] partial,
                                        logic saturate, logic [WIDE_W-1:0] length);
     logic [WIDE_W-1:0] product;

@@ -59,9 +59,9 @@ module rpe_tlv_formal
     end
   end
 
-  // Nothing leaves before it, and it leaves exactly LAT_TLV_ENGINE advancing
-  // edges later. The checks are immediate because a clocked check is reported
-  // one step late, which would leave the last step unchecked.
+  // nothing leaves before it, and it leaves exactly LAT_TLV_ENGINE advancing
+  // edges later. the checks are immediate because a clocked check is reported
+  // one step late, which would leave the last step unchecked
   always_comb begin
     if (rst_n) begin
       if (!tracking || edges < 4'(LAT_TLV_ENGINE)) assert (!result.valid);

@@ -57,8 +57,8 @@ module rpe_tlv_lemmas
   typedef logic [REGION_BYTES:0][PTR_W-1:0] table_t;
   typedef logic [REGION_BYTES-1:0] set_t;
 
-  // The lemmas hold for every value of the registers, so they are checked in
-  // the first cycle only, where the registers without reset are free.
+  // the lemmas hold for every value of the registers, so they are checked in
+  // the first cycle only, where the registers without reset are free
   logic lemma_step = 1'b1;
 
   always_ff @(posedge clk) lemma_step <= 1'b0;
@@ -165,8 +165,8 @@ module rpe_tlv_lemmas
     record_t          record;
   } position_t;
 
-  // Bytes past the region are read as they are, because a field is only used
-  // when the header fits inside the region.
+  // bytes past the region are read as they are, because a field is only used
+  // when the header fits inside the region
   function automatic logic [7:0] region_byte(logic [REGION_BYTES-1:0][7:0] bytes, int index);
     if (index >= REGION_BYTES) return 8'h00;
     return bytes[index];
@@ -273,9 +273,9 @@ module rpe_tlv_lemmas
 `endif
 
 `ifdef RPE_LEMMA_POSITION
-  // Positions against one step of the serial walk, four to a run, because
-  // the solver takes far longer on all sixteen at once. The pointer of a
-  // failing TLV is never followed, so it only has to keep the table rising.
+  // positions against one step of the serial walk, four to a run, because
+  // the solver takes far longer on all sixteen at once. the pointer of a
+  // failing TLV is never followed, so it only has to keep the table rising
   localparam int FIRST = `RPE_LEMMA_POSITION;
 
   always_comb begin

@@ -19,8 +19,8 @@ module fakeregfile_64x64 (
     end
   end
 
-  // The Liberty view gives no read value for a cycle without a read or for a
-  // read of the word being written, so both return x to expose any reliance.
+  // the Liberty view gives no read value for a cycle without a read or for a
+  // read of the word being written, so both return x to expose any reliance
   always_ff @(posedge rclk) begin
     if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
       rdata_out <= mem[raddr_in];

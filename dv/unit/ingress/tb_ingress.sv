@@ -61,7 +61,6 @@ module tb_ingress;
       .rx_stray     (rx_stray)
   );
 
-  // ---------------------------------------------------------------------------
   // stimulus
 
   typedef struct {
@@ -236,7 +235,6 @@ module tb_ingress;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // reference model of the normalisation rules
 
   typedef struct {
@@ -272,7 +270,7 @@ module tb_ingress;
 
   // FULL_COUNT: frozen from empty, the level is beats written less beats seen leaving.
   // FULL_FIFO: random stalls make the level depend on read timing, so the stress test
-  // takes the full condition from the fifo level and checks everything else.
+  // takes the full condition from the fifo level and checks everything else
   full_mode_e full_mode;
   bit         fifo_full_seen;
   item_t      pending;
@@ -399,7 +397,6 @@ module tb_ingress;
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
   // expected heads
 
   typedef struct {
@@ -643,7 +640,6 @@ module tb_ingress;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // test sequencing
 
   int passed = 0;
@@ -694,7 +690,6 @@ module tb_ingress;
     wait_sent();
   endtask
 
-  // ---------------------------------------------------------------------------
   // root table
 
   function automatic void set_root(int i, logic [PORTS-1:0] ports, logic [1:0] member,
@@ -727,7 +722,6 @@ module tb_ingress;
     set_root(7, 16'h0001, 2'b00, {1'b0, faulty}, 1'b0);
   endfunction
 
-  // ---------------------------------------------------------------------------
   // directed cases
 
   task automatic t_stray();

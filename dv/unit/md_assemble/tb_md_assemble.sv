@@ -270,8 +270,8 @@ module tb_md_assemble;
     return s;
   endfunction
 
-  // Engine answers as the engine contract allows them. Records at and after a failing tlv are
-  // invalid. The stub answers nothing, and an invalid answer may carry any fields.
+  // engine answers as the engine contract allows them. records at and after a failing tlv are
+  // invalid. the stub answers nothing, and an invalid answer may carry any fields
   function automatic answer_t random_answer(input slot_t s, input logic stub);
     answer_t a;
     pick_t   p;

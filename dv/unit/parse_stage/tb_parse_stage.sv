@@ -152,8 +152,8 @@ module tb_parse_stage;
     end
   endfunction
 
-  // A walk that ends in the stage may leave any descriptor and cursor in
-  // the slot, because nothing reads them past the stop point.
+  // a walk that ends in the stage may leave any descriptor and cursor in
+  // the slot, because nothing reads them past the stop point
   function automatic slot_t visible(input slot_t got, input slot_t want, input slot_t sent);
     slot_t result;
     result = got;

@@ -291,8 +291,8 @@ module tb_stats;
     return step;
   endfunction
 
-  // Every start state of bits 0 and 1, against every write and every set of reports in one cycle,
-  // then PAR_STATUS and PAR_COUNT read back.
+  // every start state of bits 0 and 1, against every write and every set of reports in one cycle,
+  // then PAR_STATUS and PAR_COUNT read back
   task automatic plan_same_cycle();
     logic [11:0] write_address[7] = '{12'h0, A_PAR_STATUS, A_PAR_STATUS, A_PAR_STATUS, A_PAR_STATUS,
                                       A_PAR_COUNT, A_IRQ_ENABLE};

@@ -423,8 +423,8 @@ module tb_tlv;
     return pro;
   endfunction
 
-  // The lowest matching entry for SOURCE_KIND takes count source bytes from TLV byte first. A
-  // later entry of the same type, whose source always fits, must be ignored.
+  // the lowest matching entry for SOURCE_KIND takes count source bytes from TLV byte first. a
+  // later entry of the same type, whose source always fits, must be ignored
   function automatic tlv_prof_t source_entry(input tlv_prof_t pro, input int first, input int count);
     int index;
     index = $urandom % (TLV_TYPES - 1);
