@@ -169,6 +169,9 @@ zero while ``result.valid`` is low.
    * - port
      - direction
      - contents
+   * - ``clk``, ``rst_n``, ``advance``
+     - in
+     - clock, synchronous reset and advance enable
    * - ``window``
      - in
      - the packet's 256-byte head window
