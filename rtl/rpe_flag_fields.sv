@@ -52,8 +52,8 @@ module rpe_flag_fields
     end
   end
 
-  // Offsets stay in carry-save form and are resolved in the length adders
-  // of the next cycle, which keeps carry chains out of the presence path.
+  // offsets stay in carry-save form for the length adders of the next cycle, to keep carry
+  // chains off the presence path
   always_comb begin
     for (int r = 0; r < RULES; r++) begin
       rule_present[r] = present[rule_flag[r]];

@@ -61,8 +61,8 @@ module rpe_lane_tail
       .status(walk_status)
   );
 
-  // The walk waits beside the engines. Window and records go to the extractor in the cycle the
-  // engines answer, the rest waits one more cycle for the stop point.
+  // window and records reach the extractor in the cycle the engines answer, and the rest of the
+  // walk waits one more cycle for the stop point
   logic    [ LAT_TLV-1:0]                               tail_valid;
   logic    [EXTRACT_AT:0][   WINDOW_W-1:0]              tail_window;
   record_t [EXTRACT_AT:0][     STAGES-1:0][  RULES-1:0] tail_records;

@@ -50,8 +50,8 @@ module rpe_len_fn
     end
   end
 
-  // Any field value past FIELD_W bits gives a length beyond the window, so
-  // only a flag is kept and the bound check fails it the same way.
+  // a field value past FIELD_W bits gives a length beyond the window, so only a flag is kept
+  // and the bound check fails it the same way
   assign multiplier = enable ? len_mult : 4'h0;
   assign field      = swapped[FIELD_W-1:0];
   assign saturate   = (|swapped[31:FIELD_W]) && (|multiplier);

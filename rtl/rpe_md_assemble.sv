@@ -149,8 +149,8 @@ module rpe_md_assemble
   logic    block_valid;
   status_t block_status;
 
-  // A region's record takes a byte unless a rule record of a later stage wrote it. Regions lie
-  // in walk order, so checking them in turn leaves the latest writer.
+  // a region's record takes a byte unless a rule record of a later stage wrote it, and taking
+  // the regions in walk order leaves the latest writer
   always_comb begin
     merged = '0;
     later  = '0;

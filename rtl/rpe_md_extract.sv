@@ -37,8 +37,8 @@ module rpe_md_extract
 
   assign blocks = {chunk_t'('0), window};
 
-  // The window is selected in two steps, a 16-byte block pair and then the byte within it, to
-  // keep each step a 16:1 mux instead of one 256:1 mux per byte.
+  // the window is selected in two 16:1 steps, a 16-byte block pair and then the byte within it,
+  // instead of one 256:1 mux per byte
   for (genvar r = 0; r < RECORDS; r++) begin : g_record
     logic                dest_ok;
     logic                outside;

@@ -55,8 +55,8 @@ module rpe_node_checks
     add3[1] = ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
-  // Product, a carry-save pair and one more term in four 3:2 levels and a
-  // single carry-propagate add. Every length below is one of these sums.
+  // product, carry-save pair and one more term in four 3:2 levels and one carry-propagate add,
+  // shared by every length below
   function automatic logic [SUM_W-1:0] length_sum(input logic [3:0][PRODUCT_W-1:0] product,
                                                   input logic [1:0][FLAG_SUM_W-1:0] pair,
                                                   input logic [SUM_W-1:0] term);
@@ -81,8 +81,8 @@ module rpe_node_checks
   assign end_margin = length_sum(partial, flag_total, end_bias);
   assign end_fail = saturate || !end_margin[SUM_W-1];
 
-  // Lengths and offsets below are only used for a node that passed, whose
-  // end lies inside the window, so their low bits are exact.
+  // lengths and offsets below are used only for a node that passed, whose end lies inside the
+  // window, so their low bits are exact
   assign header_len = WIN_LEN_W'(length_sum(partial, flag_total, base_add));
   assign node_end = CURSOR_W'(length_sum(partial, flag_total, start));
 

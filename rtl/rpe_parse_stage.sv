@@ -14,8 +14,8 @@ module rpe_parse_stage
     input  tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof
 );
 
-  // Fixed-offset fields reach up to 4 bytes from offset 63, so the view
-  // carries 3 bytes beyond the nominal 64.
+  // fixed-offset fields reach up to 4 bytes from offset 63, so the view carries 3 bytes past the
+  // nominal 64
   localparam int SPAN = VIEW_BYTES + 3;
   localparam int FIELD_W = 9;
   localparam int PRODUCT_W = FIELD_W + 4;
@@ -202,8 +202,8 @@ module rpe_parse_stage
       .offset      (flag_offset_c2)
   );
 
-  // Terms that do not depend on header bytes are folded here, so cycle 3
-  // adds each of them as one operand of its length sum.
+  // terms without header bytes are folded here, to leave one operand per length sum for the adds
+  // of cycle 3
   assign base_add_c2 = SUM_W'(slot_1.desc.len_enable ? slot_1.desc.len_add : slot_1.desc.min_len);
   assign start_c2 = SUM_W'(slot_1.cursor) + base_add_c2;
   assign end_bias_c2 = start_c2 + ~SUM_W'(slot_1.win_len);
@@ -406,9 +406,9 @@ module rpe_parse_stage
     end
   end
 
-  // Desc and cursor are loaded on every hit, ahead of the late checks and
-  // the action parity, because nothing reads them once the walk has ended.
-  // Only running, exc and the stop point wait for proceed.
+  // desc and cursor load on every hit, ahead of the late checks and the action parity, because
+  // nothing reads them once the walk has ended, while running, exc and the stop point wait for
+  // proceed
   always_comb begin
     slot_c3 = slot_2;
     if (process_2) begin

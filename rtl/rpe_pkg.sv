@@ -10,8 +10,8 @@ package rpe_pkg;
   localparam int SEG_COUNT_W = 8;
 
   // build configuration
-  // The window stays two segments wide in every configuration, because capture builds it from
-  // one start beat or from segment 1 and the next beat's segment 0.
+  // the window stays two segments wide in every configuration, because capture builds it from
+  // one start beat or from segment 1 and the next beat's segment 0
 `ifdef RPE_CONFIG_SMALL
   localparam int CONFIG_STAGES = 2;
   localparam int CONFIG_ENTRIES = 4;
@@ -378,8 +378,8 @@ package rpe_pkg;
   } slot_t;
 
   // status word beside every start segment
-  // Keep twelve region slots in every build, so that the transmit port and the status layout do
-  // not depend on the number of stages. Slots of stages that are not built read as zero.
+  // twelve region slots in every build keep the transmit port and the status layout fixed, and
+  // slots of stages that are not built read as zero
   localparam int STATUS_REGIONS = 12;
 
   typedef struct packed {
@@ -455,10 +455,10 @@ package rpe_pkg;
   localparam logic [11:0] REG_TBL_DATA = 12'h040;
   localparam logic [11:0] REG_PAR_STATUS = 12'h080;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h084;
+  localparam logic [11:0] REG_PAR_COUNT = 12'h088;
   localparam logic [11:0] REG_RX_DROPPED = 12'h0a0;
   localparam logic [11:0] REG_RX_TRUNCATED = 12'h0a4;
   localparam logic [11:0] REG_RX_STRAY = 12'h0a8;
-  localparam logic [11:0] REG_PAR_COUNT = 12'h088;
   localparam logic [11:0] REG_DIGEST_CTRL = 12'h0c0;
   localparam logic [11:0] REG_DIGEST_STATUS = 12'h0c4;
   localparam logic [11:0] REG_DIGEST0 = 12'h0e0;

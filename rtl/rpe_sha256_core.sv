@@ -88,7 +88,7 @@ module rpe_sha256_core
   assign choose = (e & f) ^ (~e & g);
   assign majority = (a & b) ^ (a & c) ^ (b & c);
 
-  // T1 and T2 stay in carry-save form, so each new word takes one carry-propagate add
+  // T1 and T2 stay in carry-save form, leaving one carry-propagate add per new word
   assign temp1 = csa(partial, big_sigma1(e), choose);
   assign next_e_csa = csa(temp1.sum, temp1.carry, d);
   assign next_a_csa = csa(temp1.sum, temp1.carry, big_sigma0(a));

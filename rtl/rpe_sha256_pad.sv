@@ -44,8 +44,8 @@ module rpe_sha256_pad
   assign word_ready  = (state == PAD_MESSAGE) && !full;
   assign length      = LENGTH_W'(count) << $clog2(WORD_W);
 
-  // A mark in the last two words of a block leaves no room for the length, so the rest of that
-  // block is zero and the length goes in one more block.
+  // a mark in the last two words of a block leaves no room for the length, which then goes in
+  // one more block after zeros
   assign block_last  = (state == PAD_TAIL) && !spill;
 
   always_comb begin

@@ -40,8 +40,8 @@ module rpe_stats
   assign report[0] = report_0.report;
   assign report[1] = report_1.report;
 
-  // A clear empties the pipeline registers as well as the counters, because the events of the
-  // clear cycle and of the two cycles before it are still in flight and must be dropped.
+  // a clear also empties the pipeline registers, because the events of the clear cycle and of
+  // the two cycles before it are still in flight and must be dropped
   assign clear = regs.wr_en && (regs.wr_word == WORD_CTRL) && regs.wr_data[0];
 
   // event capture

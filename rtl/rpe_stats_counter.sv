@@ -14,8 +14,8 @@ module rpe_stats_counter #(
 
   logic [32:0] low_sum;
 
-  // The 48-bit add is split at bit 32 with a registered carry, so the high half trails the low
-  // half by one cycle. The true value is {high + carry, low}.
+  // the 48-bit add is split at bit 32 with a registered carry, and the true value is
+  // {high + carry, low}
   assign low_sum = {1'b0, low} + 33'(increment);
 
   always_ff @(posedge clk) begin

@@ -33,8 +33,8 @@ module rpe_tlv
     end
   endfunction
 
-  // Each reached position adds its decoded target, and the terminal decodes
-  // to nothing. The targets are merged as a balanced tree of ORs.
+  // each reached position adds its decoded target through an OR tree, and the terminal decodes
+  // to nothing
   function automatic reach_t widen(reach_t reached, jump_t jump);
     reach_t [REGION_BYTES-1:0] target;
     for (int p = 0; p < REGION_BYTES; p++) begin
@@ -310,8 +310,8 @@ module rpe_tlv
     end
   end
 
-  // Outputs are forced to zero without a result, because the data registers
-  // are not reset.
+  // outputs are forced to zero without a result, because the data registers are not
+  // reset
   always_comb begin
     result = '0;
     starts = '0;

@@ -18,9 +18,9 @@ module rpe_tlv_collect
   localparam int RECORD_W = $bits(record_t);
   localparam int COMPARE_W = (RANK_W > LIMIT_W) ? RANK_W : LIMIT_W;
 
-  // Exclusive prefix count of the reached set, and exclusive prefix OR of the failing
-  // positions, both log-depth. A TLV that fails its source bound keeps its pointer, so
-  // positions past it can be reached and are cut here.
+  // exclusive prefix count and prefix OR of failures, both log-depth
+  // a TLV that fails its source bound keeps its pointer, and the positions it still reaches are
+  // cut here
   logic [LEVELS:0][REGION_BYTES-1:0][RANK_W-1:0] partial;
   logic [LEVELS:0][REGION_BYTES-1:0] cut;
   logic [REGION_BYTES-1:0][RANK_W-1:0] rank;

@@ -67,8 +67,8 @@ module rpe_tlv_position
   assign too_long  = length > space;
   assign error     = in_region && !pad && !list_end && (!fits || too_short || too_long);
 
-  // Every pointer that reaches or passes the region end goes to the terminal
-  // value, so the doubling steps never see a position outside the region.
+  // every pointer at or past the region end goes to the terminal, so the doubling steps never
+  // leave the region
   always_comb begin
     next = TERMINAL;
     if (in_region && pad) begin
@@ -94,8 +94,8 @@ module rpe_tlv_position
     end
   end
 
-  // The source bound repeats the match as a one-hot pick, to keep the priority chain of the
-  // record's entry select off the compare with the length.
+  // the source bound repeats the match as a one-hot pick, to keep the priority chain of the
+  // entry select off the length compare
   always_comb begin
     for (int t = 0; t < TLV_TYPES; t++) begin
       type_hit[t] = prof.types[t].enable && (prof.types[t].tlv_type == type_value);

@@ -67,8 +67,8 @@ module rpe_top_checker
     end
   end
 
-  // An admission is due while exactly LATENCY unstalled cycles have passed since it, counting
-  // the current cycle when it is unstalled.
+  // an admission is due once exactly LATENCY unstalled cycles have passed since it, counting
+  // the current cycle when it is unstalled
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
       due[s]     = advance ? history[s][LATENCY-1] : history[s][LATENCY];

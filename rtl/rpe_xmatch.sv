@@ -57,8 +57,8 @@ module rpe_xmatch
 
   assign rd_store = store[rd_index];
 
-  // The check is taken from the stored bits, so it is current in the cycle after a write and
-  // also sees an upset of a stored bit.
+  // the check reads the stored bits, to be current from the cycle after a write and to see an
+  // upset stored bit
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       entry_bad[i] = ((^store[i].entry) != store[i].tag.parity) ||
