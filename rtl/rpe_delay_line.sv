@@ -53,6 +53,7 @@ module rpe_delay_line
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (advance && beat_in.valid),
       .wr_addr(wr_ptr),
       .wr_data(beat_in.data),

@@ -4,6 +4,7 @@ module rpe_ram_1r1w #(
     parameter int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
@@ -29,7 +30,14 @@ module rpe_ram_1r1w #(
   // the macro output is not specified to hold between reads, so the last
   // word read is kept here to match the behavioural model
   always_ff @(posedge clk) begin
-    read_done <= rd_en;
+    if (!rst_n) begin
+      read_done <= 1'b0;
+    end else begin
+      read_done <= rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (read_done) begin
       rd_held <= rd_wide[WIDTH-1:0];
     end

@@ -80,6 +80,7 @@ module rpe_skid_fifo
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en),
       .wr_addr(wr_ptr),
       .wr_data(wr_data),

@@ -145,5 +145,4 @@ the layout figures are from one unit routed at the small configuration.
 | coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no figure for the whole suite is claimed. Over the nine top-level runs of its build that finished (`exceptions`, `tlv_errors`, `epochs`, `parity`, `bounds`, `runt`, `gre_flags`, `reset`, `hold`), without the unit testbenches, lines reached 91.2% and branches 89.6%, with `rpe_cfg`, `rpe_digest`, `rpe_digest_image`, `rpe_sha256_core`, `rpe_sha256_pad` and `rpe_par_capture` under 80%, and 63 of 267 covergroup bins never hit (every commit offset, GRE flags and several exception codes under backpressure, and `PARITY` on a lane). `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points of the whole suite are not known. |
 | seeds | The top-level randomized tests ran on 10 complete seeds, not 20, because the run on a loaded machine was stopped before it ended. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` and `.ci/run` still run every test on seed 1 only, not on two fixed seeds. No seed has failed. |
 | CI on two cores not measured | The clean-clone run of `.ci/run` was timed on 8 cores only. Its 156 minutes of CPU time put a two-core run above 78 minutes, so the 100-minute target on two cores is not shown. |
-| macro read hold flag without reset | On the ASAP7 macro path `rpe_ram_1r1w` keeps a flag of the last cycle's read that selects between the macro output and the held word, and it has no reset. It copies the read enable every cycle, so it is known from the first clock edge in reset, and the held word is only used under reset framing, but it is control state without a reset. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
