@@ -40,55 +40,59 @@ module rpe_cfg
     input logic [31:0] rx_stray
 );
 
-  localparam int WORD_ADDR_W = 10;
+  localparam int INFLIGHT_W = 8;
+
+  if (SKID_DEPTH > 255) begin : g_depth_check
+    $error("rpe_cfg: skid depth does not fit its PARAMS field");
+  end
 
   // word addresses, the byte lane bits are ignored
-  localparam logic [WORD_ADDR_W-1:0] WORD_ID = REG_ID[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_PARAMS = REG_PARAMS[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_VERSION = REG_VERSION[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_EPOCH = REG_EPOCH[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_COMMIT = REG_COMMIT[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_TBL_CMD = REG_TBL_CMD[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_TBL_TAG = REG_TBL_TAG[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_RX_DROPPED = REG_RX_DROPPED[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_RX_TRUNC = REG_RX_TRUNCATED[11:2];
-  localparam logic [WORD_ADDR_W-1:0] WORD_RX_STRAY = REG_RX_STRAY[11:2];
-  localparam logic [WORD_ADDR_W-5:0] WORD_TBL_DATA_BASE = REG_TBL_DATA[11:6];
+  localparam logic [REG_WORD_W-1:0] WORD_ID = REG_ID[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_PARAMS = REG_PARAMS[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_VERSION = REG_VERSION[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_EPOCH = REG_EPOCH[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_COMMIT = REG_COMMIT[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_TBL_CMD = REG_TBL_CMD[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_TBL_TAG = REG_TBL_TAG[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_RX_DROPPED = REG_RX_DROPPED[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_RX_TRUNC = REG_RX_TRUNCATED[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_RX_STRAY = REG_RX_STRAY[11:2];
+  localparam logic [REG_WORD_W-5:0] WORD_TBL_DATA_BASE = REG_TBL_DATA[11:6];
 
-  logic                                 wr_fire;
+  logic                                           wr_fire;
   /* verilator lint_off UNUSEDSIGNAL */
   // byte lane bits, every access is a whole word
-  logic       [             11:0]       wr_addr;
-  logic       [             11:0]       rd_addr;
+  logic       [             11:0]                 wr_addr;
+  logic       [             11:0]                 rd_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [             31:0]       wr_data;
-  logic                                 wr_done;
-  logic                                 wr_error;
-  logic       [             31:0]       rd_data;
-  logic                                 rd_error;
+  logic       [             31:0]                 wr_data;
+  logic                                           wr_done;
+  logic                                           wr_error;
+  logic       [             31:0]                 rd_data;
+  logic                                           rd_error;
 
-  logic                                 cmd_fire;
-  logic                                 cmd_done;
-  logic                                 cmd_error;
-  logic                                 cmd_busy;
-  logic       [STAGING_WORDS-1:0][31:0] staging;
-  entry_tag_t                           tag;
+  logic                                           cmd_fire;
+  logic                                           cmd_done;
+  logic                                           cmd_error;
+  logic                                           cmd_busy;
+  logic       [STAGING_WORDS-1:0][          31:0] staging;
+  entry_tag_t                                     tag;
 
-  logic                                 active;
-  logic                                 drain_busy;
-  logic                                 digest_busy;
-  logic                                 busy;
-  logic                                 commit;
+  logic                                           active;
+  logic                                           drain_busy;
+  logic                                           digest_busy;
+  logic                                           busy;
+  logic                                           commit;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the drain reads the counts inside u_epoch
-  logic       [       EPOCHS-1:0][ 7:0] inflight;
+  logic       [       EPOCHS-1:0][INFLIGHT_W-1:0] inflight;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                 image_change;
-  logic                                 cmd_store;
-  logic       [          STAGE_W-1:0]   digest_rd_stage;
-  logic       [      ENTRY_IDX_W-1:0]   digest_rd_index;
+  logic                                           image_change;
+  logic                                           cmd_store;
+  logic       [      STAGE_W-1:0]                 digest_rd_stage;
+  logic       [  ENTRY_IDX_W-1:0]                 digest_rd_index;
 
   rpe_axil_slave u_axil (
       .clk           (clk),
@@ -132,7 +136,7 @@ module rpe_cfg
 
   rpe_reg_if block_regs[BLOCKS] ();
 
-  function automatic logic [BLOCKS-1:0] block_of(logic [WORD_ADDR_W-1:0] word);
+  function automatic logic [BLOCKS-1:0] block_of(logic [REG_WORD_W-1:0] word);
     logic [11:0] word_address;
     word_address = {word, 2'b00};
     block_of = '0;
@@ -162,12 +166,12 @@ module rpe_cfg
   end
 
   // write decode
-  logic [WORD_ADDR_W-1:0] wr_word;
-  logic                   wr_data_reg;
-  logic                   wr_known;
+  logic [REG_WORD_W-1:0] wr_word;
+  logic                  wr_data_reg;
+  logic                  wr_known;
 
   assign wr_word = wr_addr[11:2];
-  assign wr_data_reg = (wr_word[WORD_ADDR_W-1:4] == WORD_TBL_DATA_BASE);
+  assign wr_data_reg = (wr_word[REG_WORD_W-1:4] == WORD_TBL_DATA_BASE);
   assign wr_known    = wr_data_reg
                     || (wr_word == WORD_COMMIT)
                     || (wr_word == WORD_TBL_CMD);
@@ -219,7 +223,9 @@ module rpe_cfg
       .prof       (prof)
   );
 
-  rpe_epoch_ctrl u_epoch (
+  rpe_epoch_ctrl #(
+      .INFLIGHT_W(INFLIGHT_W)
+  ) u_epoch (
       .clk         (clk),
       .rst_n       (rst_n),
       .commit      (commit),
@@ -274,7 +280,7 @@ module rpe_cfg
   );
 
   // read mux
-  logic [WORD_ADDR_W-1:0] rd_word;
+  logic [REG_WORD_W-1:0] rd_word;
 
   assign rd_word = rd_addr[11:2];
 
@@ -288,7 +294,7 @@ module rpe_cfg
           rd_error = block_rd_error[b];
         end
       end
-    end else if (rd_word[WORD_ADDR_W-1:4] == WORD_TBL_DATA_BASE) begin
+    end else if (rd_word[REG_WORD_W-1:4] == WORD_TBL_DATA_BASE) begin
       rd_data = staging[rd_word[3:0]];
     end else begin
       unique case (rd_word)

@@ -155,8 +155,8 @@ module rpe_cfg_checker
     return member[epoch] || member_check[epoch];
   endfunction
 
-  // Only the idle membership bits of an entry in the active epoch may change, because no walk of
-  // the active epoch reads them.
+  // only the idle membership bits of an active-epoch entry may change, because no walk of the
+  // active epoch reads them
   function automatic logic active_change(input entry_tag_t old_tag, input entry_tag_t new_tag,
                                          input logic image_changed, input logic epoch);
     return (in_epoch(old_tag.member, old_tag.member_check, epoch) ||
@@ -267,7 +267,9 @@ module rpe_cfg_checker
 
 endmodule
 
-bind rpe_cfg rpe_cfg_checker u_cfg_checker (
+bind rpe_cfg rpe_cfg_checker #(
+    .INFLIGHT_W(INFLIGHT_W)
+) u_cfg_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .awvalid     (s_axil_awvalid),
