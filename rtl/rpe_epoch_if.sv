@@ -9,5 +9,4 @@ interface rpe_epoch_if;
 
   modport cfg(output active, input admit, admit_epoch, depart, depart_epoch);
   modport ingress(input active, output admit, admit_epoch);
-  modport lanes(output depart, depart_epoch);
 endinterface

@@ -226,7 +226,7 @@ module rpe_rx_normalise
       if (wr_en && (state_d == RX_OPEN)) begin
         timer_q <= TIMER_START;
       end else if (state_q == RX_OPEN && !in_valid && timer_q != TIMER_EXPIRE) begin
-        timer_q <= timer_q + TIMER_START;
+        timer_q <= timer_q + 1'b1;
       end
     end
   end
