@@ -67,7 +67,7 @@ module rpe_top_checker
     end
   end
 
-  // an admission is due while exactly LATENCY unstalled cycles have passed since it, counting
+  // an admission is due once exactly LATENCY unstalled cycles have passed since it, counting
   // the current cycle when it is unstalled
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
