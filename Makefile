@@ -48,7 +48,8 @@ export VERILATOR_SPLIT VERILATOR_JOBS
 
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
 	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT)
-SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +verilator+quiet
+seed_args = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+quiet +seed=$(1)
+SIM_ARGS := $(call seed_args,$(SIM_SEED))
 
 # fail when a tool or file is missing
 need = for tool in $(1); do command -v $$tool > /dev/null || { echo "error: $$tool not found"; exit 1; }; done
@@ -226,8 +227,9 @@ $(RESULTS)/unit_%.log: FORCE | $(RESULTS)
 	fi
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
-# a files.f whose first source is not found from the top is taken relative to itself
-unit_build = dir=dv/unit/$(1); \
+# a files.f whose first source is not found from the top is taken relative to itself,
+# and $(2) names another build log
+unit_build = dir=dv/unit/$(1); log=$(or $(2),$(BUILD)/unit/$(1)/build.log); \
 	test -f $$dir/files.f && test -f $$dir/tb_$(1).sv \
 		|| { echo "BUILD-ERROR missing $$dir/files.f or $$dir/tb_$(1).sv"; false; }; \
 	first=$$(grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*[-+]' $$dir/files.f | head -1); \
@@ -235,8 +237,8 @@ unit_build = dir=dv/unit/$(1); \
 	extra=$$dir/tb_$(1).sv; grep -q "tb_$(1)\.sv" $$dir/files.f && extra=; \
 	$(call need,verilator); \
 	$(VERILATOR_SIM) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
-		> $(BUILD)/unit/$(1)/build.log 2>&1 \
-		|| { tail -30 $(BUILD)/unit/$(1)/build.log; echo "BUILD-ERROR unit $(1)"; false; }
+		> $$log 2>&1 \
+		|| { tail -30 $$log; echo "BUILD-ERROR unit $(1)"; false; }
 
 # top-level testbench, built once by its own script for every test
 
@@ -553,9 +555,10 @@ $(COV)/data/unit_%.dat: FORCE
 	echo "coverage: unit_$* pass"
 
 # regression over seeds
-# every randomized test runs once per seed of SEEDS into build/regress/seed_<n>, on
-# one top-level build and one build of each unit testbench, with the stimulus drawn
-# for that seed
+# Every randomized test runs once per seed of SEEDS into build/regress/seed_<n>, with
+# the stimulus drawn for that seed. The top-level testbench and every unit testbench
+# are built by the commands of the test stage into the same folders, so a testbench
+# that make test has just built is reused as it stands. Do not run it beside make test.
 
 .PHONY: regress
 
@@ -569,39 +572,16 @@ REGRESS_UNIT_STAMPS := $(foreach unit,$(REGRESS_UNITS),$(REGRESS)/unit/$(unit)/b
 REGRESS_STIM_STAMPS := $(foreach seed,$(SEEDS),$(REGRESS)/seed_$(seed)/tests.stamp)
 REGRESS_LOGS := $(foreach seed,$(SEEDS),$(addprefix $(REGRESS)/seed_$(seed)/,$(addsuffix .log,$(REGRESS_RUNS))))
 
-# unit testbenches read the seed as +seed as well
-SIM_ARGS += +seed=$(SIM_SEED)
-seed_args = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+quiet +seed=$(1)
-
-# unit vector generators that take the seed
-VECTOR_SEED_parse_stage := --seed
-
 regress:
 	@$(call need,verilator timeout $(PYTHON))
-	@rm -rf $(REGRESS)/seed_*
+	@rm -rf $(REGRESS)/seed_* $(REGRESS)/unit
 	@mkdir -p $(REGRESS)
 	@$(MAKE) --no-print-directory $(BUILD)/top/build.stamp
 	@test "$$(cat $(BUILD)/top/build.stamp)" = ok \
 		|| { tail -40 $(BUILD)/top/build.out; echo "regress: top-level testbench build failed"; exit 1; }
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(REGRESS_LOGS) || true
-	@passed=0; failed=0; \
-	for seed in $(SEEDS); do \
-		seed_passed=0; failures=; \
-		for run in $(REGRESS_RUNS); do \
-			log=$(REGRESS)/seed_$$seed/$$run.log; \
-			if test -f $$log && grep -q -x 'EXIT 0' $$log && grep -q -E '^\s*TEST \S+ PASS' $$log \
-				&& ! grep -q -E '^\s*TEST \S+ FAIL' $$log; then \
-				seed_passed=$$((seed_passed + 1)); \
-			else \
-				failures="$$failures $$run"; \
-			fi; \
-		done; \
-		seed_failed=$$(echo $$failures | wc -w); \
-		passed=$$((passed + seed_passed)); failed=$$((failed + seed_failed)); \
-		echo "seed $$seed: $$seed_passed passed, $$seed_failed failed$${failures:+, failing:}$$failures"; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(PYTHON) dv/summarize.py --results $(REGRESS) --known dv/known_failures.txt \
+		$(foreach seed,$(SEEDS),$(addprefix seed_$(seed)/,$(REGRESS_RUNS)))
 
 $(REGRESS_STIM_STAMPS): $(REGRESS)/seed_%/tests.stamp:
 	@rm -rf $(@D)/tests $@
@@ -611,18 +591,20 @@ $(REGRESS_STIM_STAMPS): $(REGRESS)/seed_%/tests.stamp:
 		|| { tail -20 $(@D)/gen_tests.log; echo "regress: seed $* stimulus failed"; exit 1; }
 	@touch $@
 
-$(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: $(wildcard rtl/*.sv rtl/*.f dv/unit/*/*)
-	@rm -rf $(@D)/obj $@
-	@mkdir -p $(@D)
-	@dir=dv/unit/$*; \
-	test -f $$dir/files.f && test -f $$dir/tb_$*.sv \
-		|| { echo "regress: missing $$dir/files.f or $$dir/tb_$*.sv"; exit 1; }; \
-	first=$$(grep -v -e '^\s*$$' -e '^\s*//' -e '^\s*[-+]' $$dir/files.f | head -1); \
-	list="-F $$dir/files.f"; test -f "$$first" && list="-f $$dir/files.f"; \
-	extra=$$dir/tb_$*.sv; grep -q "tb_$*\.sv" $$dir/files.f && extra=; \
-	timeout $(TOP_TIMEOUT) $(VERILATOR_SIM) --top-module tb_$* -Mdir $(@D)/obj $$list $$extra \
-		> $(@D)/build.log 2>&1 \
-		|| { tail -30 $(@D)/build.log; echo "regress: unit_$* build failed"; exit 1; }
+# Verilator skips a build whose sources and flags are those of its last one
+$(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
+	@rm -f $@
+	@mkdir -p $(@D) $(BUILD)/unit/$*
+	@set +e; ( set -e; \
+		if test -f dv/unit/$*/Makefile; then \
+			timeout $(UNIT_TIMEOUT) $(MAKE) --no-print-directory -C dv/unit/$* build \
+				BUILD=$(abspath $(BUILD)/unit/$*) > $(@D)/build.log 2>&1 \
+				|| { tail -30 $(@D)/build.log; echo "BUILD-ERROR unit $*"; false; }; \
+		else \
+			$(call unit_build,$*,$(@D)/build.log); \
+		fi ); \
+	status=$$?; set -e; \
+	if test $$status -ne 0; then echo "regress: unit_$* build failed"; exit 1; fi
 	@touch $@
 
 # one run, $(1) the seed and $(2) the test, into a log that ends with its exit status
@@ -632,11 +614,14 @@ regress_top = set +e; ( set -e; \
 			$(call seed_args,$(1)) ) > $@ 2>&1; \
 	echo "EXIT $$?" >> $@; echo "seed $(1) $(2): $$(grep -E '^TEST ' $@ | tail -1)"
 
+# a unit with its own Makefile runs through its sim target, as make test runs it
 regress_unit = set +e; ( set -e; \
-		$(if $(COV_VECTORS_$(2)),$(PYTHON) $(COV_VECTORS_$(2)) \
-			$(if $(VECTOR_SEED_$(2)),$(VECTOR_SEED_$(2)) $(1)) --out $(@D)/vectors_$(2);) \
-		timeout $(UNIT_TIMEOUT) $(REGRESS)/unit/$(2)/obj/Vtb_$(2) \
-			$(if $(COV_VECTORS_$(2)),+vectors=$(@D)/vectors_$(2)) $(call seed_args,$(1)) ) > $@ 2>&1; \
+		if test -f dv/unit/$(2)/Makefile; then \
+			timeout $(UNIT_TIMEOUT) $(MAKE) --no-print-directory -C dv/unit/$(2) sim SIM_SEED=$(1) \
+				BUILD=$(abspath $(BUILD)/unit/$(2)) VECTORS=$(abspath $(@D)/vectors_$(2)); \
+		else \
+			timeout $(UNIT_TIMEOUT) $(BUILD)/unit/$(2)/obj/Vtb_$(2) $(call seed_args,$(1)); \
+		fi ) > $@ 2>&1; \
 	echo "EXIT $$?" >> $@; echo "seed $(1) unit_$(2): $$(grep -E '^\s*TEST ' $@ | tail -1 | sed 's/^ *//')"
 
 define regress_seed

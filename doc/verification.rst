@@ -210,22 +210,35 @@ register handshake gaps follow it as well. ``commit_offsets`` and ``drain``
 reuse the ``commit`` stimulus and ``overflow`` reuses ``random``, so they
 change with it too. The other top-level tests are directed and keep their
 fixed stimulus. Every unit testbench takes ``+seed=<n>`` and
-``+verilator+seed+<n>`` from ``SIM_SEED``, and ``unit_parse_stage`` passes
-it to its vector generator. Seed 1 keeps the streams of every test as they
+``+verilator+seed+<n>`` from ``SIM_SEED`` and reseeds its random source
+from its own seed plus n minus 1 (``unit_ingress`` keeps the Verilator
+stream on seed 1 and reseeds with n otherwise). ``unit_parse_stage`` also
+passes the seed to its vector generator, while the ``unit_digest`` vectors
+are the same on every seed. Seed 1 keeps the streams of every test as they
 were before the seed could be chosen, so a fixed seed gives the same run.
 
-``make regress SEEDS="1 2 3 ..."`` builds the top-level testbench and each
-unit testbench once, draws the stimulus of every seed into
-``build/regress/seed_<n>/tests``, and runs ``random``, ``throughput``,
-``linerate``, ``overflow``, ``hold``, ``commit_offsets`` and ``stats`` and
-every unit testbench on each seed, ``JOBS`` at a time, with each run's log
-in ``build/regress/seed_<n>``. ``REGRESS_TOP`` and ``REGRESS_UNITS`` change
-the lists. It prints one line per finished run, then one
-line per seed with its counts and the runs that failed, and ends with
-``N passed, N failed`` over every run of every seed. A run passes only
-with a ``TEST <name> PASS`` line, no ``FAIL`` line and exit status 0. A
-failing seed is kept with the known issues of the README, never dropped
-from the list.
+``make regress SEEDS="1 2 3 ..."`` runs ``random``, ``throughput``,
+``linerate``, ``overflow``, ``hold``, ``commit_offsets``, ``stats`` and
+every unit testbench on each seed, ``JOBS`` at a time. The stimulus of a
+seed is drawn into ``build/regress/seed_<n>/tests``, and each run's log is
+written next to it. ``REGRESS_TOP`` and ``REGRESS_UNITS`` change the lists.
+The testbenches are built by the commands of ``make test`` into the same
+folders, and Verilator skips a build whose sources and options match its
+last one, so after ``make test`` nothing is compiled again. A unit with its
+own ``Makefile`` runs through that file's ``sim`` target, with the plusargs
+and vectors of ``make test`` and the seed of the run. Seed 1 therefore
+repeats the ``make test`` run exactly. ``make regress`` must not run beside
+``make test``, because both write ``build/unit`` and ``build/top``, and it
+must get the same ``VERILATOR_JOBS``, because a changed Verilator option
+starts a new build.
+
+It prints one line per finished run and then the summary of
+``dv/summarize.py`` over every run, each named ``seed_<n>/<test>``, which
+ends with ``N passed, N failed``. A run passes only with a
+``TEST <name> PASS`` line, no ``FAIL`` line and exit status 0. An entry of
+``dv/known_failures.txt`` names either one run (``seed_7/random``) or a
+test on every seed (``random``). A failing seed is kept with the known
+issues of the README, never dropped from the list.
 
 Small configuration
 ===================
@@ -814,8 +827,11 @@ Continuous integration
 directory. It installs ``tshark``, ``ccache`` and ``rsync`` from the Debian
 packages and scapy from PyPI, and fails when a tool of the flow is missing.
 It runs ``make lint elab test`` with the three targets side by side, then
-``make mutants``. The mutant summary is printed next, and the test summary
-``N passed, N failed`` closes the output.
+``make regress SEEDS=2``, which runs the randomized tests again on seed 2
+with the testbenches that the test stage has just built, and then ``make
+mutants``. The seed 2 summary and the mutant summary are printed next, and
+the test summary ``N passed, N failed`` closes the output. A failed run on
+seed 2 fails CI unless ``dv/known_failures.txt`` lists it.
 
 Make runs as many jobs as ``nproc`` reports. Each Verilator build gets half
 of them, and at least two, so that the unit and top-level builds of the test

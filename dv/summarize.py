@@ -26,6 +26,14 @@ def read_known(path):
     return known, errors
 
 
+# a regress run (seed_<n>/<test>) is listed by that name, or by its test for every seed
+def known_reason(known, test):
+    for name in (test, test.rsplit("/", 1)[-1]):
+        if name in known:
+            return known[name]
+    return None
+
+
 def judge(log):
     if not log.exists():
         return False, "no log"
@@ -60,12 +68,13 @@ def main():
     for test in args.tests:
         log = args.results / f"{test}.log"
         ok, why = judge(log)
-        if test in known:
+        reason = known_reason(known, test)
+        if reason is not None:
             if ok:
                 report.append(f"FIXED {test} (listed in {args.known})")
                 passed += 1
             else:
-                report.append(f"KNOWN-FAIL {test}: {known[test]}")
+                report.append(f"KNOWN-FAIL {test}: {reason}")
                 known_failed += 1
         elif ok:
             report.append(f"PASS {test}")
@@ -78,8 +87,10 @@ def main():
                 print(f"--- {log} (last {len(tail)} lines)")
                 print("\n".join(tail))
 
-    for test in sorted(set(known) - set(args.tests)):
-        report.append(f"note: {test} in {args.known} was not run")
+    run = set(args.tests) | {test.rsplit("/", 1)[-1] for test in args.tests}
+    for test in sorted(known):
+        if test not in run and test.rsplit("/", 1)[-1] not in run:
+            report.append(f"note: {test} in {args.known} was not run")
     for error in errors:
         report.append(f"FAIL {error}")
         failed += 1

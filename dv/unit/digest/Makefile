@@ -1,18 +1,26 @@
 ROOT  ?= $(abspath ../../..)
 SIM_SEED ?= 1
 BUILD ?= $(ROOT)/build/unit/digest
+VECTORS ?= $(BUILD)/vectors
 VERILATOR_JOBS ?= 2
 
-.PHONY: run clean
+.PHONY: run build sim clean
 
-run:
+# build before sim, also under make -j
+.NOTPARALLEL:
+
+run: build sim
+
+build:
 	mkdir -p $(BUILD)
-	cd $(ROOT) && python3 dv/unit/digest/digest_vectors.py --out $(BUILD)/vectors
 	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal \
 	  --x-assign unique --x-initial unique --top-module tb_digest \
 	  -Mdir $(BUILD)/obj -f dv/unit/digest/files.f dv/unit/digest/tb_digest.sv \
 	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
-	cd $(ROOT) && $(BUILD)/obj/Vtb_digest +vectors=$(BUILD)/vectors \
+
+sim:
+	cd $(ROOT) && python3 dv/unit/digest/digest_vectors.py --out $(VECTORS)
+	cd $(ROOT) && $(BUILD)/obj/Vtb_digest +vectors=$(VECTORS) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
 
 clean:

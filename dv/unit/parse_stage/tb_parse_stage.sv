@@ -220,7 +220,9 @@ module tb_parse_stage;
     int table_bits;
     int fields;
     int missing;
-    void'($urandom(SEED));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(SEED + seed - 1));
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/parse_stage/vectors";
     handle = $fopen({vector_dir, "/count.txt"}, "r");
     if (handle == 0) begin

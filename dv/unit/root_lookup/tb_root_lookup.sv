@@ -139,7 +139,9 @@ module tb_root_lookup;
   endtask
 
   initial begin
-    void'($urandom(SEED));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(SEED + seed - 1));
     for (int i = 0; i < TB_ROOTS; i++) begin
       model[i] = random_entry();
       root[i]  = to_store(model[i]);

@@ -339,7 +339,9 @@ module tb_stats;
   initial begin
     logic clear;
     logic par_clear;
-    void'($urandom(SEED));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(SEED + seed - 1));
     plan_same_cycle();
     advance = 1'b0;
     admit = '0;

@@ -202,7 +202,9 @@ module tb_xmatch;
   initial begin
     logic written;
     int   written_index;
-    void'($urandom(SEED));
+    int   seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(SEED + seed - 1));
     node_pool = '{6'h01, 6'h08, 6'h11, 6'h3e};
     key_pool = '{
         32'h0000_0800,
