@@ -257,7 +257,11 @@ module tb_parse_stage;
     finished = 0;
     resets = 0;
     next_vector = 0;
+    // the trackers start empty, or the first reset would count vector 0 as lost
     id_in = -1;
+    id_1 = -1;
+    id_2 = -1;
+    id_3 = -1;
     slot_in = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
