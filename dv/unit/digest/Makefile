@@ -19,7 +19,7 @@ build:
 	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }
 
 sim:
-	cd $(ROOT) && python3 dv/unit/digest/digest_vectors.py --out $(VECTORS)
+	cd $(ROOT) && python3 dv/unit/digest/digest_vectors.py --seed $(SIM_SEED) --out $(VECTORS)
 	cd $(ROOT) && $(BUILD)/obj/Vtb_digest +vectors=$(VECTORS) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
 

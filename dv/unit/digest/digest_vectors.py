@@ -173,6 +173,7 @@ def image_steps(rng):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -181,7 +182,8 @@ def main():
     assert hashlib.sha256(TWO_BLOCK).hexdigest() == TWO_BLOCK_DIGEST
     assert hashlib.sha256(b"").hexdigest() == EMPTY_DIGEST
 
-    rng = random.Random(SEED)
+    # seed 1 keeps the vectors drawn before the seed could be chosen
+    rng = random.Random(SEED if args.seed == 1 else SEED * 1000003 + args.seed)
     blocks = [padded_block(b"abc"), padded_block(b""), padded_block(TWO_BLOCK[:52])]
     messages = [b"abc", b"", TWO_BLOCK[:52]]
     (out / "blocks.txt").write_text(
