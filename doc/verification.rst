@@ -212,9 +212,8 @@ change with it too. The other top-level tests are directed and keep their
 fixed stimulus. Every unit testbench takes ``+seed=<n>`` and
 ``+verilator+seed+<n>`` from ``SIM_SEED`` and reseeds its random source
 from its own seed plus n minus 1 (``unit_ingress`` keeps the Verilator
-stream on seed 1 and reseeds with n otherwise). ``unit_parse_stage`` also
-passes the seed to its vector generator, while the ``unit_digest`` vectors
-are the same on every seed. Seed 1 keeps the streams of every test as they
+stream on seed 1 and reseeds with n otherwise). ``unit_parse_stage`` and
+``unit_digest`` also pass the seed to their vector generators. Seed 1 keeps the streams of every test as they
 were before the seed could be chosen, so a fixed seed gives the same run.
 
 ``make regress SEEDS="1 2 3 ..."`` runs ``random``, ``throughput``,
@@ -962,3 +961,42 @@ took 36 minutes 49 seconds of wall-clock time and 156 minutes of CPU time.
 Lint, elab and the 45 tests took 1,032 s, and the 43 mutant rows 1,169 s,
 with 54 % of the compiler runs served from the cache. The two-core figure
 has not been measured. The CPU time alone puts it above 78 minutes.
+
+The seed 2 step came after that run and was timed on its own, once the
+rules of ``make test`` had built every testbench, with the command below.
+Verilator finds every build unchanged and compiles nothing, so the time goes
+into drawing the seed 2 stimulus (18 s) and the 17 runs, of which
+``linerate`` is the longest at about 70 s. These two set the wall-clock time
+on a quiet machine, so six cores gain little over two.
+
+.. code-block:: sh
+
+   /usr/bin/time -v taskset -c 2,3 make regress SEEDS=2 JOBS=2 VERILATOR_JOBS=2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - cores
+     - load average
+     - wall-clock
+     - CPU time
+   * - 2 (``JOBS=2``)
+     - 19
+     - 5 min 26 s
+     - 200 s
+   * - 2 (``JOBS=2``)
+     - 8
+     - 1 min 45 s
+     - 195 s
+   * - 6 (``JOBS=6``)
+     - 9
+     - 1 min 43 s
+     - 238 s
+   * - 6 (``JOBS=6``)
+     - 5
+     - 1 min 30 s
+     - 207 s
+
+With the step, the 156 minutes of CPU time of the clean-clone run become
+about 160, which puts a two-core run above 80 minutes.

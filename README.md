@@ -84,16 +84,17 @@ record `doc/design_review.rst`. Software sees the block through
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size (`doc/design.rst`) |
 | `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models |
 | `make coverage` | line and branch coverage of `rtl/`, the checkers' cover points and the top-level covergroups, over the top-level and unit tests |
-| `make regress` | the randomized top-level tests and every unit testbench on each seed of `SEEDS`, one line per seed and a closing count |
+| `make regress` | the randomized top-level tests and every unit testbench on each seed of `SEEDS`, on the testbenches of `make test`, one line per run and a closing count |
 | `make pnr` | OpenROAD flow on ASAP7 for each unit of `PNR_UNITS` (`syn/pnr`), then a table of the routed figures |
 | `make gate-test` | the routed `rpe_xmatch` netlist from unknown values in Icarus, and its unit testbench on the same netlist in Verilator |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
-runs `make lint elab test`, and then `make mutants`, which must catch every
+runs `make lint elab test`, then `make regress SEEDS=2`, which repeats the
+randomized tests on a second seed, and then `make mutants`, which must catch every
 row of the table. An equivalent row is replaced rather than waived, and the
 rows replaced so far are listed in `dv/mutants/equivalent.rst`. `make formal`,
-`make test-small`, `make regress`, `make coverage`, `make synth` and `make pnr`
-run outside CI. A proof that fails, is undecided or runs
+`make test-small`, `make coverage`, `make synth`, `make pnr` and `make regress`
+on other seeds run outside CI. A proof that fails, is undecided or runs
 out of time fails `make formal`.
 
 ## Configurations
@@ -120,13 +121,13 @@ the layout figures are from one unit routed at the small configuration.
 | latency, window close to metadata out | fixed, at most 56 cycles | 51 cycles in every packet of every top-level test, maximum minus minimum 0 | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
-| randomized tests over seeds | every seed passes | 215 runs passed, 0 failed: eight unit testbenches (`tlv`, `cfg`, `digest`, `egress`, `ingress`, `parse_stage`, `root_lookup`, `stats`) on seeds 1 to 20, and `hold`, `stats`, `throughput`, `overflow` and `random` on seeds 2 to 11, with all but `throughput` on seed 1 and `hold` on seed 12 | `make regress` |
+| randomized tests over seeds | every seed passes | 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | not measured, see the known issues | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget) Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No other unit was routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
-| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 36 min 49 s on 8 cores (156 CPU minutes) beside a layout run, tests 1,032 s and 43 mutant rows 1,169 s. Two cores not measured | `.ci/run` |
+| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 36 min 49 s on 8 cores (156 CPU minutes) beside a layout run, tests 1,032 s and 43 mutant rows 1,169 s, before the seed 2 step was added. That step, timed alone, took 1 min 30 s on 6 cores and 1 min 45 s on 2, with 3.2 to 4.0 CPU minutes. Two cores not measured | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
 
 ## Known issues
@@ -143,7 +144,6 @@ the layout figures are from one unit routed at the small configuration.
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no figure for the whole suite is claimed. Over the nine top-level runs of its build that finished (`exceptions`, `tlv_errors`, `epochs`, `parity`, `bounds`, `runt`, `gre_flags`, `reset`, `hold`), without the unit testbenches, lines reached 91.2% and branches 89.6%, with `rpe_cfg`, `rpe_digest`, `rpe_digest_image`, `rpe_sha256_core`, `rpe_sha256_pad` and `rpe_par_capture` under 80%, and 63 of 267 covergroup bins never hit (every commit offset, GRE flags and several exception codes under backpressure, and `PARITY` on a lane). `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points of the whole suite are not known. |
-| seeds | The top-level randomized tests ran on 10 complete seeds, not 20, because the run on a loaded machine was stopped before it ended. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` and `.ci/run` still run every test on seed 1 only, not on two fixed seeds. No seed has failed. |
-| CI on two cores not measured | The clean-clone run of `.ci/run` was timed on 8 cores only. Its 156 minutes of CPU time put a two-core run above 78 minutes, so the 100-minute target on two cores is not shown. |
+| CI on two cores not measured | The clean-clone run of `.ci/run` was timed on 8 cores only, before the seed 2 step was added. Its 156 minutes of CPU time and up to 4 more for the seed 2 step put a two-core run above 80 minutes, so the 100-minute target on two cores is not shown. |
 | macro read hold flag without reset | On the ASAP7 macro path `rpe_ram_1r1w` keeps a flag of the last cycle's read that selects between the macro output and the held word, and it has no reset. It copies the read enable every cycle, so it is known from the first clock edge in reset, and the held word is only used under reset framing, but it is control state without a reset. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
