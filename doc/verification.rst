@@ -830,7 +830,8 @@ It runs ``make lint elab test`` with the three targets side by side, then
 with the testbenches that the test stage has just built, and then ``make
 mutants``. The seed 2 summary and the mutant summary are printed next, and
 the test summary ``N passed, N failed`` closes the output. A failed run on
-seed 2 fails CI unless ``dv/known_failures.txt`` lists it.
+seed 2 fails CI unless ``dv/known_failures.txt`` lists it. When the test
+stage leaves no top-level testbench, the seed 2 step is not run and fails.
 
 Make runs as many jobs as ``nproc`` reports. Each Verilator build gets half
 of them, and at least two, so that the unit and top-level builds of the test
