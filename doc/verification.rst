@@ -283,22 +283,34 @@ register handshake gaps follow it as well. ``commit_offsets`` and ``drain``
 reuse the ``commit`` stimulus and ``overflow`` reuses ``random``, so they
 change with it too. The other top-level tests are directed and keep their
 fixed stimulus. Every unit testbench takes ``+seed=<n>`` and
-``+verilator+seed+<n>`` from ``SIM_SEED``, and ``unit_parse_stage`` passes
-it to its vector generator. Seed 1 keeps the streams of every test as they
+``+verilator+seed+<n>`` from ``SIM_SEED`` and reseeds its random source
+from its own seed plus n minus 1 (``unit_ingress`` keeps the Verilator
+stream on seed 1 and reseeds with n otherwise). ``unit_parse_stage`` and
+``unit_digest`` also pass the seed to their vector generators. Seed 1 keeps the streams of every test as they
 were before the seed could be chosen, so a fixed seed gives the same run.
 
-``make regress SEEDS="1 2 3 ..."`` builds the top-level testbench and each
-unit testbench once, draws the stimulus of every seed into
-``build/regress/seed_<n>/tests``, and runs ``random``, ``throughput``,
-``linerate``, ``overflow``, ``hold``, ``commit_offsets`` and ``stats`` and
-every unit testbench on each seed, ``JOBS`` at a time, with each run's log
-in ``build/regress/seed_<n>``. ``REGRESS_TOP`` and ``REGRESS_UNITS`` change
-the lists. It prints one line per finished run, then one
-line per seed with its counts and the runs that failed, and ends with
-``N passed, N failed`` over every run of every seed. A run passes only
-with a ``TEST <name> PASS`` line, no ``FAIL`` line and exit status 0. A
-failing seed is kept with the known issues of the README, never dropped
-from the list.
+``make regress SEEDS="1 2 3 ..."`` runs ``random``, ``throughput``,
+``linerate``, ``overflow``, ``hold``, ``commit_offsets``, ``stats`` and
+every unit testbench on each seed, ``JOBS`` at a time. The stimulus of a
+seed is drawn into ``build/regress/seed_<n>/tests``, and each run's log is
+written next to it. ``REGRESS_TOP`` and ``REGRESS_UNITS`` change the lists.
+The testbenches are built by the commands of ``make test`` into the same
+folders, and Verilator skips a build whose sources and options match its
+last one, so after ``make test`` nothing is compiled again. A unit with its
+own ``Makefile`` runs through that file's ``sim`` target, with the plusargs
+and vectors of ``make test`` and the seed of the run. Seed 1 therefore
+repeats the ``make test`` run exactly. ``make regress`` must not run beside
+``make test``, because both write ``build/unit`` and ``build/top``, and it
+must get the same ``VERILATOR_JOBS``, because a changed Verilator option
+starts a new build.
+
+It prints one line per finished run and then the summary of
+``dv/summarize.py`` over every run, each named ``seed_<n>/<test>``, which
+ends with ``N passed, N failed``. A run passes only with a
+``TEST <name> PASS`` line, no ``FAIL`` line and exit status 0. An entry of
+``dv/known_failures.txt`` names either one run (``seed_7/random``) or a
+test on every seed (``random``). A failing seed is kept with the known
+issues of the README, never dropped from the list.
 
 Small configuration
 ===================
@@ -911,8 +923,12 @@ Continuous integration
 directory. It installs ``tshark``, ``ccache`` and ``rsync`` from the Debian
 packages and scapy from PyPI, and fails when a tool of the flow is missing.
 It runs ``make lint elab test`` with the three targets side by side, then
-``make mutants``. The mutant summary is printed next, and the test summary
-``N passed, N failed`` closes the output.
+``make regress SEEDS=2``, which runs the randomized tests again on seed 2
+with the testbenches that the test stage has just built, and then ``make
+mutants``. The seed 2 summary and the mutant summary are printed next, and
+the test summary ``N passed, N failed`` closes the output. A failed run on
+seed 2 fails CI unless ``dv/known_failures.txt`` lists it. When the test
+stage leaves no top-level testbench, the seed 2 step is not run and fails.
 
 Make runs as many jobs as ``nproc`` reports. Each Verilator build gets half
 of them, and at least two, so that the unit and top-level builds of the test
@@ -1043,3 +1059,42 @@ took 36 minutes 49 seconds of wall-clock time and 156 minutes of CPU time.
 Lint, elab and the 45 tests took 1,032 s, and the 43 mutant rows 1,169 s,
 with 54 % of the compiler runs served from the cache. The two-core figure
 has not been measured. The CPU time alone puts it above 78 minutes.
+
+The seed 2 step came after that run and was timed on its own, once the
+rules of ``make test`` had built every testbench, with the command below.
+Verilator finds every build unchanged and compiles nothing, so the time goes
+into drawing the seed 2 stimulus (18 s) and the 17 runs, of which
+``linerate`` is the longest at about 70 s. These two set the wall-clock time
+on a quiet machine, so six cores gain little over two.
+
+.. code-block:: sh
+
+   /usr/bin/time -v taskset -c 2,3 make regress SEEDS=2 JOBS=2 VERILATOR_JOBS=2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - cores
+     - load average
+     - wall-clock
+     - CPU time
+   * - 2 (``JOBS=2``)
+     - 19
+     - 5 min 26 s
+     - 200 s
+   * - 2 (``JOBS=2``)
+     - 8
+     - 1 min 45 s
+     - 195 s
+   * - 6 (``JOBS=6``)
+     - 9
+     - 1 min 43 s
+     - 238 s
+   * - 6 (``JOBS=6``)
+     - 5
+     - 1 min 30 s
+     - 207 s
+
+With the step, the 156 minutes of CPU time of the clean-clone run become
+about 160, which puts a two-core run above 80 minutes.

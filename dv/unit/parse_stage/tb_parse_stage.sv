@@ -220,7 +220,9 @@ module tb_parse_stage;
     int table_bits;
     int fields;
     int missing;
-    void'($urandom(SEED));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(SEED + seed - 1));
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/parse_stage/vectors";
     handle = $fopen({vector_dir, "/count.txt"}, "r");
     if (handle == 0) begin
@@ -255,7 +257,11 @@ module tb_parse_stage;
     finished = 0;
     resets = 0;
     next_vector = 0;
+    // the trackers start empty, or the first reset would count vector 0 as lost
     id_in = -1;
+    id_1 = -1;
+    id_2 = -1;
+    id_3 = -1;
     slot_in = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
