@@ -543,11 +543,12 @@ def test_exceptions(folder):
     return stim.save(folder)
 
 
-def exception_traffic(stim, graph, epoch):
+def exception_traffic(stim, graph, epoch, seg="a"):
     rng = stim.rng
     expect = [(graph, epoch)]
 
     def send(pkt, port=0, size=64, **kw):
+        kw.setdefault("seg", seg)
         stim.packet(pad_to(rng, pkt, size), expect, port=port, **kw)
 
     stim.comment("NONE")
@@ -2081,6 +2082,94 @@ def test_par_clear(folder):
     return stim.save(folder)
 
 
+def tlv_limit_traffic(stim, graph, epoch, seg):
+    rng = stim.rng
+    geneve_region = bytes.fromhex("01010200") * 16
+    packets = [
+        ether(rng) / ipv6(rng) / dst_raw(bytes(6), 17) / udp(rng),
+        ether(rng) / ipv6(rng) / dst_raw(bytes(14), 17) / udp(rng),
+        ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 17 + [0] * 3)),
+        ether(rng) / ipv6(rng) / hbh_raw(bytes(17) + bytes.fromhex("0103000000"), 17) / udp(rng),
+        ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, geneve_region) / ipv4(rng) / udp(rng),
+    ]
+    for pkt in packets:
+        data = bytes(pkt)
+        stim.packet(pad_to(rng, data, max(64, len(data))), [(graph, epoch)], seg=seg, port=rng.randrange(16))
+
+
+def fresh_setup(stim, loader, graph):
+    stim.drain()
+    stim.reset(3)
+    stim.stats.clear()
+    stim.capture = counters.ParityCapture()
+    loader.reset()
+    return setup(stim, loader, graph)
+
+
+def test_exception_lanes(folder):
+    stim = Stim("exception_lanes", 123)
+    loader = Loader()
+
+    stim.comment("every code on each lane, without and with backpressure")
+    for name, traffic in (("exceptions", exception_traffic), ("tlv", tlv_limit_traffic)):
+        graph = cpl.case(name)
+        stim.knobs(idle_pct=5)
+        epoch = fresh_setup(stim, loader, graph)
+        for idle_pct, bp_pct in ((5, 0), (0, 30)):
+            stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct)
+            for seg in (0, 1):
+                traffic(stim, graph, epoch, seg)
+            stim.drain()
+
+    graph = cpl.case("gre_ipv6_tcp")
+    stim.knobs(idle_pct=5)
+    fresh_setup(stim, loader, graph)
+    cases = [
+        ("root entry", ("root", "gre_parser")),
+        ("ipv6 to tcp at stage 3", ("match", 3, "ipv6", 0)),
+        ("gre flag-field profile", ("profile", graph.nodes["gre"].flags)),
+    ]
+    for title, role in cases:
+        stim.comment(f"bad parity in the {title}")
+        stim.ops(loader.load(graph))
+        key = loader.locate(role)
+        stim.ops(loader.write_bad(*key))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        epoch = loader.active
+        faults = counters.parity_faults(loader, epoch)
+        par_reset(stim)
+        par_check(stim)
+
+        stim.comment("first error from lane 1 alone")
+        par_packets(stim, graph, epoch, faults, True, 1, seg=1)
+        par_check(stim)
+
+        stim.comment("both lanes under backpressure")
+        stim.knobs(idle_pct=0, bp_pct=30)
+        for _ in range(3):
+            parity_traffic(stim, graph, epoch, faults)
+        par_check(stim)
+        stim.knobs(idle_pct=5)
+
+    stim.comment("overflow bit cleared alone in the cycle of a report")
+    par_write(stim, counters.REG_IRQ_ENABLE, 1)
+    par_packets(stim, graph, epoch, faults, True, 2)
+    par_check(stim)
+    assert stim.capture.status & counters.PAR_OVERFLOW
+    data, port, result = par_pick(stim.rng, graph, epoch, faults)
+    stim.packet(data, [(graph, epoch)], port=port, faults=faults, report=False)
+    timed_write(stim, counters.REG_PAR_STATUS, counters.PAR_OVERFLOW, [result.par], 0)
+    par_check(stim)
+
+    stim.comment("clean tables")
+    for _ in range(2):
+        setup(stim, loader, graph)
+    par_reset(stim)
+    par_check(stim)
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -2109,6 +2198,7 @@ TESTS = {
     "parity_tlv_stop": test_parity_tlv_stop,
     "par_clear": test_par_clear,
     "epochs": test_epochs,
+    "exception_lanes": test_exception_lanes,
 }
 
 
