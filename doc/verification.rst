@@ -635,6 +635,16 @@ cycles, and end with the statistics check.
        and a TLV profile, with ``IRQ_ENABLE`` set and clear, the overflow
        bit, writes of 0, 1 and 2 to ``PAR_STATUS``, a write to
        ``PAR_COUNT``, and two lanes reporting in one cycle
+   * - ``exception_lanes``
+     - every code of the ``exceptions`` graph and ``TLV_LIMIT`` in all
+       three formats, with every packet started in segment 0 and then in
+       segment 1, first without and then with 30% backpressure. Then an
+       entry written with ``WRITE_BAD`` in the root table, in a stage 3
+       match entry and in the GRE flag-field profile, each met first by
+       one packet in lane 1 alone and then by both lanes under
+       backpressure, and the overflow bit cleared alone in the cycle of a
+       report, checking ``PAR_STATUS``, ``PAR_COUNT`` and ``irq`` after
+       each step
    * - ``parity_tlv_stop``
      - a TLV exception at an earlier node while a later node meets an entry
        written with ``WRITE_BAD`` (a match entry at a later stage and at
@@ -735,6 +745,17 @@ counts the hits of both lanes in all twelve stages.
      - a commit taken, and a commit written during a drain
    * - ``rpe_digest_checker``, ``c_refused_start``, ``c_done``
      - a digest request that is not started, and a finished digest
+   * - ``rpe_par_capture_checker``, ``c_two_reports``
+     - parity reports from both lanes in one cycle
+   * - ``rpe_par_capture_checker``, ``c_clear_error_with_report``,
+       ``c_clear_overflow_with_report``, ``c_clear_count_with_report``
+     - a clear of the error bit, of the overflow bit alone while the
+       error bit is set, and of ``PAR_COUNT``, each in the cycle of a report
+   * - ``rpe_par_capture_checker``, ``c_overflow_alone``
+     - the overflow bit set with the error bit clear and ``irq`` asserted
+   * - ``rpe_stats_checker``, ``c_full_rate``, ``c_carry``
+     - a visit from each of the 24 stage slots of both lanes in one
+       cycle, and a carry out of the low 32 bits of a counter
 
 Covergroups
 -----------
@@ -797,6 +818,11 @@ Verilator point kind (``block``, ``if``, ``else``, ``elsif``, ``case``,
 The target fails when an exclusion names no point, because the line has
 moved, and when an excluded point is hit.
 
+The file holds one exclusion. The ``else`` arm of the part bound in
+``rpe_md_assemble`` (line 68) is taken only when the rule records do not
+divide evenly into the parts, and the 48 records of 12 stages of 4 rules
+fill the 4 parts of 12 records each.
+
 Results
 -------
 
@@ -806,6 +832,48 @@ data file is missing, and when a line of the data or of the
 figures and the cover points, and ends with ``coverage: target met``.
 When any figure of the table above is not reached, it ends with
 ``coverage: target MISSED`` and the figures missed, and exits nonzero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - figure
+     - target
+     - ``make coverage``
+   * - line points of ``rtl/``
+     - 90% in total, 80% in every file
+     - 429 of 429 (100.0%), every file at 100%
+   * - branch points of ``rtl/``
+     - 90% in total, 80% in every file
+     - 408 of 411 (99.3%), lowest ``rpe_par_capture`` and
+       ``rpe_skid_fifo`` at 13 of 14 (92.9%)
+   * - exclusions
+     - each with a reason
+     - 1
+   * - modules with procedural code
+     - every one elaborated
+     - every one
+   * - cover points
+     - every one hit
+     - 19 of 19
+   * - covergroup bins
+     - every one hit
+     - 267 of 267, no bin left unhit
+
+Three branch points are not reached. Two are the ``return`` arms of
+``ptr_next`` in ``rpe_skid_fifo`` (line 139) and ``normalised_count`` in
+``rpe_rx_normalise`` (line 258), which Verilator never counts, as noted
+above. The third is the saturation of ``PAR_COUNT`` in
+``rpe_par_capture`` (line 85). It is reachable, but only after 2\ :sup:`32`
+parity reports, and ``PAR_COUNT`` can only be written to zero, so no test
+reaches it and it is left in the figures as missed.
+
+On the loaded build machine the top-level coverage build took 1,438 s.
+Verilator itself took about 3 minutes, and most of the rest went to the
+C++ compile of the construction code (Verilator's slow code), whose last
+group alone took about 13 minutes at ``-O1``. The unit coverage builds
+compile at Verilator's default ``-Os`` in one group each, and the build of
+``unit_md_assemble`` took 17 minutes.
 
 Continuous integration
 ======================

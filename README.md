@@ -121,7 +121,7 @@ the layout figures are from one unit routed at the small configuration.
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
 | randomized tests over seeds | every seed passes | 215 runs passed, 0 failed: eight unit testbenches (`tlv`, `cfg`, `digest`, `egress`, `ingress`, `parse_stage`, `root_lookup`, `stats`) on seeds 1 to 20, and `hold`, `stats`, `throughput`, `overflow` and `random` on seeds 2 to 11, with all but `throughput` on seed 1 and `hold` on seed 12 | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | not measured, see the known issues | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | lines 100.0% (429 of 429), branches 99.3% (408 of 411), every file at 92.9% or more, 1 exclusion, 19 of 19 cover points and 267 of 267 covergroup bins hit | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget) Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No other unit was routed (known issues) | `make pnr` |
@@ -142,7 +142,7 @@ the layout figures are from one unit routed at the small configuration.
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
-| coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no figure for the whole suite is claimed. Over the nine top-level runs of its build that finished (`exceptions`, `tlv_errors`, `epochs`, `parity`, `bounds`, `runt`, `gre_flags`, `reset`, `hold`), without the unit testbenches, lines reached 91.2% and branches 89.6%, with `rpe_cfg`, `rpe_digest`, `rpe_digest_image`, `rpe_sha256_core`, `rpe_sha256_pad` and `rpe_par_capture` under 80%, and 63 of 267 covergroup bins never hit (every commit offset, GRE flags and several exception codes under backpressure, and `PARITY` on a lane). `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points of the whole suite are not known. |
+| branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | seeds | The top-level randomized tests ran on 10 complete seeds, not 20, because the run on a loaded machine was stopped before it ended. That run left out `linerate` and `commit_offsets` (`REGRESS_TOP`) to save time, and `unit_md_assemble` and `unit_xmatch` (`REGRESS_UNITS`) because their builds had not finished. `make test` and `.ci/run` still run every test on seed 1 only, not on two fixed seeds. No seed has failed. |
 | CI on two cores not measured | The clean-clone run of `.ci/run` was timed on 8 cores only. Its 156 minutes of CPU time put a two-core run above 78 minutes, so the 100-minute target on two cores is not shown. |
 | macro read hold flag without reset | On the ASAP7 macro path `rpe_ram_1r1w` keeps a flag of the last cycle's read that selects between the macro output and the held word, and it has no reset. It copies the read enable every cycle, so it is known from the first clock edge in reset, and the held word is only used under reset framing, but it is control state without a reset. |
