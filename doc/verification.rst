@@ -868,8 +868,9 @@ above. The third is the saturation of ``PAR_COUNT`` in
 parity reports, and ``PAR_COUNT`` can only be written to zero, so no test
 reaches it and it is left in the figures as missed.
 
-On the loaded build machine the whole target took 78 minutes, and the
-top-level coverage build 1,438 s of it. Verilator itself took about 3
+On the loaded build machine the whole target took 78 minutes before
+``exception_lanes`` was added, and the top-level coverage build 1,438 s of
+it. Verilator itself took about 3
 minutes, and most of the rest went to the C++ compile of the construction
 code (Verilator's slow code), whose last group alone took about 13 minutes
 at ``-O1``. The unit coverage builds compile at Verilator's default ``-Os``
