@@ -122,7 +122,7 @@ the layout figures are from one unit routed at the small configuration.
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
 | randomized tests over seeds | every seed passes | 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | not measured, see the known issues | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Verilator line points 100.0% (429 of 429), branches 99.3% (408 of 411), every file at 92.9% or more, 1 exclusion, 19 of 19 cover points and 267 of 267 covergroup bins hit, over 31 top-level tests and 10 unit testbenches on seed 1. `exception_lanes` was run with the target's own rule after the full run and merged by its report step | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget), per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No other unit was routed (known issues) | `make pnr` |
@@ -143,6 +143,6 @@ the layout figures are from one unit routed at the small configuration.
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
-| coverage not measured | `make coverage` now builds the unit testbenches of the present tree, reports the covergroups of `dv/tb/rpe_tb_coverage.sv` bin by bin and checks 80% in every file, but its top-level coverage build did not finish within an hour on a loaded machine, so no figure for the whole suite is claimed. Over the nine top-level runs of its build that finished (`exceptions`, `tlv_errors`, `epochs`, `parity`, `bounds`, `runt`, `gre_flags`, `reset`, `hold`), without the unit testbenches, lines reached 91.2% and branches 89.6%, with `rpe_cfg`, `rpe_digest`, `rpe_digest_image`, `rpe_sha256_core`, `rpe_sha256_pad` and `rpe_par_capture` under 80%, and 63 of 267 covergroup bins never hit (every commit offset, GRE flags and several exception codes under backpressure, and `PARITY` on a lane). `dv/coverage/exclusions.txt` holds no exclusions yet, because the unreached points of the whole suite are not known. |
+| branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | CI on two cores | `.ci/run` on a clean clone pinned to two cores (`taskset -c 0,1`) took 72 minutes, with other builds on the remaining cores. That run was taken before the seed 2 step was added, which was timed alone at 1 min 45 s to 5 min 26 s on two cores. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
