@@ -25,7 +25,7 @@ import cpl  # noqa: E402
 import digest  # noqa: E402
 import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
-from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, table_command, CMD_CLEAR_IDLE, CMD_READ, CMD_WRITE,  # noqa: E402
+from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, table_command, CMD_CLEAR_IDLE, CMD_READ, CMD_WRITE,  # noqa: E402
                       TBL_MATCH, TBL_ROOT)
 
 REG_ID = 0x000
@@ -2081,6 +2081,188 @@ def test_par_clear(folder):
     return stim.save(folder)
 
 
+# length function widths, overlay, counters, limits, ternary keys, conditions and check order
+
+def test_features(folder):
+    stim = Stim("features", 124)
+    loader = Loader()
+    graph = cpl.case("features")
+    rng = stim.rng
+    epoch = setup(stim, loader, graph)
+    seen = {}
+
+    # every outcome is asserted against the rule it exercises before the packet is queued
+    def send(ethertype, body, size=64, ports=(0,), exception=rpe_model.NONE, code=0, depth=None, headers=None):
+        head = bytes(Ether(src=mac(rng), dst=mac(rng), type=ethertype))
+        data = pad_to(rng, head + bytes(body), size)[:max(size, len(head))]
+        results = []
+        for port in ports:
+            result = rpe_model.run_packet(graph, data, port, epoch=epoch)
+            status = result.status
+            found = f"{ethertype:x} {bytes(body).hex()} port {port}: exception {result.exception}, status {status:x}"
+            assert exception is None or result.exception == exception, found
+            assert exception is None or status >> 18 & 0xF == code, found
+            assert depth is None or status >> 15 & 3 == depth, found
+            assert headers is None or status >> 11 & 0xF == headers, found
+            seen[result.exception] = seen.get(result.exception, 0) + 1
+            stim.packet(data, [(graph, epoch)], port=port, seg=rng.choice(["a", "a", 0, 1]))
+            results.append(result)
+        return results
+
+    def filler(count):
+        return bytes(rng.randrange(256) for _ in range(count))
+
+    for idle_pct, bp_pct, bp_mode in ((0, 0, 0), (20, 30, 1)):
+        stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
+
+        stim.comment("four-byte length field, mask from bit 16, F = 4 * byte 6 + 8")
+        for value in (0, 1, 10, 11, 58, 59, 63, 255):
+            body = filler(4) + bytes([rng.randrange(256), rng.randrange(256), value, rng.randrange(256)])
+            end = 14 + 4 * value + 8
+            send(0x9001, body, 64, exception=rpe_model.NONE if end <= 64 else rpe_model.LENGTH)
+            send(0x9001, body, 256, exception=rpe_model.NONE if end <= 256 else rpe_model.LENGTH)
+            send(0x9001, body, 400, exception=rpe_model.NONE if end <= 256 else rpe_model.TRUNCATED)
+
+        stim.comment("three-byte length field swapped, F = bytes 1 to 3 big-endian")
+        for high, middle, low, size, exception in (
+                (0, 0, 0, 400, rpe_model.LENGTH), (0, 0, 3, 400, rpe_model.LENGTH), (0, 0, 4, 64, rpe_model.NONE),
+                (0, 0, 50, 64, rpe_model.NONE), (0, 0, 51, 64, rpe_model.LENGTH), (0, 0, 242, 400, rpe_model.NONE),
+                (0, 0, 243, 400, rpe_model.TRUNCATED), (0, 1, 0, 400, rpe_model.TRUNCATED),
+                (1, 0, 5, 400, rpe_model.TRUNCATED), (0, 0, 200, 256, rpe_model.NONE)):
+            send(0x9002, bytes([rng.randrange(256), high, middle, low]), size, ports=(rng.randrange(10),),
+                 exception=exception)
+
+        stim.comment("two-byte length field, mask across the byte boundary, F = 2 * v + 4")
+        for _ in range(24):
+            first, second = rng.randrange(256), rng.randrange(256)
+            value = first >> 4 | (second & 0x0F) << 4
+            size = rng.choice([64, 128, 256, 400])
+            end = 14 + 2 * value + 4
+            exception = rpe_model.NONE
+            if end > min(size, 256):
+                exception = rpe_model.TRUNCATED if size > 256 else rpe_model.LENGTH
+            send(0x9003, bytes([rng.randrange(256), rng.randrange(256), first, second]), size,
+                 ports=(rng.randrange(10),), exception=exception)
+
+        stim.comment("multiplier 15, and a result below the minimum in a packet past the window")
+        for nibble in range(16):
+            body = bytes([rng.randrange(256), nibble << 4 | rng.randrange(16)]) + filler(6)
+            send(0x9004, body, 400, exception=rpe_model.LENGTH if nibble == 0 else rpe_model.NONE)
+        send(0x9004, bytes([0, 0x10]) + filler(6), 30, exception=rpe_model.LENGTH)
+
+        stim.comment("overlay node, the next node reads the same bytes")
+        send(0x9005, bytes([2, 6]) + filler(6), 64, ports=(0, 8), headers=3)
+        send(0x9005, bytes([2, 200]) + filler(6), 400, headers=3)
+        send(0x9005, bytes([2, 250]) + filler(6), 400, exception=rpe_model.TRUNCATED, headers=1)
+        send(0x9005, bytes([2, 60]) + filler(6), 64, exception=rpe_model.LENGTH, headers=1)
+        send(0x9005, bytes([2, 1]) + filler(6), 64, exception=rpe_model.LENGTH, headers=1)
+        send(0x9005, bytes([3, 6]) + filler(6), 64, exception=rpe_model.NO_TRANSITION, headers=2)
+        send(0x9005, bytes([1, 6]) + filler(6), 64, ports=(0, 9), exception=rpe_model.HEADER_LIMIT, headers=12)
+        send(0x9005, bytes([1, 6]) + filler(6), 64, ports=(12,), exception=rpe_model.HEADER_LIMIT, headers=2)
+        send(0x9005, bytes([1, 6]) + filler(6), 64, ports=(10,), exception=rpe_model.HEADER_LIMIT, headers=1)
+
+        stim.comment("counters: decrement saturating at zero, clear, increment to the limit")
+        chains = [
+            ([3, 3, 3, 2, 2, 4, 2, 0], (0, 2, 8), rpe_model.NONE),
+            ([1, 1, 1, 0], (0, 5), rpe_model.NONE),
+            ([1, 1, 1, 1, 0], (0, 7), rpe_model.COUNTER_LIMIT),
+            ([1, 1, 1, 1, 0], (8, 9), rpe_model.NONE),
+            ([1] * 9 + [0], (8, 9), rpe_model.NONE),
+            ([1] * 9 + [0], (0,), rpe_model.COUNTER_LIMIT),
+            ([2] * 9 + [0], (0, 9), rpe_model.NONE),
+            ([2] * 10 + [0], (0, 8), rpe_model.HEADER_LIMIT),
+            ([4, 3, 2, 5], (0,), rpe_model.NO_TRANSITION),
+            ([0], (12,), rpe_model.HEADER_LIMIT),
+            ([0], (10,), rpe_model.HEADER_LIMIT),
+        ]
+        for chain, ports, exception in chains:
+            body = b"".join(bytes([step, rng.randrange(256)]) for step in chain)
+            send(0x9006, body, 64, ports=ports, exception=exception)
+        send(0x900B, bytes([0, 0]), 64, ports=(0, 8), exception=rpe_model.NONE)
+        send(0x900B, bytes([0, 0]), 64, ports=(12, 15), exception=rpe_model.COUNTER_LIMIT)
+        for _ in range(20):
+            chain = [rng.choice([1, 2, 2, 3, 3, 4]) for _ in range(rng.randrange(1, 10))] + [0]
+            body = b"".join(bytes([step, rng.randrange(256)]) for step in chain)
+            send(0x9006, body, 64, ports=(rng.choice([0, 1, 8, 9]),), exception=None)
+
+        stim.comment("encapsulation limits 2, 3 and 0")
+        for chain, ports, exception, depth in (
+                ([2], (0, 8), rpe_model.NONE, 1), ([1, 2], (0, 8), rpe_model.NONE, 2),
+                ([1, 1], (0, 9), rpe_model.ENCAP_LIMIT, 2), ([1, 3], (0,), rpe_model.NO_TRANSITION, 2),
+                ([2], (11, 14), rpe_model.ENCAP_LIMIT, 0)):
+            body = b"".join(bytes([step]) + filler(3) for step in chain) + filler(4)
+            send(0x9007, body, 100, ports=ports, exception=exception, depth=depth)
+
+        stim.comment("three-byte ternary keys in priority order")
+        for key, target in ((0xABCDEF, "ty"), (0xAB1234, "tx"), (0xABCDEE, "tx"), (0xAB00EF, "tx"),
+                            (0x1234EF, "tz"), (0x00CDEF, "tz"), (0x123456, "tw"), (0xACCDEF, "tz")):
+            body = bytes([rng.randrange(256)]) + key.to_bytes(3, "big")
+            result, = send(0x9008, body, 64, ports=(rng.randrange(10),))
+            stop = result.status >> 5 & 0x3F
+            assert stop == graph.nodes[target].node_id, f"{key:x} reaches node {stop}"
+
+        stim.comment("conditions, the first failing one gives its code")
+        for first, last, exception, code in ((0x11, 0x33, rpe_model.NONE, 0), (0x12, 0x33, rpe_model.CONDITION, 3),
+                                             (0x11, 0x22, rpe_model.CONDITION, 9),
+                                             (0x12, 0x22, rpe_model.CONDITION, 3)):
+            send(0x9009, bytes([first, rng.randrange(256), rng.randrange(256), last]), 64,
+                 ports=(rng.randrange(16),), exception=exception, code=code)
+
+        stim.comment("check order of one node: bounds, conditions, counter, encapsulation")
+        good, bad = b"\x55\x55", b"\x55\x54"
+        send(0x900A, bytes([0, 8]) + good + filler(4), 64, ports=(0, 8), depth=1)
+        send(0x900A, bytes([0, 4]) + bad + filler(4), 400, ports=(0, 12), exception=rpe_model.LENGTH)
+        send(0x900A, bytes([0, 250]) + bad + filler(4), 400, ports=(0, 12), exception=rpe_model.TRUNCATED)
+        send(0x900A, bytes([0, 60]) + bad + filler(4), 64, ports=(0, 12), exception=rpe_model.LENGTH)
+        send(0x900A, bytes([0, 8]) + bad + filler(4), 64, ports=(0, 11, 12), exception=rpe_model.CONDITION, code=5)
+        send(0x900A, bytes([0, 8]) + good + filler(4), 64, ports=(12,), exception=rpe_model.COUNTER_LIMIT)
+        send(0x900A, bytes([0, 8]) + good + filler(4), 64, ports=(11,), exception=rpe_model.ENCAP_LIMIT)
+        send(0x900A, bytes([0, 8]) + good + filler(4), 64, ports=(10,), exception=rpe_model.HEADER_LIMIT)
+        send(0x1234, filler(8), 64, ports=(10, 0), exception=rpe_model.NO_TRANSITION)
+        stim.drain()
+
+    stim.comment("root table parity, reported as its lowest failing entry whatever the port")
+    source = copy.deepcopy(cpl.case("five_tuple").source)
+    first = source["parsers"][0]
+    source["parsers"] = [dict(first, name=name, ports=ports)
+                         for name, ports in (("low_parser", [0, 1, 2, 3]), ("mid_parser", [4]), ("high_parser", [5]))]
+    other = cpl.load_graph(source, "five_tuple_ports")
+    stim.ops(loader.load(other))
+    for name in ("high_parser", "mid_parser"):
+        stim.ops(loader.write_bad(*loader.locate(("root", name))))
+    stim.ops(loader.commit())
+    stim.wait(8)
+    epoch = loader.active
+    faults = counters.parity_faults(loader, epoch)
+    par_reset(stim)
+    par_check(stim)
+    for port in (5, 9, 0, 4):
+        data = pad_to(rng, ether(rng) / ipv4(rng) / tcp(rng, []), 64)
+        result = rpe_model.run_packet(other, data, port, epoch=epoch, faults=faults)
+        assert result.exception == rpe_model.PARITY and result.par == (rpe_model.TABLE_ROOT, 0, faults.root_index)
+        stim.packet(data, [(other, epoch)], port=port, faults=faults)
+        par_check(stim)
+
+    stim.comment("address bits 1:0 are ignored")
+    for low in (1, 2, 3):
+        stim.read(REG_ID + low, ID_VALUE)
+        stim.read(REG_EPOCH + low, loader.active, 1)
+    stim.write(REG_ID + 2, 0, 2)
+    stim.read(REG_ID + 3, ID_VALUE)
+    stim.write(0x00C + 1, 0, 2)
+    stim.read(0x00C + 3, 0, resp=2)
+    for low, value in ((3, 0x5A5A1234), (1, 0x0BADCAFE)):
+        stim.write(REG_TBL_DATA + low, value)
+        stim.read(REG_TBL_DATA + (low ^ 2), value)
+        stim.read(REG_TBL_DATA, value)
+        loader.staging[0] = value
+
+    expected = {rpe_model.NONE, rpe_model.LENGTH, rpe_model.TRUNCATED, rpe_model.CONDITION, rpe_model.COUNTER_LIMIT,
+                rpe_model.ENCAP_LIMIT, rpe_model.NO_TRANSITION, rpe_model.HEADER_LIMIT}
+    assert expected <= set(seen), sorted(seen)
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -2109,6 +2291,7 @@ TESTS = {
     "parity_tlv_stop": test_parity_tlv_stop,
     "par_clear": test_par_clear,
     "epochs": test_epochs,
+    "features": test_features,
 }
 
 
