@@ -651,11 +651,126 @@ cycles, and end with the statistics check.
        ``PAR_COUNT`` with no report near them, with a report one cycle
        before, in and one cycle after their own cycle, and with the reports
        of both lanes in their cycle
+   * - ``features``
+     - graph ``features``, once on an idle link and once with backpressure:
+       length fields of two to four bytes with a shifted mask, a swap and
+       a multiplier of 15, results below the minimum in packets past the
+       window, an overlay node and a loop of them, decrement at zero,
+       clear and the counter limit, encapsulation limits 0, 2 and 3 (taken
+       as 2), header limits 1, 2, 12 and 13, three-byte ternary keys in
+       priority order, flags present on a clear bit and on a two-bit
+       pattern, both conditions, one node that fails several checks at
+       once, records clipped at the area end, and a root on every port
+       listed last. Then two root entries written with ``WRITE_BAD``, hit
+       from ports with and without a root, and register addresses with
+       bits 1:0 set. The generator asserts each packet's exception against
+       the rule it exercises.
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants each one in a copy of the tree and runs the test
 named in its row, and a mutant counts as caught only when that test fails
 or its cycle watchdog fires.
+
+Specification cross-reference
+=============================
+
+Each rule of the interface specification below was traced to the tests
+that reach it, by reading the generator, the testbench and the unit
+testbenches. A top-level test compares every packet's metadata block,
+status word, data and latency with the model, so it checks a rule only
+when its stimulus reaches the case, which the table states. Rules not
+listed were not traced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - rule
+     - test
+   * - normalisation rules 1 and 2, counts of 0 and above 128
+     - ``unit_ingress`` only, because the receive driver always closes a
+       packet and sends counts of 1 to 128
+   * - normalisation rule 3, skid FIFO full
+     - ``unit_ingress``, ``overflow``
+   * - normalisation rule 4 and the ``HOLD_WAIT`` boundary
+     - ``unit_ingress``, ``hold`` (15 and 16 idle cycles)
+   * - segment 1 window, look-ahead, head gap flag
+     - ``unit_ingress``, ``hold``, ``five_tuple``
+   * - window length, held whole, full window, MAC error flag
+     - ``bounds`` (250 to 1,000 bytes), ``runt``, ``random``
+   * - transmit framing, bytes past an end, zero metadata off a start
+     - every top-level test (monitor)
+   * - backpressure, a receiver that waits for ``tvalid``
+     - ``five_tuple``, ``gre_ipv6_tcp``, ``stats``, ``features`` (``bp_mode`` 1),
+       ``unit_egress``
+   * - receive accepted while frozen
+     - ``overflow``
+   * - latency of 51 unstalled cycles
+     - every top-level test
+   * - node checks 1 to 9 in order
+     - ``unit_parse_stage``, ``features`` (node ``prec``: a bound before a
+       condition, a condition before the counter, the counter before the
+       encapsulation limit)
+   * - a length below ``min_len`` gives ``LENGTH`` whatever the window
+     - ``features`` (nodes ``len15``, ``len3s``, ``prec`` in 400-byte packets)
+   * - length function field sizes, mask shift, swap, multiplier
+     - ``unit_parse_stage``, ``features`` (one to four bytes), ``bounds``
+       (two-byte swap)
+   * - flag fields, prefix-sum offsets, ``FLAG`` records
+     - ``gre_flags``, ``features`` (value other than the mask)
+   * - conditions, first failing code, ``negate``
+     - ``exceptions``, ``features``
+   * - counters, saturation, clear, limit
+     - ``exceptions``, ``qinq``, ``features`` (decrement and clear)
+   * - encapsulation depth, frames, ``encap_limit``
+     - ``exceptions`` (limits 1 and 2), ``features`` (0 and 3), ``vxlan``,
+       ``geneve``, ``random``
+   * - header limit, 0 and above 12 taken as 12, the twelfth node
+     - ``exceptions`` (0 and 3), ``features`` (1, 2, 12 and 13)
+   * - a miss at the header limit gives ``NO_TRANSITION``
+     - ``features``
+   * - overlay node
+     - ``unit_parse_stage``, ``features``
+   * - parity of the matched action at the header limit
+     - ``parity``
+   * - records: sources, immediates, clipping at the area end
+     - ``unit_md_assemble``, ``features``, ``tlv_options``
+   * - TLV walk steps 1 to 6, pads, end of list, count limit
+     - ``unit_tlv``, ``tlv_options``, ``tlv_errors``, ``tlv_bounds``, ``tlv/tlv`` proofs
+   * - first two regions parsed, others in status slots
+     - ``tlv_options``, ``tlv_errors``
+   * - a TLV exception replaces the end of the stage walk
+     - ``tlv_errors``, ``parity_tlv_stop``
+   * - every exception code
+     - ``exceptions``, ``tlv_errors``, ``parity``
+   * - root by port, lowest index first
+     - ``exceptions`` (ports without a root), ``features`` (a root of
+       every port listed last)
+   * - root parity gives ``PARITY`` on any port, lowest failing index
+     - ``features``
+   * - ternary match, lowest index wins, key width
+     - ``unit_xmatch``, ``features`` (three-byte key), ``vxlan`` and
+       ``random`` (no key)
+   * - entry images and ``READ``
+     - ``five_tuple``, ``parity``, ``unit_cfg``
+   * - unmapped and read-only addresses, ``SLVERR``
+     - ``unit_cfg``, ``stats``, ``features``
+   * - address bits 1:0 and ``wstrb`` ignored
+     - ``features`` (address bits), every top-level test (random ``wstrb``)
+   * - table commands out of range, ``WRITE`` on an active member
+     - ``unit_cfg``
+   * - commit at c+4, both packets of a beat in one epoch
+     - ``unit_cfg``, ``commit``, ``commit_offsets``
+   * - drain responses
+     - ``unit_cfg``, ``drain``, ``commit``
+   * - parity capture, ``PAR_STATUS``, ``PAR_COUNT``, ``irq``
+     - ``parity_capture``, ``par_clear``, ``parity_tlv_stop``
+   * - statistics counters and ``STATS_CTRL``
+     - ``stats``, ``unit_stats``, every top-level test (end check)
+   * - digest
+     - ``digest``, ``unit_digest``
+   * - reset under traffic, access in the first cycle after it
+     - ``reset``, ``stats``, ``digest``, ``unit_cfg``, ``unit_ingress``
 
 Coverage
 ========

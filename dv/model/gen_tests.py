@@ -2201,12 +2201,21 @@ def test_features(folder):
             stop = result.status >> 5 & 0x3F
             assert stop == graph.nodes[target].node_id, f"{key:x} reaches node {stop}"
 
+        stim.comment("flag fields on a length function, a flag present when its bit is clear")
+        for word in (0x0000, 0x8000, 0x0101, 0x8301, 0x7FFF, 0x0100, 0xFFFF, 0x8101):
+            for base in (4, 9):
+                clear, pair, low = not word & 0x8000, word & 0x0300 == 0x0100, word & 1
+                end = 14 + base + 2 * clear + 3 * pair + 5 * low
+                body = bytes([rng.randrange(256), base]) + word.to_bytes(2, "big") + filler(20)
+                send(0x900C, body, 30, ports=(rng.randrange(10),),
+                     exception=rpe_model.NONE if end <= 30 else rpe_model.LENGTH)
+
         stim.comment("conditions, the first failing one gives its code")
         for first, last, exception, code in ((0x11, 0x33, rpe_model.NONE, 0), (0x12, 0x33, rpe_model.CONDITION, 3),
                                              (0x11, 0x22, rpe_model.CONDITION, 9),
                                              (0x12, 0x22, rpe_model.CONDITION, 3)):
             send(0x9009, bytes([first, rng.randrange(256), rng.randrange(256), last]), 64,
-                 ports=(rng.randrange(16),), exception=exception, code=code)
+                 ports=(rng.choice([0, 5, 8, 11, 12, 15]),), exception=exception, code=code)
 
         stim.comment("check order of one node: bounds, conditions, counter, encapsulation")
         good, bad = b"\x55\x55", b"\x55\x54"
