@@ -25,7 +25,7 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tcp_options bounds runt exceptions commit random throughput linerate \
 	hold reset commit_offsets drain overflow \
 	parity parity_capture digest stats tlv_options tlv_errors \
-	tlv_bounds parity_tlv_stop par_clear epochs features
+	tlv_bounds parity_tlv_stop par_clear epochs features rx_framing
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))

@@ -15,10 +15,11 @@ Stimulus files
 The generator writes one file per top-level test, build/tests/<test>.stim, one command per line, fields separated by single spaces, numbers in hexadecimal without 0x unless noted. The testbench executes the commands in order; register commands block until their response, packet commands only queue the packet for the receive driver (which streams concurrently), so a register write that follows packet commands is issued while those packets are in flight.
 - `#` ... : comment.
 - `M <knob> <decimal value>`: driver knobs, effective from now on: `seed` (reseed the testbench's random source), `idle_pct` (percent chance of an idle cycle before each receive beat), `bp_pct` (percent of cycles with m_axis_tready low), `rate_gbps` (0 = no pacing; otherwise pace the receive side with a token bucket at that line rate: each cycle earns rate_gbps*1e9/384e6/8 bytes, each segment sent costs its bytes and each packet start costs 20 more bytes of preamble and gap).
+- `M count_alias <decimal pct>`: percent of end segments holding 128 bytes whose count is sent as 0 or as 129 to 255 instead of 128 (0 by default, which draws nothing).
 - `M bp_mode <0|1>`: transmit ready mode of the testbench. 0 (default) draws m_axis_tready low in bp_pct percent of cycles regardless of m_axis_tvalid; 1 raises m_axis_tready only in cycles in which m_axis_tvalid is high, again refusing bp_pct percent of them.
 - `W <addr> <data> <resp>`: AXI4-Lite write; resp is 0 (OKAY), 2 (SLVERR) or x (not checked).
 - `R <addr> <data> <mask> <resp>`: AXI4-Lite read; checks (rdata & mask) == data and the response.
-- `P <id> <port> <err> <seg> <hold> <hexbytes>`: queue a packet, id in decimal. port 0..f; err 1 sets the MAC error on its end; seg is 0 or 1 to force the start segment (segment 0 of that beat left idle when 1) or a for the next free segment (the driver packs packets back to back, a packet starting in the segment after the previous one's end); hold is a decimal count of idle cycles the driver inserts right after this packet's first beat (0 normally; used for head-gap and missing-next-beat cases). hexbytes are the packet bytes, byte 0 first.
+- `P <id> <port> <err> <seg> <hold> <hexbytes>`: queue a packet, id in decimal. port 0..f; err 1 sets the MAC error on its end, and o sends the packet without an end (its length must be a multiple of 128, and the next packet must take the next free segment at once, so that normalisation rule 2 closes it); seg is 0 or 1 to force the start segment (segment 0 of that beat left idle when 1) or a for the next free segment (the driver packs packets back to back, a packet starting in the segment after the previous one's end); hold is a decimal count of idle cycles the driver inserts right after this packet's first beat (0 normally; used for head-gap and missing-next-beat cases). hexbytes are the packet bytes, byte 0 first.
 - `E <id> <out_len> <trunc> <md> <status>`: expected output of packet id: its length in bytes on the transmit port (decimal), whether its end carries m_axis_ttrunc (0/1), the 128-byte metadata block as 256 hex digits (byte 0 first) and the 320-bit status word as 80 hex digits, byte 0 (bits 7:0) first. A packet may have two E lines that differ only in the status epoch bit and in content, one per epoch; the testbench then picks the line whose epoch equals the epoch it predicts for that packet from the cycle each commit took effect (c) and the packet's admission cycle (new epoch when admitted at c+4 or later). A packet with no E line is expected to be dropped.
 - `S <decimal n>`: wait until every queued packet has been sent, then n more cycles.
 - `D`: wait until every expected packet has left the transmit port (the cycle watchdog fails the test if that takes over 200,000 cycles).
@@ -28,6 +29,7 @@ The generator writes one file per top-level test, build/tests/<test>.stim, one c
 - `I <0|1>`: checks the level of irq now.
 - `K`: waits as `D`, then 8 cycles, and checks every statistics counter as at the end of a test.
 - `T <addr> <data> <resp> <offset> <irq>`: AXI4-Lite write placed against the report cycle r of the next packets admitted after the command starts (r is their window close plus 49 cycles, so the link must not stall). The write takes effect in cycle r minus offset (decimal, may be negative), with both handshakes in that cycle, and must respond resp. irq is a string of eight 0 or 1 digits, the level of irq expected in each cycle from three before the write to four after it.
+- `B`: queue one valid beat in which no segment belongs to a packet (a stray beat), sent when no packet is open.
 - `Z <decimal n>`: hold rst_n low for n cycles now, in the middle of whatever traffic is running. Queued and in-flight packets are discarded and their expectations dropped (none of them may appear on the transmit port afterwards); the command after Z is issued in the first cycle after reset.
 
 Top-level testbench
@@ -62,7 +64,9 @@ a packet in the next free segment unless the ``P`` command forces one, and
 after a packet's start beat it inserts the ``hold`` idle cycles. Before
 each beat it draws one idle cycle with probability ``idle_pct``. With
 ``rate_gbps`` set, a token bucket paces the beats, capped at a little over
-two beats of credit. Idle segments, the data of idle beats, the bytes past
+two beats of credit. A packet sent without an end leaves its last segment
+without ``teop``, and a stray beat is a valid beat with neither start nor
+end. Idle segments, the data of idle beats, the bytes past
 a packet's end, and every sideband field that is not meaningful carry
 random values. The bytes past an end are kept and compared on the transmit
 side. A refused receive beat is held on the bus. ``s_axis_tready`` must be
@@ -651,6 +655,13 @@ cycles, and end with the statistics check.
        ``PAR_COUNT`` with no report near them, with a report one cycle
        before, in and one cycle after their own cycle, and with the reports
        of both lanes in their cycle
+   * - ``rx_framing``
+     - receive framing that the MAC can send, with and without
+       backpressure: stray beats between packets, packets without an end
+       closed by a start in the same beat or the next (128 to 640 bytes,
+       from either segment), ends on a full segment whose count is sent as
+       0 or above 128, with and without the MAC error, and ``RX_DROPPED``,
+       ``RX_TRUNCATED`` and ``RX_STRAY`` at the end
    * - ``features``
      - graph ``features``, once on an idle link and once with backpressure:
        length fields of two to four bytes with a shifted mask, a swap and
@@ -688,8 +699,7 @@ listed were not traced.
    * - rule
      - test
    * - normalisation rules 1 and 2, counts of 0 and above 128
-     - ``unit_ingress`` only, because the receive driver always closes a
-       packet and sends counts of 1 to 128
+     - ``unit_ingress``, ``rx_framing``
    * - normalisation rule 3, skid FIFO full
      - ``unit_ingress``, ``overflow``
    * - normalisation rule 4 and the ``HOLD_WAIT`` boundary

@@ -118,7 +118,7 @@ def cut_result(graph, data, port, cut, epoch, faults=None):
     """Walk of a packet that the skid FIFO cut after its first cut bytes, inside the window."""
     size = min(cut, len(data), WINDOW_BYTES)
     head = Head(window=bytes(data[:size]) + bytes(WINDOW_BYTES - size), win_len=size, whole=False, full=False,
-                trunc=True, gap=False, mac_err=False, out_len=size)
+                trunc=True, gap=False, mac_err=False, out_len=size, cut=True)
     walk = Walk(graph, head, port, faults=faults or Faults())
     walk.run()
     md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)

@@ -88,18 +88,19 @@ class Stim:
     def check_stats(self):
         self.lines.append("K")
 
-    def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None, report=True):
+    def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None, report=True, open_end=False):
         """expect: list of (graph or None, epoch), one E line each."""
         data = bytes(data)
         ident = self.next_id
         self.next_id += 1
-        self.lines.append(f"P {ident} {port:x} {err} {seg} {hold} {data.hex()}")
+        self.lines.append(f"P {ident} {port:x} {'o' if open_end else err} {seg} {hold} {data.hex()}")
         model_seg = 1 if seg in (1, "1") else 0
         for graph, epoch in expect:
             if graph is None:
-                result = rpe_model.run_empty(data, err, model_seg, hold, epoch)
+                result = rpe_model.run_empty(data, err, model_seg, hold, epoch, open_end)
             else:
-                result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults)
+                result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults,
+                                              open_end=open_end)
             self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
@@ -119,6 +120,9 @@ class Stim:
             if len(data) > cut:
                 cut_walk = counters.cut_result(graph, data, port, cut, epoch, faults)
                 self.lines.append(walk_line(ident, epoch, cut, cut_walk))
+
+    def stray(self):
+        self.lines.append("B")
 
     def save(self, folder):
         path = Path(folder) / f"{self.name}.stim"
@@ -2272,6 +2276,59 @@ def test_features(folder):
     return stim.save(folder)
 
 
+# receive framing the MAC can send: stray beats, packets without an end, counts of 0 and above 128
+
+def test_rx_framing(folder):
+    stim = Stim("rx_framing", 125)
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    rng = stim.rng
+    epoch = setup(stim, loader, graph)
+    expect = [(graph, epoch)]
+    strays = cuts = 0
+
+    def tuple_bytes(size):
+        return five_tuple_packet(rng, size)[:size]
+
+    for idle_pct, bp_pct in ((0, 0), (10, 20)):
+        stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct)
+        stim.lines.append("M count_alias 50")
+        for _ in range(3):
+            stim.comment("packets ending on a full segment, some with the MAC error")
+            for size in (128, 256, 384, 512, 1024):
+                stim.packet(tuple_bytes(size), expect, port=rng.randrange(16), err=rng.randrange(2),
+                            seg=rng.choice(["a", 0, 1]))
+
+            stim.comment("stray beats between closed packets")
+            for count in (1, 2):
+                stim.packet(tuple_bytes(rng.choice([64, 200, 300])), expect, port=rng.randrange(16))
+                for _ in range(count):
+                    stim.stray()
+                    strays += 1
+
+            # The next start takes the next free segment at once, so rule 2 closes each of these. An idle
+            # segment or a long gap would instead add to the open packet or end it by the hold wait.
+            stim.comment("a start while a packet is open, in the same beat and in the next")
+            for size, seg in ((128, 0), (128, 1), (256, 0), (256, 1), (384, 0), (384, 1), (640, "a")):
+                stim.packet(tuple_bytes(size), expect, port=rng.randrange(16), seg=seg, open_end=True)
+                cuts += 1
+                stim.packet(tuple_bytes(rng.choice([64, 128, 300])), expect, port=rng.randrange(16))
+            stim.packet(tuple_bytes(128), expect, port=rng.randrange(16), seg=0, open_end=True)
+            stim.packet(tuple_bytes(256), expect, port=rng.randrange(16), seg=1, open_end=True)
+            stim.packet(tuple_bytes(128), expect, port=rng.randrange(16), open_end=True)
+            cuts += 3
+            stim.packet(tuple_bytes(64), expect, port=rng.randrange(16))
+            stim.stray()
+            strays += 1
+        stim.drain()
+
+    stim.comment("receive counters")
+    stim.read(0x0A0, 0)
+    stim.read(0x0A4, cuts)
+    stim.read(0x0A8, strays)
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -2301,6 +2358,7 @@ TESTS = {
     "par_clear": test_par_clear,
     "epochs": test_epochs,
     "features": test_features,
+    "rx_framing": test_rx_framing,
 }
 
 

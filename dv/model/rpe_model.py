@@ -49,9 +49,19 @@ class Head:
     gap: bool
     mac_err: bool
     out_len: int
+    cut: bool = False
 
 
-def capture(data, err=0, seg=0, hold=0):
+def capture(data, err=0, seg=0, hold=0, open_end=False):
+    # a packet without an end is closed at its last segment by the next start
+    if open_end:
+        assert len(data) % SEG_BYTES == 0 and hold == 0, "an open packet fills its segments"
+        win_len = min(len(data), WINDOW_BYTES)
+        inside = len(data) <= WINDOW_BYTES
+        window = bytes(data[:win_len]) + bytes(WINDOW_BYTES - win_len)
+        return Head(window=window, win_len=win_len, whole=False, full=not inside, trunc=inside, gap=False,
+                    mac_err=False, out_len=len(data), cut=True)
+
     # HOLD_WAIT idle cycles after a start beat end the packet at that beat
     first_beat = SEG_BYTES if seg == 1 else WINDOW_BYTES
     cut = len(data) > first_beat and hold >= HOLD_WAIT
@@ -70,6 +80,7 @@ def capture(data, err=0, seg=0, hold=0):
         gap=gap,
         mac_err=bool(err) and ends_inside and not cut,
         out_len=out_len,
+        cut=cut,
     )
 
 
@@ -436,21 +447,21 @@ class Walk:
         return word
 
 
-def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None):
-    head = capture(data, err, seg, hold)
+def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, open_end=False):
+    head = capture(data, err, seg, hold, open_end)
     walk = Walk(graph, head, port, faults)
     walk.run()
     md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
-    return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.trunc,
+    return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.cut,
                   exception=walk.exception, trace=walk.trace, nodes=[step.node_id for step in walk.trace],
                   par=walk.par,
                   tlv=walk.engines)
 
 
-def run_empty(data, err=0, seg=0, hold=0, epoch=0):
+def run_empty(data, err=0, seg=0, hold=0, epoch=0, open_end=False):
     # no graph loaded in this epoch, so every packet misses the root table
-    head = capture(data, err, seg, hold)
+    head = capture(data, err, seg, hold, open_end)
     walk = Walk(None, head, 0)
     walk.exception = NO_ROOT
     return Result(md=bytes(MD_BYTES), status=walk.status(epoch), out_len=head.out_len,
-                  trunc=head.trunc, exception=NO_ROOT)
+                  trunc=head.cut, exception=NO_ROOT)

@@ -90,6 +90,8 @@ package rpe_tb_pkg;
     bit err;
     int seg;
     int hold;
+    bit open_end;
+    bit stray;
     byte unsigned data[];
     tb_expect variant[2];
 
@@ -109,6 +111,7 @@ package rpe_tb_pkg;
       other.err = err;
       other.seg = seg;
       other.hold = hold;
+      other.open_end = open_end;
       other.data = data;
       other.variant = variant;
       return other;
@@ -133,6 +136,7 @@ package rpe_tb_pkg;
   int bp_pct = 0;
   int bp_mode = 0;
   int rate_gbps = 0;
+  int count_alias_pct = 0;
 
   // cycle count, advanced at every rising edge
   longint cycle = 0;

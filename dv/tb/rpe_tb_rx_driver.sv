@@ -42,8 +42,17 @@ module rpe_tb_rx_driver
     int hold_max = 0;
     int cost = 0;
     junk();
+
+    // stray beat
+    if (current == null && rx_queue.size() != 0 && rx_queue[0].stray) begin
+      void'(rx_queue.pop_front());
+      s_axis_tvalid = 1'b1;
+      hold_left = 0;
+      return;
+    end
+
     for (int s = 0; s < 2; s++) begin
-      if (current == null && rx_queue.size() != 0) begin
+      if (current == null && rx_queue.size() != 0 && !rx_queue[0].stray) begin
         tb_packet next_packet = rx_queue[0];
         if (!(next_packet.seg == 1 && s == 0) && !(next_packet.seg == 0 && s == 1)) begin
           void'(rx_queue.pop_front());
@@ -66,9 +75,15 @@ module rpe_tb_rx_driver
         for (int i = 0; i < used; i++) s_axis_tdata[8*(SEG_BYTES*s+i)+:8] = current.data[offset+i];
         offset += used;
         cost += used;
-        if (offset == current.data.size()) begin
+        if (offset == current.data.size() && current.open_end) begin
+          current.tail = new[0];
+          current = null;
+        end else if (offset == current.data.size()) begin
           s_axis_teop[s] = 1'b1;
           s_axis_tcount[8*s+:8] = 8'(used);
+          // a full end segment may be counted as 0 or above 128
+          if (used == SEG_BYTES && count_alias_pct > 0 && rng_rx.percent(count_alias_pct))
+            s_axis_tcount[8*s+:8] = rng_rx.below(2) ? 8'd0 : 8'(SEG_BYTES + 1 + rng_rx.below(127));
           s_axis_terr[s] = current.err;
           current.tail = new[SEG_BYTES - used];
           foreach (current.tail[i]) current.tail[i] = s_axis_tdata[8*(SEG_BYTES*s+used+i)+:8];

@@ -500,6 +500,7 @@ module tb_top;
           "bp_pct": bp_pct = value;
           "bp_mode": bp_mode = value;
           "rate_gbps": rate_gbps = value;
+          "count_alias": count_alias_pct = value;
           default: ok = 0;
         endcase
       end
@@ -600,13 +601,14 @@ module tb_top;
       "P": begin
         tb_packet packet = new();
         if (fields.size() != 7 || !is_decimal(fields[1]) || !is_hex(fields[2]) ||
-            !is_decimal(fields[3]) || !is_decimal(fields[5])) begin
+            !(is_decimal(fields[3]) || fields[3] == "o") || !is_decimal(fields[5])) begin
           ok = 0;
           return;
         end
         packet.id = fields[1].atoi();
         packet.port = fields[2].atohex();
         packet.err = fields[3] == "1";
+        packet.open_end = fields[3] == "o";
         case (fields[4])
           "0": packet.seg = 0;
           "1": packet.seg = 1;
@@ -619,8 +621,18 @@ module tb_top;
           return;
         end
         if (expects.exists(packet.id)) packet.variant = expects[packet.id];
-        packets.push_back(packet);
+        if (!packet.open_end) packets.push_back(packet);
         rx_queue.push_back(packet);
+      end
+
+      "B": begin
+        tb_packet beat = new();
+        if (fields.size() != 1) begin
+          ok = 0;
+          return;
+        end
+        beat.stray = 1;
+        rx_queue.push_back(beat);
       end
 
       "T": begin
