@@ -80,7 +80,9 @@ independent of ``m_axis_tvalid`` (``bp_mode 0``), or only raises it in a
 cycle in which ``m_axis_tvalid`` is already high (``bp_mode 1``). It
 checks that a refused beat stays valid and unchanged, that every valid
 beat holds a segment of a packet, that segments without a start carry zero
-metadata and status, and that ``m_axis_ttrunc`` only appears on an end.
+metadata, status and port, that segments without an end carry a zero count
+and MAC error, that an end count is 1 to 128, and that ``m_axis_ttrunc``
+only appears on an end.
 
 Packets are reassembled from start to end and matched in arrival order
 with the packets sent that have an ``E`` line. For each packet the
@@ -710,6 +712,10 @@ listed were not traced.
      - ``bounds`` (250 to 1,000 bytes), ``runt``, ``random``
    * - transmit framing, bytes past an end, zero metadata off a start
      - every top-level test (monitor)
+   * - transmit count 1 to 128, count, MAC error and port zero where not
+       meaningful
+     - every top-level test (monitor), ``rx_framing`` (counts of 0 and
+       above 128 received)
    * - backpressure, a receiver that waits for ``tvalid``
      - ``five_tuple``, ``gre_ipv6_tcp``, ``stats``, ``features`` (``bp_mode`` 1),
        ``unit_egress``

@@ -280,6 +280,13 @@ module rpe_tb_tx_monitor
         fail($sformatf("metadata or status on segment %0d without a start", s));
       if (m_axis_ttrunc[s] && !m_axis_teop[s])
         fail($sformatf("ttrunc on segment %0d without an end", s));
+      if (!m_axis_teop[s] && (m_axis_tcount[8*s+:8] != 0 || m_axis_terr[s]))
+        fail($sformatf("count %0d or MAC error %0d on segment %0d without an end",
+                       m_axis_tcount[8*s+:8], m_axis_terr[s], s));
+      if (m_axis_teop[s] && (m_axis_tcount[8*s+:8] == 0 || m_axis_tcount[8*s+:8] > SEG_BYTES))
+        fail($sformatf("end count %0d on segment %0d", m_axis_tcount[8*s+:8], s));
+      if (!m_axis_tsop[s] && m_axis_tport[4*s+:4] != 0)
+        fail($sformatf("port %0h on segment %0d without a start", m_axis_tport[4*s+:4], s));
       if (m_axis_tsop[s]) begin
         if (open) begin
           fail($sformatf("start in segment %0d while a packet is open", s));
