@@ -674,7 +674,9 @@ cycles, and end with the statistics check.
        priority order, flags present on a clear bit and on a two-bit
        pattern, both conditions, one node that fails several checks at
        once, records clipped at the area end, and a root on every port
-       listed last. Then two root entries written with ``WRITE_BAD``, hit
+       listed last. Then 400 back-to-back walks of twelve visits each on
+       both lanes for the node counters, two root entries written with
+       ``WRITE_BAD``, hit
        from ports with and without a root, and register addresses with
        bits 1:0 set. The generator asserts each packet's exception against
        the rule it exercises.
@@ -783,6 +785,8 @@ listed were not traced.
      - ``parity_capture``, ``par_clear``, ``parity_tlv_stop``
    * - statistics counters and ``STATS_CTRL``
      - ``stats``, ``unit_stats``, every top-level test (end check)
+   * - twelve visits per walk on both lanes in every cycle
+     - ``features``
    * - digest
      - ``digest``, ``unit_digest``
    * - reset under traffic, access in the first cycle after it

@@ -2234,6 +2234,21 @@ def test_features(folder):
         send(0x1234, filler(8), 64, ports=(10, 0), exception=rpe_model.NO_TRANSITION)
         stim.drain()
 
+    stim.comment("walks of twelve visits on both lanes in every cycle, for the node counters")
+    stim.knobs()
+    for index in range(400):
+        if index % 2:
+            body = b"".join(bytes([step, rng.randrange(256)]) for step in [2, 3, 1, 4, 2, 3, 1, 2, 2, 0])
+            data = pad_to(rng, bytes(Ether(src=mac(rng), dst=mac(rng), type=0x9006)) + body, 64)
+            port = rng.choice([8, 9])
+        else:
+            data = pad_to(rng, bytes(Ether(src=mac(rng), dst=mac(rng), type=0x9005)) + bytes([1, 6]), 64)
+            port = rng.randrange(8)
+        result = rpe_model.run_packet(graph, data, port, epoch=epoch)
+        assert len(result.nodes) == rpe_model.STAGES, result.nodes
+        stim.packet(data, [(graph, epoch)], port=port)
+    stim.drain()
+
     stim.comment("root table parity, reported as its lowest failing entry whatever the port")
     source = copy.deepcopy(cpl.case("five_tuple").source)
     first = source["parsers"][0]
