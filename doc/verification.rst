@@ -738,8 +738,9 @@ listed were not traced.
      - ``gre_flags``, ``features`` (value other than the mask)
    * - conditions, first failing code, ``negate``
      - ``exceptions``, ``features``
-   * - counters, saturation, clear, limit
-     - ``exceptions``, ``qinq``, ``features`` (decrement and clear)
+   * - counters, decrement at zero, clear, limit
+     - ``unit_parse_stage``, ``exceptions``, ``qinq``, ``features``
+       (decrement and clear)
    * - encapsulation depth, frames, ``encap_limit``
      - ``exceptions`` (limits 1 and 2), ``features`` (0 and 3), ``vxlan``,
        ``geneve``, ``random``
@@ -754,7 +755,8 @@ listed were not traced.
    * - records: sources, immediates, clipping at the area end
      - ``unit_md_assemble``, ``features``, ``tlv_options``
    * - TLV walk steps 1 to 6, pads, end of list, count limit
-     - ``unit_tlv``, ``tlv_options``, ``tlv_errors``, ``tlv_bounds``, ``tlv/tlv`` proofs
+     - ``unit_tlv``, ``tlv_options``, ``tlv_errors``, ``tlv_bounds``,
+       ``tlv/tlv`` proofs
    * - first two regions parsed, others in status slots
      - ``tlv_options``, ``tlv_errors``
    * - a TLV exception replaces the end of the stage walk
