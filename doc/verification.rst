@@ -676,10 +676,11 @@ cycles, and end with the statistics check.
        once, records clipped at the area end, and a root on every port
        listed last. Then 400 back-to-back walks of twelve visits each on
        both lanes for the node counters, two root entries written with
-       ``WRITE_BAD``, hit
-       from ports with and without a root, and register addresses with
-       bits 1:0 set. The generator asserts each packet's exception against
-       the rule it exercises.
+       ``WRITE_BAD`` and hit from ports with and without a root, a bad
+       match entry at stage 2 against walks that look up there, end at a
+       leaf there or fail there, and register addresses with bits 1:0 set.
+       The generator asserts each packet's exception against the rule it
+       exercises.
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants each one in a copy of the tree and runs the test
@@ -752,6 +753,9 @@ listed were not traced.
      - ``unit_parse_stage``, ``features``
    * - parity of the matched action at the header limit
      - ``parity``
+   * - a stage's match entries are checked only by a lookup at that stage
+     - ``parity_capture`` (an entry that is not the hit), ``features`` (a
+       leaf and a failing node at the stage meet no error)
    * - records: sources, immediates, clipping at the area end
      - ``unit_md_assemble``, ``features``, ``tlv_options``
    * - TLV walk steps 1 to 6, pads, end of list, count limit

@@ -2271,6 +2271,33 @@ def test_features(folder):
         stim.packet(data, [(other, epoch)], port=port, faults=faults)
         par_check(stim)
 
+    stim.comment("a bad match entry at stage 2 is met only by a walk that looks up at stage 2")
+    stim.ops(loader.load(graph))
+    stim.ops(loader.write_bad(*loader.locate(("match", 2, "enc", 1))))
+    stim.ops(loader.commit())
+    stim.wait(8)
+    epoch = loader.active
+    faults = counters.parity_faults(loader, epoch)
+    par_reset(stim)
+    par_check(stim)
+    walks = [
+        (0x9007, [1, 0, 0, 0, 2, 0, 0, 0], 64, rpe_model.PARITY),
+        (0x9006, [1, 0, 0, 0], 64, rpe_model.PARITY),
+        (0x9005, [2, 6], 64, rpe_model.NONE),
+        (0x9008, [0, 0xAB, 0xCD, 0xEF], 64, rpe_model.NONE),
+        (0x9005, [2, 2], 18, rpe_model.LENGTH),
+        (0x9007, [2, 0, 0, 0], 64, rpe_model.NONE),
+        (0x9001, [0] * 8, 64, rpe_model.NONE),
+        (0x9007, [1, 0, 0, 0, 2, 0, 0, 0], 64, rpe_model.PARITY),
+    ]
+    for ethertype, body, size, exception in walks:
+        data = pad_to(rng, bytes(Ether(src=mac(rng), dst=mac(rng), type=ethertype)) + bytes(body), size)[:size]
+        result = rpe_model.run_packet(graph, data, 0, epoch=epoch, faults=faults)
+        assert result.exception == exception, (hex(ethertype), result.exception)
+        assert (result.par is not None) == (exception == rpe_model.PARITY)
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(8), faults=faults)
+        par_check(stim)
+
     stim.comment("address bits 1:0 are ignored")
     for low in (1, 2, 3):
         stim.read(REG_ID + low, ID_VALUE)
