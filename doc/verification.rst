@@ -19,7 +19,7 @@ The generator writes one file per top-level test, build/tests/<test>.stim, one c
 - `M bp_mode <0|1>`: transmit ready mode of the testbench. 0 (default) draws m_axis_tready low in bp_pct percent of cycles regardless of m_axis_tvalid; 1 raises m_axis_tready only in cycles in which m_axis_tvalid is high, again refusing bp_pct percent of them.
 - `W <addr> <data> <resp>`: AXI4-Lite write; resp is 0 (OKAY), 2 (SLVERR) or x (not checked).
 - `R <addr> <data> <mask> <resp>`: AXI4-Lite read; checks (rdata & mask) == data and the response.
-- `P <id> <port> <err> <seg> <hold> <hexbytes>`: queue a packet, id in decimal. port 0..f; err 1 sets the MAC error on its end, and o sends the packet without an end (its length must be a multiple of 128, and the next packet must take the next free segment at once, so that normalisation rule 2 closes it); seg is 0 or 1 to force the start segment (segment 0 of that beat left idle when 1) or a for the next free segment (the driver packs packets back to back, a packet starting in the segment after the previous one's end); hold is a decimal count of idle cycles the driver inserts right after this packet's first beat (0 normally; used for head-gap and missing-next-beat cases). hexbytes are the packet bytes, byte 0 first.
+- `P <id> <port> <err> <seg> <hold> <hexbytes>`: queue a packet, id in decimal. port 0..f; err 1 sets the MAC error on its end, and o sends the packet without an end (its length must be a multiple of 128, and the next packet must take the next free segment at once, so that normalisation rule 2 closes it); seg is 0 or 1 to force the start segment (segment 0 of that beat left idle when 1) or a for the next free segment (the driver packs packets back to back, a packet starting in the segment after the previous one's end); hold is a decimal count of idle cycles the driver inserts right after this packet's first beat (0 normally; used for head-gap and missing-next-beat cases), or n@b for n idle cycles after its beat b. hexbytes are the packet bytes, byte 0 first.
 - `E <id> <out_len> <trunc> <md> <status>`: expected output of packet id: its length in bytes on the transmit port (decimal), whether its end carries m_axis_ttrunc (0/1), the 128-byte metadata block as 256 hex digits (byte 0 first) and the 320-bit status word as 80 hex digits, byte 0 (bits 7:0) first. A packet may have two E lines that differ only in the status epoch bit and in content, one per epoch; the testbench then picks the line whose epoch equals the epoch it predicts for that packet from the cycle each commit took effect (c) and the packet's admission cycle (new epoch when admitted at c+4 or later). A packet with no E line is expected to be dropped.
 - `S <decimal n>`: wait until every queued packet has been sent, then n more cycles.
 - `D`: wait until every expected packet has left the transmit port (the cycle watchdog fails the test if that takes over 200,000 cycles).
@@ -61,7 +61,8 @@ Receive driver
 
 The driver packs queued packets into beats as the stimulus asks. It starts
 a packet in the next free segment unless the ``P`` command forces one, and
-after a packet's start beat it inserts the ``hold`` idle cycles. Before
+after the packet's beat that the ``P`` command names (its start beat unless
+told otherwise) it inserts the ``hold`` idle cycles. Before
 each beat it draws one idle cycle with probability ``idle_pct``. With
 ``rate_gbps`` set, a token bucket paces the beats, capped at a little over
 two beats of credit. A packet sent without an end leaves its last segment
@@ -662,8 +663,10 @@ cycles, and end with the statistics check.
        backpressure: stray beats between packets, packets without an end
        closed by a start in the same beat or the next (128 to 640 bytes,
        from either segment), ends on a full segment whose count is sent as
-       0 or above 128, with and without the MAC error, and ``RX_DROPPED``,
-       ``RX_TRUNCATED`` and ``RX_STRAY`` at the end
+       0 or above 128, with and without the MAC error, gaps of 15, 16 and
+       30 idle cycles after the second or third beat of a packet from
+       either segment, and ``RX_DROPPED``, ``RX_TRUNCATED`` and
+       ``RX_STRAY`` at the end
    * - ``features``
      - graph ``features``, once on an idle link and once with backpressure:
        length fields of two to four bytes with a shifted mask, a swap and
@@ -708,7 +711,9 @@ listed were not traced.
    * - normalisation rule 3, skid FIFO full
      - ``unit_ingress``, ``overflow``
    * - normalisation rule 4 and the ``HOLD_WAIT`` boundary
-     - ``unit_ingress``, ``hold`` (15 and 16 idle cycles)
+     - ``unit_ingress``, ``hold`` (15 and 16 idle cycles after a start
+       beat), ``rx_framing`` (after a later beat, the remainder dropped
+       and not counted as stray)
    * - segment 1 window, look-ahead, head gap flag
      - ``unit_ingress``, ``hold``, ``five_tuple``
    * - window length, held whole, full window, MAC error flag

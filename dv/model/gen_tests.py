@@ -88,23 +88,26 @@ class Stim:
     def check_stats(self):
         self.lines.append("K")
 
-    def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None, report=True, open_end=False):
+    def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None, report=True, open_end=False,
+               hold_beat=1):
         """expect: list of (graph or None, epoch), one E line each."""
         data = bytes(data)
         ident = self.next_id
         self.next_id += 1
-        self.lines.append(f"P {ident} {port:x} {'o' if open_end else err} {seg} {hold} {data.hex()}")
+        hold_text = f"{hold}@{hold_beat}" if hold_beat > 1 else f"{hold}"
+        self.lines.append(f"P {ident} {port:x} {'o' if open_end else err} {seg} {hold_text} {data.hex()}")
         model_seg = 1 if seg in (1, "1") else 0
         for graph, epoch in expect:
             if graph is None:
                 result = rpe_model.run_empty(data, err, model_seg, hold, epoch, open_end)
             else:
                 result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults,
-                                              open_end=open_end)
+                                              open_end=open_end, hold_beat=hold_beat)
             self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
-            self.lines.append(cover_line(ident, epoch, graph, result, data, err, model_seg, hold))
+            self.lines.append(cover_line(ident, epoch, graph, result, data, err, model_seg,
+                                         hold if hold_beat == 1 else 0))
             if len(expect) == 1:
                 self.stats.add(result)
                 if report:
@@ -2363,6 +2366,17 @@ def test_rx_framing(folder):
             stim.stray()
             strays += 1
         stim.drain()
+
+    # no idle beats are drawn here, because one more idle cycle would move a gap across the hold wait
+    stim.comment("a gap after a later beat, one cycle short of the hold wait, at it and past it")
+    stim.knobs()
+    for seg in (0, 1):
+        for beat, hold in ((2, 15), (2, 16), (3, 16), (2, 30), (3, 15)):
+            stim.packet(tuple_bytes(1100), expect, port=rng.randrange(16), seg=seg, err=1, hold=hold,
+                        hold_beat=beat)
+            cuts += int(hold >= 16)
+            stim.packet(tuple_bytes(rng.choice([64, 300])), expect, port=rng.randrange(16))
+    stim.drain()
 
     stim.comment("receive counters")
     stim.read(0x0A0, 0)

@@ -52,7 +52,7 @@ class Head:
     cut: bool = False
 
 
-def capture(data, err=0, seg=0, hold=0, open_end=False):
+def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
     # a packet without an end is closed at its last segment by the next start
     if open_end:
         assert len(data) % SEG_BYTES == 0 and hold == 0, "an open packet fills its segments"
@@ -62,8 +62,17 @@ def capture(data, err=0, seg=0, hold=0, open_end=False):
         return Head(window=window, win_len=win_len, whole=False, full=not inside, trunc=inside, gap=False,
                     mac_err=False, out_len=len(data), cut=True)
 
-    # HOLD_WAIT idle cycles after a start beat end the packet at that beat
+    # a later beat held past HOLD_WAIT ends the packet there, after its window
     first_beat = SEG_BYTES if seg == 1 else WINDOW_BYTES
+    if hold_beat > 1:
+        beat_end = first_beat + WINDOW_BYTES * (hold_beat - 1)
+        cut = len(data) > beat_end and hold >= HOLD_WAIT
+        head = capture(data, err, seg)
+        if cut:
+            head.out_len, head.cut, head.mac_err = beat_end, True, False
+        return head
+
+    # HOLD_WAIT idle cycles after a start beat end the packet at that beat
     cut = len(data) > first_beat and hold >= HOLD_WAIT
     out_len = first_beat if cut else len(data)
     gap = cut and seg == 1
@@ -447,8 +456,8 @@ class Walk:
         return word
 
 
-def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, open_end=False):
-    head = capture(data, err, seg, hold, open_end)
+def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, open_end=False, hold_beat=1):
+    head = capture(data, err, seg, hold, open_end, hold_beat)
     walk = Walk(graph, head, port, faults)
     walk.run()
     md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)

@@ -41,6 +41,7 @@ module rpe_tb_rx_driver
   task automatic build_beat();
     int hold_max = 0;
     int cost = 0;
+    tb_packet touched[$];
     junk();
 
     // stray beat
@@ -62,7 +63,7 @@ module rpe_tb_rx_driver
           s_axis_tport[4*s+:4] = 4'(current.port);
           current.start_seg = s;
           current.start_cycle = cycle;
-          if (current.hold > hold_max) hold_max = current.hold;
+          current.beats = 0;
           if (current.has_expect()) expected.push_back(current);
           else dropped_expected++;
           packets_in++;
@@ -72,6 +73,7 @@ module rpe_tb_rx_driver
       if (current != null) begin
         int remaining = current.data.size() - offset;
         int used = (remaining < SEG_BYTES) ? remaining : SEG_BYTES;
+        if (touched.size() == 0 || touched[$] != current) touched.push_back(current);
         for (int i = 0; i < used; i++) s_axis_tdata[8*(SEG_BYTES*s+i)+:8] = current.data[offset+i];
         offset += used;
         cost += used;
@@ -90,6 +92,11 @@ module rpe_tb_rx_driver
           current = null;
         end
       end
+    end
+    foreach (touched[i]) begin
+      touched[i].beats++;
+      if (touched[i].beats == touched[i].hold_beat && touched[i].hold > hold_max)
+        hold_max = touched[i].hold;
     end
     s_axis_tvalid = 1'b1;
     hold_left = hold_max;

@@ -600,8 +600,21 @@ module tb_top;
 
       "P": begin
         tb_packet packet = new();
-        if (fields.size() != 7 || !is_decimal(fields[1]) || !is_hex(fields[2]) ||
-            !(is_decimal(fields[3]) || fields[3] == "o") || !is_decimal(fields[5])) begin
+        string hold_text;
+        int at = -1;
+        if (fields.size() != 7) begin
+          ok = 0;
+          return;
+        end
+        hold_text = fields[5];
+        for (int k = 0; k < hold_text.len(); k++) if (hold_text[k] == "@") at = k;
+        if (at > 0) begin
+          packet.hold_beat = hold_text.substr(at + 1, hold_text.len() - 1).atoi();
+          hold_text = hold_text.substr(0, at - 1);
+          if (!is_decimal(fields[5].substr(at + 1, fields[5].len() - 1)) || packet.hold_beat < 1) ok = 0;
+        end
+        if (!ok || !is_decimal(fields[1]) || !is_hex(fields[2]) ||
+            !(is_decimal(fields[3]) || fields[3] == "o") || !is_decimal(hold_text)) begin
           ok = 0;
           return;
         end
@@ -615,7 +628,7 @@ module tb_top;
           "a": packet.seg = -1;
           default: ok = 0;
         endcase
-        packet.hold = fields[5].atoi();
+        packet.hold = hold_text.atoi();
         if (!ok || !hex_bytes(fields[6], packet.data) || packet.data.size() == 0) begin
           ok = 0;
           return;
