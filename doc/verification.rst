@@ -37,6 +37,9 @@ packet commands is therefore issued while those packets are in flight.
        side with a token bucket (0 for no pacing). The bucket earns
        ``rate_gbps`` / 3.072 bytes per cycle, a segment costs its bytes and
        a packet start costs 20 more bytes of preamble and gap.
+       ``count_alias`` is the percentage of end segments holding 128
+       bytes whose count is sent as 0 or as 129 to 255 instead of 128
+       (0 by default).
    * - ``W <addr> <data> <resp>``
      - AXI4-Lite write. ``resp`` is 0 (``OKAY``), 2 (``SLVERR``) or ``x``
        (not checked).
@@ -57,12 +60,16 @@ packet commands is therefore issued while those packets are in flight.
        it.
    * - ``P <id> <port> <err> <seg> <hold> <bytes>``
      - Queues a packet. ``id`` is decimal, ``port`` is 0 to f, and ``err``
-       1 sets the MAC error on its end. ``seg`` 0 or 1 forces the start
+       1 sets the MAC error on its end. ``err`` ``o`` sends the packet
+       without an end. Its length must then be a multiple of 128, and the
+       next packet must take the next free segment at once, so that
+       normalisation rule 2 closes it. ``seg`` 0 or 1 forces the start
        segment (segment 0 of that beat stays idle for 1), and ``a`` takes
        the next free segment, which packs packets back to back. ``hold``
        is a decimal count of idle cycles inserted right after the packet's
-       first beat, for the head gap and missing next beat cases.
-       ``bytes`` are the packet bytes, byte 0 first.
+       first beat, for the head gap and missing next beat cases, or
+       ``n@b`` for n idle cycles after its beat b. ``bytes`` are the
+       packet bytes, byte 0 first.
    * - ``E <id> <length> <trunc> <md> <status>``
      - Expected output of packet ``id``: its length in bytes on the
        transmit port (decimal), whether its end carries ``m_axis_ttrunc``
@@ -98,6 +105,9 @@ packet commands is therefore issued while those packets are in flight.
        as at the end of a test.
    * - ``I <level>``
      - Checks that ``irq`` is at ``level`` (0 or 1).
+   * - ``B``
+     - Queues one valid beat in which no segment belongs to a packet (a
+       stray beat), sent when no packet is open.
    * - ``Z <n>``
      - Holds ``rst_n`` low for ``n`` cycles (decimal) in the middle of the
        traffic, as described under `Commands and reset`_.
@@ -131,10 +141,13 @@ Receive driver
 
 The driver packs queued packets into beats as the stimulus asks. It starts
 a packet in the next free segment unless the ``P`` command forces one, and
-after a packet's start beat it inserts the ``hold`` idle cycles. Before
+after the packet's beat that the ``P`` command names (its start beat unless
+told otherwise) it inserts the ``hold`` idle cycles. Before
 each beat it draws one idle cycle with probability ``idle_pct``. With
 ``rate_gbps`` set, a token bucket paces the beats, capped at a little over
-two beats of credit. Idle segments, the data of idle beats, the bytes past
+two beats of credit. A packet sent without an end leaves its last segment
+without ``teop``, and a stray beat is a valid beat with neither start nor
+end. Idle segments, the data of idle beats, the bytes past
 a packet's end, and every sideband field that is not meaningful carry
 random values. The bytes past an end are kept and compared on the transmit
 side. A refused receive beat is held on the bus. ``s_axis_tready`` must be
@@ -148,7 +161,9 @@ independent of ``m_axis_tvalid`` (``bp_mode 0``), or only raises it in a
 cycle in which ``m_axis_tvalid`` is already high (``bp_mode 1``). It
 checks that a refused beat stays valid and unchanged, that every valid
 beat holds a segment of a packet, that segments without a start carry zero
-metadata and status, and that ``m_axis_ttrunc`` only appears on an end.
+metadata, status and port, that segments without an end carry a zero count
+and MAC error, that an end count is 1 to 128, and that ``m_axis_ttrunc``
+only appears on an end.
 
 Packets are reassembled from start to end and matched in arrival order
 with the packets sent that have an ``E`` line. For each packet the
@@ -770,11 +785,150 @@ cycles, and end with the statistics check.
        ``PAR_COUNT`` with no report near them, with a report one cycle
        before, in and one cycle after their own cycle, and with the reports
        of both lanes in their cycle
+   * - ``rx_framing``
+     - receive framing that the MAC can send, with and without
+       backpressure: stray beats between packets, packets without an end
+       closed by a start in the same beat or the next (128 to 640 bytes,
+       from either segment), ends on a full segment whose count is sent as
+       0 or above 128, with and without the MAC error, gaps of 15, 16 and
+       30 idle cycles after the second or third beat of a packet from
+       either segment, and ``RX_DROPPED``, ``RX_TRUNCATED`` and
+       ``RX_STRAY`` at the end
+   * - ``features``
+     - graph ``features``, once on an idle link and once with backpressure:
+       length fields of two to four bytes with a shifted mask, a swap and
+       a multiplier of 15, results below the minimum in packets past the
+       window, an overlay node and a loop of them, decrement at zero,
+       clear and the counter limit, encapsulation limits 0, 2 and 3 (taken
+       as 2), header limits 1, 2, 12 and 13, three-byte ternary keys in
+       priority order, flags present on a clear bit and on a two-bit
+       pattern, both conditions, one node that fails several checks at
+       once, records clipped at the area end, and a root on every port
+       listed last. Then 400 back-to-back walks of twelve visits each on
+       both lanes for the node counters, two root entries written with
+       ``WRITE_BAD`` and hit from ports with and without a root, a bad
+       match entry at stage 2 against walks that look up there, end at a
+       leaf there or fail there, and register addresses with bits 1:0 set.
+       The generator asserts each packet's exception against the rule it
+       exercises.
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants each one in a copy of the tree and runs the test
 named in its row, and a mutant counts as caught only when that test fails
 or its cycle watchdog fires.
+
+Specification cross-reference
+=============================
+
+Each rule of the interface specification below was traced to the tests
+that reach it, by reading the generator, the testbench and the unit
+testbenches. A top-level test compares every packet's metadata block,
+status word, data and latency with the model, so it checks a rule only
+when its stimulus reaches the case, which the table states. Rules not
+listed were not traced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - rule
+     - test
+   * - normalisation rules 1 and 2, counts of 0 and above 128
+     - ``unit_ingress``, ``rx_framing``
+   * - normalisation rule 3, skid FIFO full
+     - ``unit_ingress``, ``overflow``
+   * - normalisation rule 4 and the ``HOLD_WAIT`` boundary
+     - ``unit_ingress``, ``hold`` (15 and 16 idle cycles after a start
+       beat), ``rx_framing`` (after a later beat, the remainder dropped
+       and not counted as stray)
+   * - segment 1 window, look-ahead, head gap flag
+     - ``unit_ingress``, ``hold``, ``five_tuple``
+   * - window length, held whole, full window, MAC error flag
+     - ``bounds`` (250 to 1,000 bytes), ``runt``, ``random``
+   * - transmit framing, bytes past an end, zero metadata off a start
+     - every top-level test (monitor)
+   * - transmit count 1 to 128, count, MAC error and port zero where not
+       meaningful
+     - every top-level test (monitor), ``rx_framing`` (counts of 0 and
+       above 128 received)
+   * - backpressure, a receiver that waits for ``tvalid``
+     - ``five_tuple``, ``gre_ipv6_tcp``, ``stats``, ``features`` (``bp_mode`` 1),
+       ``unit_egress``
+   * - receive accepted while frozen
+     - ``overflow``
+   * - latency of 51 unstalled cycles
+     - every top-level test
+   * - node checks 1 to 9 in order
+     - ``unit_parse_stage``, ``features`` (node ``prec``: a bound before a
+       condition, a condition before the counter, the counter before the
+       encapsulation limit)
+   * - a length below ``min_len`` gives ``LENGTH`` whatever the window
+     - ``features`` (nodes ``len15``, ``len3s``, ``prec`` in 400-byte packets)
+   * - length function field sizes, mask shift, swap, multiplier
+     - ``unit_parse_stage``, ``features`` (one to four bytes), ``bounds``
+       (two-byte swap)
+   * - flag fields, prefix-sum offsets, ``FLAG`` records
+     - ``gre_flags``, ``features`` (value other than the mask)
+   * - conditions, first failing code, ``negate``
+     - ``exceptions``, ``features``
+   * - counters, decrement at zero, clear, limit
+     - ``unit_parse_stage``, ``exceptions``, ``qinq``, ``features``
+       (decrement and clear)
+   * - encapsulation depth, frames, ``encap_limit``
+     - ``exceptions`` (limits 1 and 2), ``features`` (0 and 3), ``vxlan``,
+       ``geneve``, ``random``
+   * - header limit, 0 and above 12 taken as 12, the twelfth node
+     - ``exceptions`` (0 and 3), ``features`` (1, 2, 12 and 13)
+   * - a miss at the header limit gives ``NO_TRANSITION``
+     - ``features``
+   * - overlay node
+     - ``unit_parse_stage``, ``features``
+   * - parity of the matched action at the header limit
+     - ``parity``
+   * - a stage's match entries are checked only by a lookup at that stage
+     - ``parity_capture`` (an entry that is not the hit), ``features`` (a
+       leaf and a failing node at the stage meet no error)
+   * - records: sources, immediates, clipping at the area end
+     - ``unit_md_assemble``, ``features``, ``tlv_options``
+   * - TLV walk steps 1 to 6, pads, end of list, count limit
+     - ``unit_tlv``, ``tlv_options``, ``tlv_errors``, ``tlv_bounds``,
+       ``tlv/tlv`` proofs
+   * - first two regions parsed, others in status slots
+     - ``tlv_options``, ``tlv_errors``
+   * - a TLV exception replaces the end of the stage walk
+     - ``tlv_errors``, ``parity_tlv_stop``
+   * - every exception code
+     - ``exceptions``, ``tlv_errors``, ``parity``
+   * - root by port, lowest index first
+     - ``exceptions`` (ports without a root), ``features`` (a root of
+       every port listed last)
+   * - root parity gives ``PARITY`` on any port, lowest failing index
+     - ``features``
+   * - ternary match, lowest index wins, key width
+     - ``unit_xmatch``, ``features`` (three-byte key), ``vxlan`` and
+       ``random`` (no key)
+   * - entry images and ``READ``
+     - ``five_tuple``, ``parity``, ``unit_cfg``
+   * - unmapped and read-only addresses, ``SLVERR``
+     - ``unit_cfg``, ``stats``, ``features``
+   * - address bits 1:0 and ``wstrb`` ignored
+     - ``features`` (address bits), every top-level test (random ``wstrb``)
+   * - table commands out of range, ``WRITE`` on an active member
+     - ``unit_cfg``
+   * - commit at c+4, both packets of a beat in one epoch
+     - ``unit_cfg``, ``commit``, ``commit_offsets``
+   * - drain responses
+     - ``unit_cfg``, ``drain``, ``commit``
+   * - parity capture, ``PAR_STATUS``, ``PAR_COUNT``, ``irq``
+     - ``parity_capture``, ``par_clear``, ``parity_tlv_stop``
+   * - statistics counters and ``STATS_CTRL``
+     - ``stats``, ``unit_stats``, every top-level test (end check)
+   * - twelve visits per walk on both lanes in every cycle
+     - ``features``
+   * - digest
+     - ``digest``, ``unit_digest``
+   * - reset under traffic, access in the first cycle after it
+     - ``reset``, ``stats``, ``digest``, ``unit_cfg``, ``unit_ingress``
 
 Coverage
 ========
