@@ -121,7 +121,7 @@ at most two packets. A segment with ``tsop`` set starts a packet, and every
 later segment up to and including the one with ``teop`` set belongs to it.
 A segment that belongs to no packet is idle and its data is ignored. Whole
 beats may be idle (``s_axis_tvalid`` low) inside a packet. A count of 0 or
-above 128 is taken as 128. ``s_axis_tready`` is high in every cycle out of
+above 128 is taken as 128, and leaves the block as 128. ``s_axis_tready`` is high in every cycle out of
 reset, because the MAC cannot be stalled.
 
 Normalisation
