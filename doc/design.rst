@@ -689,14 +689,14 @@ placement density 0.60, a 2 um halo around each macro, and four threads.
 Layout results
 --------------
 
-``rpe_xmatch`` at the small configuration was routed to the end of the
-flow. Its first run was stopped after detailed routing had reached zero
-violations but before the routed database was written, and the flow's
-``finish`` target was then run again in the same work folder, so it
-resumed from the global-route database and repeated the detailed routing.
-The figures are those of ``syn/pnr/pnr_report.py`` on that run, with the
-command and configuration of ``make pnr``. A full ``make pnr`` in a clean
-folder has not been run.
+``rpe_xmatch`` at the small configuration is the only unit routed to the
+end of the flow. Its figures come from ``syn/pnr/pnr_report.py`` on a run
+with the command and configuration of ``make pnr``, but the run was not
+clean. It was stopped after detailed routing had reached zero violations
+and before the routed database was written, and the flow's ``finish``
+target was then run again in the same work folder. That second run resumed
+from the global-route database and repeated the detailed routing. A clean
+``make pnr`` of ``rpe_xmatch`` has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -727,13 +727,80 @@ Cells include tap cells and the clock tree. Power uses the flow's default
 switching activity, not a simulation. No hold buffer was needed at the fast
 corner. The detailed router reached zero violations after its fourth pass.
 
-``rpe_ingress`` holds 52,225 cells and 32 macros. The first attempt
-stopped at pin placement, because its 12,072 ports need more positions
-than a die edge of 810 um gives at the default spacing of two tracks. The
-second attempt places pins on every track (``PLACE_PINS_ARGS``) and had
-reached detailed placement, after global placement and repair, when
-these figures were taken, so no timing after placement is known for it.
-Macro placement alone took 14 minutes on the loaded build machine.
+``rpe_ingress`` has no routed figures. Its ``make pnr`` run
+(``PNR_UNITS=rpe_ingress PNR_CORES=4``) was started in a clean clone on five
+cores of the shared build machine and had reached clock tree synthesis
+after 1 h 23 min, when the figures below were taken from the flow's
+detailed placement reports. ``syn/pnr/pnr_report.py`` therefore reports the
+unit as missing. The clocks are still ideal at this stage, so the hold
+figure is taken before hold repair and only shows that the repair has work
+to do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 11 11 11 10 9 9 9
+
+   * - unit
+     - stage
+     - setup WNS at WC (ps)
+     - setup TNS at WC (ps)
+     - hold WNS at BC (ps)
+     - area (um²)
+     - utilisation
+     - cells
+     - power at WC (mW)
+   * - ``rpe_ingress``
+     - detailed placement
+     - +597.7
+     - 0
+     - −1.7
+     - 16,974.7
+     - 42.3 %
+     - 64,794
+     - 80.8
+
+The area and utilisation include the 32 macros (7,490.6 um²), and the
+standard cells alone fill 29.0 % of the core. The die is 202.5 um square.
+Macros draw 70.4 mW of the power at WC. The worst setup path runs from a
+``prof_root`` input into the captured head (``head``). The worst hold path
+at BC ends on a write data pin of a macro, whose Liberty asks for 50 ps of
+hold against the 48 ps clock-to-output of the flip-flop in front of it.
+Global placement did not reach its routing congestion target and ended with
+7.6 % of its routing tiles over capacity, so global routing is the stage
+most likely to need another attempt.
+
+The macro placer put every macro against the die edge: 16 in a row along
+the top, 9 in a block of three by three in the lower right corner, 4 along
+the bottom on the left and 3 under the top row at its left end. The stages
+took the following wall-clock times on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - stage
+     - time
+     - peak memory
+   * - synthesis
+     - 1 min 26 s
+     - 0.5 GB
+   * - floorplan and macro placement
+     - 8 min
+     - 0.6 GB
+   * - global placement, without and with pins
+     - 44 min
+     - 1.0 GB
+   * - resizing
+     - 21 min
+     - 0.8 GB
+   * - detailed placement
+     - 8 min 30 s
+     - 0.9 GB
+
+Two earlier runs of the same unit stopped sooner. The first stopped at pin
+placement, because its 12,072 ports need more positions than the die edge
+gives at the default spacing of two tracks, and the second, with pins on
+every track (``PLACE_PINS_ARGS``), was stopped in detailed placement.
 
 Gate-level test
 ---------------
