@@ -10,3 +10,5 @@ export PLACE_DENSITY = 0.60
 
 # 12,072 ports need pins on every track of the die edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/rpe_ingress/macro_place.tcl
