@@ -727,14 +727,12 @@ Cells include tap cells and the clock tree. Power uses the flow's default
 switching activity, not a simulation. No hold buffer was needed at the fast
 corner. The detailed router reached zero violations after its fourth pass.
 
-``rpe_ingress`` has no routed figures. Its ``make pnr`` run
-(``PNR_UNITS=rpe_ingress PNR_CORES=4``) was started in a clean clone on five
-cores of the shared build machine and had reached clock tree synthesis
-after 1 h 23 min, when the figures below were taken from the flow's
-detailed placement reports. ``syn/pnr/pnr_report.py`` therefore reports the
-unit as missing. The clocks are still ideal at this stage, so the hold
-figure is taken before hold repair and only shows that the repair has work
-to do.
+``rpe_ingress`` has no routed figures. A clean ``make pnr``
+(``PNR_UNITS=rpe_ingress PNR_CORES=4``) on five cores of the shared build
+machine failed in clock tree synthesis after 1 h 28 min, and
+``syn/pnr/pnr_report.py`` reports the unit as missing. Its best figures are
+those of detailed placement, where the clocks are still ideal and hold has
+not yet been repaired.
 
 .. list-table::
    :header-rows: 1
@@ -762,23 +760,31 @@ to do.
 The area and utilisation include the 32 macros (7,490.6 um²), and the
 standard cells alone fill 29.0 % of the core. The die is 202.5 um square.
 Macros draw 70.4 mW of the power at WC. The worst setup path runs from a
-``prof_root`` input into the captured head (``head``). The worst hold path
-at BC ends on a write data pin of a macro, whose Liberty asks for 50 ps of
-hold against the 48 ps clock-to-output of the flip-flop in front of it.
-Global placement did not reach its routing congestion target and ended with
-7.6 % of its routing tiles over capacity, so global routing is the stage
-most likely to need another attempt.
+``prof_root`` input into the captured head (``head``). Global placement did
+not reach its routing congestion target and ended with 7.6 % of its routing
+tiles over capacity.
 
 The macro placer put every macro against the die edge: 16 in a row along
 the top, 9 in a block of three by three in the lower right corner, 4 along
-the bottom on the left and 3 under the top row at its left end. The stages
-took the following wall-clock times on the loaded machine.
+the bottom on the left and 3 under the top row at its left end.
+Neighbouring macros faced each other with their pin sides across 4 um gaps,
+which their halos fill. Clock tree synthesis gave the macros a tree of
+their own, three buffers deep with 359 um of wire to each macro on average,
+against seven buffers for the 13,355 flip-flops, and its latency balancing
+inserted no delay buffer. The macro clock therefore arrived late. Hold
+repair at BC found 2,268 endpoints short by up to 177.8 ps (−82,112 ps in
+total), the worst of them on macro write data pins, whose Liberty asks for
+50 ps of hold. It inserted 7,600 hold buffers, detailed placement could not
+legalise them (DPL-0036), and the stage stopped. No setup violation was
+found at that point. OpenSTA on the database that the failed stage left put
+the clock skew at 194 ps, between a macro clock pin at 522 ps and a
+flip-flop at 326 ps.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20
 
-   * - stage
+   * - stage of the failed run
      - time
      - peak memory
    * - synthesis
@@ -796,6 +802,19 @@ took the following wall-clock times on the loaded machine.
    * - detailed placement
      - 8 min 30 s
      - 0.9 GB
+   * - clock tree synthesis, to the failure
+     - 4 min
+     - 1.0 GB
+
+The times were taken on a loaded machine. The second attempt places the
+macros with ``syn/pnr/rpe_ingress/macro_place.tcl`` after the macro placer
+has run (``POST_MACRO_PLACE_TCL``). It sets them as 16 pairs back to back
+in a 4 by 4 array at the centre of the core, each pin side facing a 20 um
+channel, so that the macro clock wires are short and hold buffers have room
+beside the pins. The clock, port budgets and other settings are unchanged.
+That attempt was started as a clean ``make pnr`` of the same tree and had
+not finished when this section was written, so it is not yet known whether
+the unit closes.
 
 Two earlier runs of the same unit stopped sooner. The first stopped at pin
 placement, because its 12,072 ports need more positions than the die edge
