@@ -812,11 +812,12 @@ has run (``POST_MACRO_PLACE_TCL``). It sets them as 16 pairs back to back
 in a 4 by 4 array at the centre of the core, each pin side facing a 20 um
 channel, so that the macro clock wires are short and hold buffers have room
 beside the pins. The clock, port budgets and other settings are unchanged.
-That attempt was started as a clean ``make pnr`` of the same tree. After 21
-min it had passed resizing with setup at +788.8 ps at WC, and its global
-placement ended with 5.2 % of the routing tiles over capacity, against 7.6
-% in the failed run. It had not reached clock tree synthesis when this
-section was written, so it is not yet known whether the unit closes.
+That attempt was started as a clean ``make pnr`` of the same tree.
+After 21 min it had passed resizing with setup at +788.8 ps at WC, and its
+global placement ended with 5.2 % of the routing tiles over capacity,
+against 7.6 % in the failed run. It had not reached clock tree synthesis
+when this section was written, so it is not yet known whether the unit
+closes.
 
 Two earlier runs of the same unit stopped sooner. The first stopped at pin
 placement, because its 12,072 ports need more positions than the die edge
