@@ -124,7 +124,7 @@ the layout figures are from one unit routed at the small configuration.
 | randomized tests over seeds | every seed passes | 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Verilator line points 100.0% (429 of 429), branches 99.3% (408 of 411), every file at 92.9% or more, 1 exclusion, 19 of 19 cover points and 267 of 267 covergroup bins hit, over 31 top-level tests and 10 unit testbenches on seed 1. `exception_lanes` was run with the target's own rule after the full run and merged by its report step | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget) Per unit in `doc/design.rst` | `make synth` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget), per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, resumed run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 64,794 cells and 32 macros, clean run) not routed: setup +597.7 ps at WC after detailed placement, then clock tree synthesis failed on hold repair (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 36 min 49 s on 8 cores (156 CPU minutes) beside a layout run, tests 1,032 s and 43 mutant rows 1,169 s, before the seed 2 step was added. That step, timed alone, took 1 min 30 s on 6 cores and 1 min 45 s on 2, with 3.2 to 4.0 CPU minutes. Two cores not measured | `.ci/run` |
