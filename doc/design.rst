@@ -681,18 +681,18 @@ interface ports is laid out inside a flat-port wrapper in ``syn/pnr``
    * - ``rpe_xmatch``
      - small
      - the match path that sets the clock. At full size its 32 entries
-       hold about 150 kbit of flip-flops (133,187 cells in synthesis),
+       hold about 150 kbit of flip-flops (133,239 cells in synthesis),
        well past the 9 GB that one run may take on the shared build
        machine.
    * - ``rpe_ingress``
      - full
      - the unit with RAM macros. The skid FIFO is 32 ``fakeregfile_64x64``
-       macros, and the unit is smaller than ``rpe_egress`` (49,888 cells
+       macros, and the unit is smaller than ``rpe_egress`` (49,734 cells
        against 62,870 in ``make synth``).
 
 The other units were not laid out. ``rpe_egress`` is larger than
 ``rpe_ingress`` and holds the same number of macros. ``rpe_parse_stage``
-has 99,931 cells at full size in ``make synth``, and its 256-byte window
+has 101,699 cells at full size in ``make synth``, and its 256-byte window
 is the same in the small configuration, so it was not tried.
 
 Layout constraints
