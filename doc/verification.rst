@@ -1276,12 +1276,62 @@ pinned to two cores.
    env HOME=/tmp/ci_home8 CI=true /usr/bin/time -v bash .ci/run
    env HOME=/tmp/ci_home2 CI=true /usr/bin/time -v taskset -c 0,1 bash .ci/run
 
-One clean-clone run on 8 cores, with an empty ``HOME`` and a layout run
-of ``rpe_xmatch`` on four of the cores beside it (load average 8 to 25),
-took 36 minutes 49 seconds of wall-clock time and 156 minutes of CPU time.
-Lint, elab and the 45 tests took 1,032 s, and the 43 mutant rows 1,169 s,
-with 54 % of the compiler runs served from the cache. The two-core figure
-has not been measured. The CPU time alone puts it above 78 minutes.
+Every run below was a clean clone with an empty ``HOME``, on the shared
+build machine with other work on the cores that the run did not use. The
+CPU time is that of the run and its children.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 10 14 10 12 10
+
+   * - tree
+     - cores
+     - wall-clock
+     - CPU time
+     - lint, elab and tests
+     - seed 2
+     - mutant rows
+     - tests
+   * - before the seed 2 step
+     - 8
+     - 36 min 49 s
+     - 156 min
+     - 1,032 s
+     - not run
+     - 1,169 s
+     - 45
+   * - before the seed 2 step
+     - 2
+     - 72 min 7 s
+     - 139 min
+     - 1,637 s
+     - not run
+     - 2,685 s
+     - 45
+   * - with the seed 2 step
+     - 2
+     - 73 min 14 s
+     - 144 min
+     - 1,656 s
+     - 126 s
+     - 2,606 s
+     - 45
+   * - with ``exception_lanes``, ``features`` and ``rx_framing``
+     - 6
+     - 44 min 57 s
+     - 157 min
+     - 808 s
+     - 58 s
+     - 1,824 s
+     - 48
+
+The 8-core run had a layout run on four of its cores (load average 8 to
+25). The two-core runs were pinned with ``taskset -c 0,1`` while other
+builds used the six remaining cores, and the six-core run was pinned with
+``taskset -c 2-7`` (``nproc`` then reports 6) beside two layout runs and
+the second two-core run. No two-core run has been taken with the three
+top-level tests added last. Between 54 % and 55 % of the compiler runs
+were served from the cache in every run.
 
 The seed 2 step came after that run and was timed on its own, once the
 rules of ``make test`` had built every testbench, with the command below.
@@ -1319,5 +1369,5 @@ on a quiet machine, so six cores gain little over two.
      - 1 min 30 s
      - 207 s
 
-With the step, the 156 minutes of CPU time of the clean-clone run become
-about 160, which puts a two-core run above 80 minutes.
+In the clean-clone runs above the seed 2 step took 58 s on six cores and
+126 s on two.

@@ -127,7 +127,7 @@ the layout figures are from one unit routed at the small configuration.
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget), per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, resumed run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 64,794 cells and 32 macros, clean run) not routed: setup +597.7 ps at WC after detailed placement, then clock tree synthesis failed on hold repair (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
-| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 36 min 49 s on 8 cores (156 CPU minutes) beside a layout run, tests 1,032 s and 43 mutant rows 1,169 s, before the seed 2 step was added. That step, timed alone, took 1 min 30 s on 6 cores and 1 min 45 s on 2, with 3.2 to 4.0 CPU minutes. Two cores not measured | `.ci/run` |
+| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 73 min 14 s on 2 cores (`taskset -c 0,1`, 144 CPU minutes) with the seed 2 step and 45 tests. With the 48 tests of the present tree, 44 min 57 s on 6 cores (`taskset -c 2-7`, 157 CPU minutes) beside two layout runs. 36 min 49 s on 8 cores before the seed 2 step. Runs in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
 
 ## Known issues
@@ -144,5 +144,5 @@ the layout figures are from one unit routed at the small configuration.
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
-| CI on two cores | `.ci/run` on a clean clone pinned to two cores (`taskset -c 0,1`) took 72 minutes, with other builds on the remaining cores. That run was taken before the seed 2 step was added, which was timed alone at 1 min 45 s to 5 min 26 s on two cores. |
+| CI on two cores | The two-core run of `.ci/run` (73 min 14 s) was taken before `exception_lanes`, `features` and `rx_framing` joined the tests, and the present tree was timed on six cores only. No run has been taken on a quiet machine or on the full 8 cores with the seed 2 step. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
