@@ -858,9 +858,15 @@ beside the pins. The clock, port budgets and other settings are unchanged.
 That attempt was started as a clean ``make pnr`` of the same tree.
 After 21 min it had passed resizing with setup at +788.8 ps at WC, and its
 global placement ended with 5.2 % of the routing tiles over capacity,
-against 7.6 % in the failed run. It had not reached clock tree synthesis
-when this section was written, so it is not yet known whether the unit
-closes.
+against 7.6 % in the failed run. Clock tree synthesis then passed. Its hold
+repair found 1,959 endpoints short at BC and inserted 4,721 hold buffers,
+which detailed placement legalised. After the stage the clock skew was
+128 ps, setup slack +778.0 ps at WC with no violation, and no hold
+violation was left at BC. Global routing then had to run extra iterations
+to remove overflow, and it was at the 15th of 30 when this section was
+written, so the attempt has no routed figure and it is not known whether
+the unit routes without DRC violations. Both runs laid out the tree before
+the macro read flag of ``rpe_ram_1r1w`` gained its reset.
 
 Two earlier runs of the same unit stopped sooner. The first stopped at pin
 placement, because its 12,072 ports need more positions than the die edge
