@@ -733,13 +733,11 @@ Layout results
 --------------
 
 ``rpe_xmatch`` at the small configuration is the only unit routed to the
-end of the flow. Its figures come from ``syn/pnr/pnr_report.py`` on a run
-with the command and configuration of ``make pnr``, but the run was not
-clean. It was stopped after detailed routing had reached zero violations
-and before the routed database was written, and the flow's ``finish``
-target was then run again in the same work folder. That second run resumed
-from the global-route database and repeated the detailed routing. A clean
-``make pnr`` of ``rpe_xmatch`` has not been run.
+end of the flow. The figures below come from ``syn/pnr/pnr_report.py``
+after a clean ``make pnr PNR_UNITS=rpe_xmatch PNR_CORES=4`` of the present
+tree, which took 2,634 s on six busy cores of the build machine. An
+earlier run of the same unit, resumed from its global-route database after
+a stop, had given the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -888,7 +886,8 @@ Verilator runs the unit testbench ``dv/unit/xmatch/tb_xmatch.sv`` on it
 with random initial values. Its expected values come from the reference
 rules of the testbench, not from the netlist.
 
-``make gate-test`` passed on the routed netlist (``6_final.v``): 1,019
+``make gate-test`` passed on the routed netlist (``6_final.v``) of the
+clean run above: 1,019
 output bits were unknown before reset and none after it, and the unit
 testbench passed its 40,000 checks (6,105 hits, 2,312 parity errors and
 105 membership copy mismatches among them).

@@ -125,7 +125,7 @@ the layout figures are from one unit routed at the small configuration.
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Verilator line points 100.0% (429 of 429), branches 99.3% (408 of 411), every file at 92.9% or more, 1 exclusion, 19 of 19 cover points and 267 of 267 covergroup bins hit, over 31 top-level tests and 10 unit testbenches on seed 1. `exception_lanes` was run with the target's own rule after the full run and merged by its report step | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget), per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, resumed run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 64,794 cells and 32 macros, clean run) not routed: setup +597.7 ps at WC after detailed placement, then clock tree synthesis failed on hold repair. A second run with the macros in a central array passed clock tree synthesis (setup +778.0 ps at WC, no hold violation at BC) and was still in global routing (known issues) | `make pnr` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 64,794 cells and 32 macros, clean run) not routed: setup +597.7 ps at WC after detailed placement, then clock tree synthesis failed on hold repair. A second run with the macros in a central array passed clock tree synthesis (setup +778.0 ps at WC, no hold violation at BC) and was still in global routing (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 73 min 14 s on 2 cores (`taskset -c 0,1`, 144 CPU minutes) with the seed 2 step and 45 tests. With the 48 tests of the present tree, 44 min 57 s on 6 cores (`taskset -c 2-7`, 157 CPU minutes) beside two layout runs. 36 min 49 s on 8 cores before the seed 2 step. Runs in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
@@ -138,7 +138,7 @@ the layout figures are from one unit routed at the small configuration.
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
-| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, and its figures come from a flow run that was resumed from its global-route database, not from one clean `make pnr`. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
+| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
