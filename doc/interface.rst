@@ -819,7 +819,8 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x014
      - ``COMMIT``
      - WO
-     - writing 1 in bit 0 commits the idle epoch
+     - writing 1 in bit 0 commits the idle epoch, and a write with bit 0
+       clear answers ``OKAY`` and has no effect
    * - 0x020
      - ``TBL_CMD``
      - WO

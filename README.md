@@ -146,3 +146,5 @@ the layout figures are from one unit routed at the small configuration.
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | CI on two cores | The two-core run of `.ci/run` (73 min 14 s) was taken before `exception_lanes`, `features` and `rx_framing` joined the tests, and the present tree was timed on six cores only. No run has been taken on a quiet machine or on the full 8 cores with the seed 2 step. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
+| parse slot record bits after reset | Only the `valid` and `running` bits of a parse stage's slot registers are reset. The per-record, per-region and parity-report valid bits and `node_valid` hold random values until the first empty slots have passed through the lane, about 47 cycles after reset. Every consumer masks them with the slot or block valid, so nothing reaches a port, but they toggle enable logic in those cycles. |
+| table command timing in the specification | `doc/interface.rst` says a `TBL_CMD` write takes effect in the cycle both of its handshakes have completed, while `rpe_table_ctrl` stores the command two cycles later and `rpe_cfg` holds the response until then. No difference has been found at the ports, but the specification does not state the exception. |
