@@ -130,6 +130,38 @@ package rpe_pkg;
     SRC_NONE    = 3'd7
   } src_e;
 
+  // checksum validation
+  typedef enum logic [3:0] {
+    CSUM_NONE         = 4'd0,
+    CSUM_IPV4         = 4'd1,
+    CSUM_IPV6         = 4'd2,
+    CSUM_IPV6_FRAG    = 4'd3,
+    CSUM_IPV6_ROUTING = 4'd4,
+    CSUM_TCP          = 4'd5,
+    CSUM_UDP          = 4'd6,
+    CSUM_ICMPV4       = 4'd7,
+    CSUM_ICMPV6       = 4'd8
+  } csum_kind_e;
+
+  typedef enum logic [1:0] {
+    IP4_NONE = 2'd0,
+    IP4_GOOD = 2'd1,
+    IP4_BAD  = 2'd2
+  } ip4_result_e;
+
+  typedef enum logic [1:0] {
+    L4_NONE       = 2'd0,
+    L4_GOOD       = 2'd1,
+    L4_BAD        = 2'd2,
+    L4_UNVERIFIED = 2'd3
+  } l4_result_e;
+
+  localparam int IP4_CHECKS = 2;
+  localparam int L4_CHECKS = 2;
+  // packet offsets past the window: a cursor plus a 16-bit length
+  localparam int IP_END_W = 17;
+  localparam int CSUM_W = 16;
+
   // table access
   typedef enum logic [3:0] {
     TBL_MATCH = 4'd0,
@@ -170,6 +202,7 @@ package rpe_pkg;
   } rule_t;
 
   typedef struct packed {
+    csum_kind_e             csum_kind;
     logic [NODE_W-1:0]      node_id;
     logic                   leaf;
     logic                   overlay;
@@ -344,6 +377,53 @@ package rpe_pkg;
     logic [TABLE_IDX_W-1:0] index;
   } par_report_t;
 
+  // checksum state of a walk
+  typedef struct packed {
+    logic                valid;
+    logic                ipv6;
+    logic                fragmented;
+    logic                unverifiable;
+    logic [CURSOR_W-1:0] cursor;
+    logic [IP_END_W-1:0] ip_end;
+  } ip_layer_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [STAGE_W-1:0]  stage;
+    logic [CURSOR_W-1:0] start;
+    logic [CURSOR_W-1:0] stop;
+  } ip4_check_t;
+
+  // range [start, range_end), or to the packet end when to_end is set
+  typedef struct packed {
+    logic                valid;
+    logic [STAGE_W-1:0]  stage;
+    csum_kind_e          kind;
+    logic                unverified;
+    logic                no_sum;
+    logic                to_end;
+    logic [CURSOR_W-1:0] start;
+    logic [IP_END_W-1:0] range_end;
+    logic                ip_valid;
+    logic                ipv6;
+    logic [CURSOR_W-1:0] ip_cursor;
+  } l4_check_t;
+
+  typedef struct packed {
+    ip_layer_t                    ip;
+    ip4_check_t [IP4_CHECKS-1:0]  ip4;
+    l4_check_t [L4_CHECKS-1:0]    l4;
+  } csum_state_t;
+
+  // lane part of an L4 check, finished at the packet's end segment
+  typedef struct packed {
+    l4_result_e          result;
+    logic                pending;
+    logic                to_end;
+    logic [CSUM_W-1:0]   sum;
+    logic [IP_END_W-1:0] range_end;
+  } l4_part_t;
+
   // walk state carried from stage to stage
   typedef struct packed {
     logic                               valid;
@@ -375,6 +455,7 @@ package rpe_pkg;
     logic [STAGES-1:0]                  node_valid;
     logic [STAGES-1:0][NODE_W-1:0]      node_trail;
     par_report_t                        par;
+    csum_state_t                        csum;
   } slot_t;
 
   // status word beside every start segment
@@ -388,7 +469,17 @@ package rpe_pkg;
     logic [7:0] offset;
   } region_slot_t;
 
+  // the steering hash fields are reserved, zero in this release
   typedef struct packed {
+    logic [31:0]                    hash;
+    logic [2:0]                     hash_prof;
+    logic                           hash_valid;
+    logic [23:0]                    reserved;
+    ip4_result_e [IP4_CHECKS-1:0]   ip4;
+  } status_ext_t;
+
+  typedef struct packed {
+    status_ext_t                       ext;
     region_slot_t [STATUS_REGIONS-1:0] region;
     logic [3:0]                reserved_hi;
     logic [STATUS_REGIONS-1:0] region_valid;
@@ -412,9 +503,10 @@ package rpe_pkg;
   localparam int STATUS_W = $bits(status_t);
 
   typedef struct packed {
-    logic            valid;
-    logic [MD_W-1:0] md;
-    status_t         status;
+    logic                        valid;
+    logic [MD_W-1:0]             md;
+    status_t                     status;
+    l4_part_t [L4_CHECKS-1:0]    l4;
   } lane_out_t;
 
   // finished walk, for statistics and parity capture
@@ -425,6 +517,46 @@ package rpe_pkg;
     logic [STAGES-1:0][NODE_W-1:0] node_trail;
     par_report_t                   par;
   } walk_report_t;
+
+  // walk trail carried past the stages
+  typedef struct packed {
+    logic [STAGES-1:0]             node_valid;
+    logic [STAGES-1:0][NODE_W-1:0] node_trail;
+    par_report_t                   par;
+  } trail_t;
+
+  // checksum layer and check valid bits cleared, other fields kept
+  function automatic csum_state_t csum_empty(input csum_state_t state);
+    csum_state_t result;
+    result = state;
+    result.ip.valid = 1'b0;
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      result.ip4[i].valid = 1'b0;
+    end
+    for (int i = 0; i < L4_CHECKS; i++) begin
+      result.l4[i].valid = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // slot without a packet: the slot, record, region, node and parity report valid bits are
+  // cleared and the data is kept
+  function automatic slot_t slot_empty(slot_t slot);
+    slot_t result;
+    result         = slot;
+    result.valid   = 1'b0;
+    result.running = 1'b0;
+    for (int k = 0; k < STAGES; k++) begin
+      for (int r = 0; r < RULES; r++) begin
+        result.records[k][r].valid = 1'b0;
+      end
+      result.regions[k].valid = 1'b0;
+    end
+    result.node_valid = '0;
+    result.par.valid  = 1'b0;
+    result.csum       = csum_empty(slot.csum);
+    return result;
+  endfunction
 
   // match lookup, one per stage and lane
   typedef struct packed {
@@ -465,6 +597,9 @@ package rpe_pkg;
   localparam logic [11:0] REG_STATS_CTRL = 12'h400;
   localparam logic [11:0] REG_STATS_PKT_IN = 12'h480;
   localparam logic [11:0] REG_STATS_PKT_OUT = 12'h488;
+  localparam logic [11:0] REG_STATS_IP4_BAD = 12'h490;
+  localparam logic [11:0] REG_STATS_L4_BAD = 12'h498;
+  localparam logic [11:0] REG_STATS_L4_UNVERIFIED = 12'h4a0;
   localparam logic [11:0] REG_STATS_EXC = 12'h500;
   localparam logic [11:0] REG_STATS_NODE = 12'h600;
 
@@ -477,8 +612,8 @@ package rpe_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 
-  // release 1.0, major in bits 31:16 and minor in bits 15:0
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  // release 1.1, major in bits 31:16 and minor in bits 15:0
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   function automatic logic [31:0] params_value(logic [7:0] skid_depth);
     return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), skid_depth};

@@ -26,11 +26,14 @@
 #define RPE_REG_STATS_CTRL 0x400u
 #define RPE_REG_STATS_PKT_IN 0x480u
 #define RPE_REG_STATS_PKT_OUT 0x488u
+#define RPE_REG_STATS_IP4_BAD 0x490u
+#define RPE_REG_STATS_L4_BAD 0x498u
+#define RPE_REG_STATS_L4_UNVERIFIED 0x4a0u
 #define RPE_REG_STATS_EXC(code) (0x500u + 8u * (unsigned)(code))
 #define RPE_REG_STATS_NODE(node) (0x600u + 8u * (unsigned)(node))
 
 #define RPE_ID_VALUE 0x52504531u
-#define RPE_VERSION_VALUE 0x00010000u
+#define RPE_VERSION_VALUE 0x00010001u
 #define RPE_TBL_DATA_WORDS 16u
 
 /* bus responses */
@@ -163,7 +166,7 @@
 #define RPE_MD_BYTES 128u
 #define RPE_MD_AREA_BYTES 32u
 #define RPE_MD_FRAMES 3u
-#define RPE_STATUS_BITS 320u
+#define RPE_STATUS_BITS 384u
 #define RPE_LATENCY 51u
 
 #define RPE_STATUS_EXC_LSB 0u
@@ -200,15 +203,27 @@
 #define RPE_STATUS_REGION_OFFSET_WIDTH 8u
 #define RPE_STATUS_REGION_LENGTH_LSB(slot) (88u + 20u * (unsigned)(slot))
 #define RPE_STATUS_REGION_LENGTH_WIDTH 9u
+#define RPE_STATUS_IP4_CHECK_LSB(check) (320u + 2u * (unsigned)(check))
+#define RPE_STATUS_IP4_CHECK_WIDTH 2u
+#define RPE_IP4_CHECKS 2u
+
+/* checksum results, two bits each on the status word and on m_axis_tl4 */
+#define RPE_CSUM_RESULT_NONE 0u
+#define RPE_CSUM_RESULT_GOOD 1u
+#define RPE_CSUM_RESULT_BAD 2u
+#define RPE_CSUM_RESULT_UNVERIFIED 3u
+#define RPE_L4_CHECKS 2u
 
 /* image widths in bits */
-#define RPE_DESC_BITS 308u
-#define RPE_MATCH_BITS 384u
-#define RPE_ROOT_BITS 362u
+#define RPE_DESC_BITS 312u
+#define RPE_MATCH_BITS 388u
+#define RPE_ROOT_BITS 366u
 #define RPE_FLAG_PROF_BITS 310u
 #define RPE_TLV_PROF_BITS 490u
 
 /* node descriptor */
+#define RPE_DESC_CSUM_KIND_LSB 308u
+#define RPE_DESC_CSUM_KIND_WIDTH 4u
 #define RPE_DESC_NODE_ID_LSB 302u
 #define RPE_DESC_NODE_ID_WIDTH 6u
 #define RPE_DESC_LEAF_LSB 301u
@@ -294,6 +309,17 @@
 #define RPE_SRC_CONST 6u
 #define RPE_SRC_NONE 7u
 
+/* checksum kinds, 9 to 15 act as none */
+#define RPE_CSUM_NONE 0u
+#define RPE_CSUM_IPV4 1u
+#define RPE_CSUM_IPV6 2u
+#define RPE_CSUM_IPV6_FRAG 3u
+#define RPE_CSUM_IPV6_ROUTING 4u
+#define RPE_CSUM_TCP 5u
+#define RPE_CSUM_UDP 6u
+#define RPE_CSUM_ICMPV4 7u
+#define RPE_CSUM_ICMPV6 8u
+
 /* counter operations */
 #define RPE_COUNT_NONE 0u
 #define RPE_COUNT_INCREMENT 1u
@@ -301,24 +327,24 @@
 #define RPE_COUNT_DECREMENT 3u
 
 /* match entry */
-#define RPE_MATCH_NODE_VALUE_LSB 378u
+#define RPE_MATCH_NODE_VALUE_LSB 382u
 #define RPE_MATCH_NODE_VALUE_WIDTH 6u
-#define RPE_MATCH_NODE_MASK_LSB 372u
+#define RPE_MATCH_NODE_MASK_LSB 376u
 #define RPE_MATCH_NODE_MASK_WIDTH 6u
-#define RPE_MATCH_KEY_VALUE_LSB 340u
+#define RPE_MATCH_KEY_VALUE_LSB 344u
 #define RPE_MATCH_KEY_VALUE_WIDTH 32u
-#define RPE_MATCH_KEY_MASK_LSB 308u
+#define RPE_MATCH_KEY_MASK_LSB 312u
 #define RPE_MATCH_KEY_MASK_WIDTH 32u
 #define RPE_MATCH_ACTION_LSB 0u
 
 /* root entry */
-#define RPE_ROOT_PORT_SET_LSB 346u
+#define RPE_ROOT_PORT_SET_LSB 350u
 #define RPE_ROOT_PORT_SET_WIDTH 16u
-#define RPE_ROOT_HEADER_LIMIT_LSB 342u
+#define RPE_ROOT_HEADER_LIMIT_LSB 346u
 #define RPE_ROOT_HEADER_LIMIT_WIDTH 4u
-#define RPE_ROOT_ENCAP_LIMIT_LSB 340u
+#define RPE_ROOT_ENCAP_LIMIT_LSB 344u
 #define RPE_ROOT_ENCAP_LIMIT_WIDTH 2u
-#define RPE_ROOT_COUNT_LIMIT_LSB(counter) (308u + 8u * (unsigned)(counter))
+#define RPE_ROOT_COUNT_LIMIT_LSB(counter) (312u + 8u * (unsigned)(counter))
 #define RPE_ROOT_COUNT_LIMIT_WIDTH 8u
 #define RPE_ROOT_DESC_LSB 0u
 #define RPE_COUNTERS 4u
