@@ -89,13 +89,14 @@ module rpe_parse_stage
     end
   end
 
+  // reset clears only the valid bits and leaves the wide data unreset, and a slot without a
+  // packet enters with its valid bits cleared
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_1.valid   <= 1'b0;
-      slot_1.running <= 1'b0;
-      process_1      <= 1'b0;
+      slot_1    <= slot_empty(slot_1);
+      process_1 <= 1'b0;
     end else if (advance) begin
-      slot_1    <= slot_in;
+      slot_1    <= slot_in.valid ? slot_in : slot_empty(slot_in);
       process_1 <= slot_in.valid && slot_in.running;
     end
   end
@@ -136,6 +137,12 @@ module rpe_parse_stage
   logic  [    DEPTH_W-1:0]                                 depth_next_c2;
   logic                                                    encap_fail_c2;
   logic                                                    limit_reached_c2;
+  logic  [   IP_END_W-1:0]                                 csum_end_c2;
+  logic                                                    csum_fragmented_c2;
+  logic                                                    csum_segments_c2;
+  logic                                                    csum_udp_short_c2;
+  logic                                                    csum_zero_c2;
+  logic                                                    csum_ip_short_c2;
 
   slot_t                                                   slot_2;
   logic                                                    process_2;
@@ -165,6 +172,12 @@ module rpe_parse_stage
   logic  [ENTRY_IDX_W-1:0]                                 index_2;
   logic                                                    lookup_parity_2;
   logic                                                    take_action_2;
+  logic  [   IP_END_W-1:0]                                 csum_end_2;
+  logic                                                    csum_fragmented_2;
+  logic                                                    csum_segments_2;
+  logic                                                    csum_udp_short_2;
+  logic                                                    csum_zero_2;
+  logic                                                    csum_ip_short_2;
 
   rpe_len_fn #(
       .SPAN     (SPAN),
@@ -239,6 +252,22 @@ module rpe_parse_stage
       .limit_reached(limit_reached_c2)
   );
 
+  // checksum fields at fixed offsets, and the ip end add, off the length function path
+  rpe_csum_fields u_csum_fields (
+      .head         (view_1[7:2]),
+      .kind         (slot_1.desc.csum_kind),
+      .cursor       (slot_1.cursor),
+      .min_len      (slot_1.desc.min_len),
+      .ip_valid     (slot_1.csum.ip.valid),
+      .ip_end       (slot_1.csum.ip.ip_end),
+      .end_sum      (csum_end_c2),
+      .fragmented   (csum_fragmented_c2),
+      .segments_left(csum_segments_c2),
+      .udp_short    (csum_udp_short_c2),
+      .sum_zero     (csum_zero_c2),
+      .ip_short     (csum_ip_short_c2)
+  );
+
   // next-protocol key, big-endian, right-aligned
   assign key_bytes_c2 = (slot_1.desc.next_bytes > 3'd4) ? 3'd4 : slot_1.desc.next_bytes;
 
@@ -263,9 +292,8 @@ module rpe_parse_stage
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_2.valid   <= 1'b0;
-      slot_2.running <= 1'b0;
-      process_2      <= 1'b0;
+      slot_2    <= slot_empty(slot_2);
+      process_2 <= 1'b0;
     end else if (advance) begin
       slot_2    <= slot_1;
       process_2 <= process_1;
@@ -303,6 +331,17 @@ module rpe_parse_stage
       lookup_parity_2 <= match_req.valid && match_rsp.parity_err;
       lookup_index_2  <= match_rsp.parity_index;
       take_action_2   <= match_req.valid && match_rsp.hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      csum_end_2        <= csum_end_c2;
+      csum_fragmented_2 <= csum_fragmented_c2;
+      csum_segments_2   <= csum_segments_c2;
+      csum_udp_short_2  <= csum_udp_short_c2;
+      csum_zero_2       <= csum_zero_c2;
+      csum_ip_short_2   <= csum_ip_short_c2;
     end
   end
 
@@ -375,6 +414,26 @@ module rpe_parse_stage
       .record      (records_c3)
   );
 
+  // checksum layer and checks of a passing node
+  csum_state_t csum_c3;
+
+  rpe_csum_capture #(
+      .STAGE(STAGE)
+  ) u_csum_capture (
+      .state        (slot_2.csum),
+      .act          (process_2 && passed_c3),
+      .kind         (slot_2.desc.csum_kind),
+      .cursor       (slot_2.cursor),
+      .node_end     (node_end_c3),
+      .end_sum      (csum_end_2),
+      .fragmented   (csum_fragmented_2),
+      .segments_left(csum_segments_2),
+      .udp_short    (csum_udp_short_2),
+      .sum_zero     (csum_zero_2),
+      .ip_short     (csum_ip_short_2),
+      .state_next   (csum_c3)
+  );
+
   // tlv region, empty regions are not registered
   always_comb begin
     region_c3 = '0;
@@ -411,6 +470,7 @@ module rpe_parse_stage
   // proceed
   always_comb begin
     slot_c3 = slot_2;
+    slot_c3.csum = csum_c3;
     if (process_2) begin
       slot_c3.records[STAGE]    = records_c3;
       slot_c3.regions[STAGE]    = region_c3;
@@ -443,8 +503,7 @@ module rpe_parse_stage
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_out.valid   <= 1'b0;
-      slot_out.running <= 1'b0;
+      slot_out <= slot_empty(slot_out);
     end else if (advance) begin
       slot_out <= slot_c3;
     end

@@ -9,6 +9,8 @@ module rpe_parse_stage_checker
     input logic                                  rst_n,
     input logic                                  advance,
     input slot_t                                 slot_in,
+    input slot_t                                 slot_1,
+    input slot_t                                 slot_2,
     input slot_t                                 slot_out,
     input logic                                  match_valid,
     input logic                                  node_process,
@@ -73,8 +75,12 @@ module rpe_parse_stage_checker
     end
   end
 
-  logic own_records_valid;
-  logic other_state_kept;
+  // a slot without a packet enters the stage with its valid bits cleared
+  slot_t sent;
+  logic  own_records_valid;
+  logic  other_state_kept;
+
+  assign sent = shadow[2].valid ? shadow[2] : slot_empty(shadow[2]);
 
   always_comb begin
     own_records_valid = 1'b0;
@@ -86,16 +92,95 @@ module rpe_parse_stage_checker
         (slot_out.epoch == shadow[2].epoch) && (slot_out.valid == shadow[2].valid);
     for (int k = 0; k < STAGES; k++) begin
       if (k != STAGE) begin
-        other_state_kept &= (slot_out.records[k] == shadow[2].records[k]) &&
-            (slot_out.regions[k] == shadow[2].regions[k]);
+        other_state_kept &= (slot_out.records[k] == sent.records[k]) &&
+            (slot_out.regions[k] == sent.regions[k]);
       end
     end
+  end
+
+  // checksum state
+  function automatic logic csum_any_valid(input csum_state_t state);
+    logic any;
+    any = state.ip.valid;
+    for (int i = 0; i < IP4_CHECKS; i++) any |= state.ip4[i].valid;
+    for (int i = 0; i < L4_CHECKS; i++) any |= state.l4[i].valid;
+    return any;
+  endfunction
+
+  csum_state_t csum_before;
+  csum_state_t csum_after;
+  logic        csum_ordered;
+  logic        csum_kept;
+  logic        csum_new_ok;
+  logic        csum_layer_clean;
+
+  logic        csum_out_any;
+
+  assign csum_out_any = csum_any_valid(slot_out.csum);
+  assign csum_before = shadow[2].csum;
+  assign csum_after = slot_out.csum;
+
+  always_comb begin
+    csum_ordered = 1'b1;
+    csum_kept    = 1'b1;
+    csum_new_ok  = 1'b1;
+    for (int i = 1; i < IP4_CHECKS; i++) begin
+      csum_ordered &= !csum_after.ip4[i].valid || csum_after.ip4[i-1].valid;
+    end
+    for (int i = 1; i < L4_CHECKS; i++) begin
+      csum_ordered &= !csum_after.l4[i].valid || csum_after.l4[i-1].valid;
+    end
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      if (csum_before.ip4[i].valid) begin
+        csum_kept &= (csum_after.ip4[i] == csum_before.ip4[i]);
+      end else if (csum_after.ip4[i].valid) begin
+        csum_new_ok &= (csum_after.ip4[i].stage == STAGE_W'(STAGE)) &&
+            (csum_after.ip4[i].start == shadow[2].cursor) &&
+            (csum_after.ip4[i].start <= csum_after.ip4[i].stop) &&
+            (WIN_LEN_W'(csum_after.ip4[i].stop) <= slot_out.win_len);
+      end
+    end
+    for (int i = 0; i < L4_CHECKS; i++) begin
+      if (csum_before.l4[i].valid) begin
+        csum_kept &= (csum_after.l4[i] == csum_before.l4[i]);
+      end else if (csum_after.l4[i].valid) begin
+        csum_new_ok &= (csum_after.l4[i].stage == STAGE_W'(STAGE)) &&
+            (csum_after.l4[i].start == shadow[2].cursor) &&
+            (csum_after.l4[i].kind == shadow[2].desc.csum_kind) &&
+            (csum_after.l4[i].unverified || csum_after.l4[i].to_end ||
+             (IP_END_W'(csum_after.l4[i].start) <= csum_after.l4[i].range_end)) &&
+            (!csum_after.l4[i].to_end ||
+             (csum_after.l4[i].kind == CSUM_ICMPV4 && !csum_after.l4[i].ip_valid));
+      end
+    end
+    csum_layer_clean = csum_after.ip.valid || (csum_after.ip == '0);
   end
 
   // slots without a walk pass unchanged
   a_pass_through :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_live[2] && !shadow_process[2] |-> slot_out == shadow[2]);
+      shadow_live[2] && !shadow_process[2] |-> slot_out == sent);
+
+
+  a_csum_only_with_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_out.valid |-> !csum_out_any);
+
+  a_csum_checks_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_out.valid |-> csum_ordered);
+
+  // the capture reads an absent layer as all zero
+  a_csum_absent_layer_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_out.valid |-> csum_layer_clean);
+
+  a_csum_checks_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) out_processed |-> csum_kept);
+
+  a_csum_new_checks :
+  assert property (@(posedge clk) disable iff (!rst_n) out_processed |-> csum_new_ok);
+
+  a_csum_failed_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && !out_passed |-> csum_after == csum_before);
 
   a_other_state_kept :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_live[2] |-> other_state_kept);
@@ -153,7 +238,21 @@ module rpe_parse_stage_checker
       match_valid |-> shadow_process[0] && !shadow[0].desc.leaf);
 
   a_reset_empties :
-  assert property (@(posedge clk) !rst_n |=> !slot_out.valid);
+  assert property (@(posedge clk) !rst_n |=> !slot_out.valid && !csum_out_any);
+
+  // no valid bit in a slot without a packet
+  logic slots_clear;
+
+  assign slots_clear = (slot_1.valid || (slot_1 == slot_empty(
+      slot_1
+  ))) && (slot_2.valid || (slot_2 == slot_empty(
+      slot_2
+  ))) && (slot_out.valid || (slot_out == slot_empty(
+      slot_out
+  )));
+
+  a_empty_slot_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_clear);
 
 endmodule
 
@@ -166,6 +265,8 @@ bind rpe_parse_stage rpe_parse_stage_checker #(
     .rst_n       (rst_n),
     .advance     (advance),
     .slot_in     (slot_in),
+    .slot_1      (slot_1),
+    .slot_2      (slot_2),
     .slot_out    (slot_out),
     .match_valid (match_req.valid),
     .node_process(process_2),

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Reference model of one parse stage and writer of the stage test vectors.
 
-The node semantics follow the "Parse semantics" section of doc/interface.rst.
+The node semantics follow the "Parse semantics" section of doc/interface.rst,
+and the checksum layer and checks its "Checksum validation" section.
 Structure layouts follow the packed types of rtl/rpe_pkg.sv, most significant
 field first.
 """
@@ -29,10 +30,17 @@ COUNTER_LIMIT, ENCAP_LIMIT, NO_TRANSITION, HEADER_LIMIT = range(7, 11)
 COUNT_NONE, COUNT_INCREMENT, COUNT_CLEAR, COUNT_DECREMENT = range(4)
 SRC_HEADER, SRC_FLAG, SRC_OFFSET, SRC_LENGTH, SRC_NODE, SRC_COUNTER, SRC_CONST, SRC_NONE = range(8)
 
+# checksum kinds
+CSUM_NONE, CSUM_IPV4, CSUM_IPV6, CSUM_IPV6_FRAG, CSUM_IPV6_ROUTING = range(5)
+CSUM_TCP, CSUM_UDP, CSUM_ICMPV4, CSUM_ICMPV6 = range(5, 9)
+L4_KINDS = (CSUM_TCP, CSUM_UDP, CSUM_ICMPV4, CSUM_ICMPV6)
+IP4_CHECKS = 2
+L4_CHECKS = 2
+
 COND = [("enable", 1), ("negate", 1), ("offset", 6), ("mask", 16), ("value", 16), ("code", 4)]
 RULE = [("enable", 1), ("frame", 1), ("md_off", 5), ("len_m1", 4), ("source", 3), ("arg", 16)]
 DESC = [
-    ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
+    ("csum_kind", 4), ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
     ("len_enable", 1), ("len_off", 6), ("len_bytes", 3), ("len_mask", 32), ("len_swap", 1),
     ("len_mult", 4), ("len_add", 8), ("flag_enable", 1), ("flag_prof", 3), ("next_off", 6),
     ("next_bytes", 3), ("cond", ("arr", 2, COND)), ("count_op", 2), ("count_idx", 2),
@@ -55,6 +63,14 @@ RECORD = [("valid", 1), ("frame", 1), ("depth", 2), ("md_off", 5), ("len_m1", 4)
 REGION = [("valid", 1), ("prof", 2), ("offset", 8), ("length", 9), ("node_id", 6), ("cursor", 9),
           ("depth", 2)]
 PAR = [("valid", 1), ("table_id", 4), ("stage", 4), ("index", 5)]
+IP_LAYER = [("valid", 1), ("ipv6", 1), ("fragmented", 1), ("unverifiable", 1), ("cursor", 9),
+            ("ip_end", 17)]
+IP4_CHECK = [("valid", 1), ("stage", 4), ("start", 9), ("stop", 9)]
+L4_CHECK = [("valid", 1), ("stage", 4), ("kind", 4), ("unverified", 1), ("no_sum", 1),
+            ("to_end", 1), ("start", 9), ("range_end", 17), ("ip_valid", 1), ("ipv6", 1),
+            ("ip_cursor", 9)]
+CSUM = [("ip", IP_LAYER), ("ip4", ("arr", IP4_CHECKS, IP4_CHECK)),
+        ("l4", ("arr", L4_CHECKS, L4_CHECK))]
 SLOT = [
     ("valid", 1), ("window", 8 * WINDOW_BYTES), ("win_len", 9), ("whole", 1), ("full", 1),
     ("trunc", 1), ("gap", 1), ("mac_err", 1), ("port", 4), ("epoch", 1), ("running", 1),
@@ -62,7 +78,7 @@ SLOT = [
     ("desc", DESC), ("cursor", 9), ("depth", 2), ("hdr_count", 4), ("count", ("arr", 4, 8)),
     ("header_limit", 4), ("encap_limit", 2), ("count_limit", ("arr", 4, 8)),
     ("records", ("arr", STAGES, ("arr", RULES, RECORD))), ("regions", ("arr", STAGES, REGION)),
-    ("node_valid", STAGES), ("node_trail", ("arr", STAGES, 6)), ("par", PAR),
+    ("node_valid", STAGES), ("node_trail", ("arr", STAGES, 6)), ("par", PAR), ("csum", CSUM),
 ]
 TB_ENTRY = [("member", 2), ("action_bad", 1), ("node_value", 6), ("node_mask", 6),
             ("key_value", 32), ("key_mask", 32), ("action", DESC)]
@@ -112,7 +128,7 @@ def parity(spec, value):
     return bin(pack(spec, value)).count("1") & 1
 
 
-assert width(DESC) == 308
+assert width(DESC) == 312
 assert width(FLAG_PROF) == 310
 assert width(TLV_PROF) == 490
 
@@ -179,9 +195,74 @@ def lookup(table, epoch, node, key):
     return None
 
 
-def process(slot, flag_profiles, tlv_profiles, table, stage):
+def empty(slot):
+    """A slot without a packet: its own and every record, region, node and parity valid bit clear."""
     out = copy.deepcopy(slot)
-    if not (slot["valid"] and slot["running"]):
+    out["running"] = 0
+    for records in out["records"]:
+        for record in records:
+            record["valid"] = 0
+    for region in out["regions"]:
+        region["valid"] = 0
+    out["node_valid"] = 0
+    out["par"]["valid"] = 0
+    out["csum"]["ip"]["valid"] = 0
+    for check in out["csum"]["ip4"] + out["csum"]["l4"]:
+        check["valid"] = 0
+    return out
+
+
+def checksum(slot, out, desc, header_len, stage):
+    """Checksum layer and checks of a node that passed."""
+    kind = desc["csum_kind"]
+    cursor = slot["cursor"]
+    state = out["csum"]
+    ip = slot["csum"]["ip"]
+    if kind == CSUM_IPV4:
+        state["ip"] = {"valid": 1, "ipv6": 0,
+                       "fragmented": int(big_endian(slot, cursor + 6, 2) & 0x3FFF != 0),
+                       "unverifiable": 0, "cursor": cursor,
+                       "ip_end": cursor + big_endian(slot, cursor + 2, 2)}
+        for check in state["ip4"]:
+            if not check["valid"]:
+                check.update({"valid": 1, "stage": stage, "start": cursor,
+                              "stop": cursor + header_len})
+                break
+    elif kind == CSUM_IPV6:
+        state["ip"] = {"valid": 1, "ipv6": 1, "fragmented": 0, "unverifiable": 0,
+                       "cursor": cursor, "ip_end": cursor + 40 + big_endian(slot, cursor + 4, 2)}
+    elif kind == CSUM_IPV6_FRAG:
+        if ip["valid"]:
+            state["ip"]["fragmented"] = 1
+    elif kind == CSUM_IPV6_ROUTING:
+        if ip["valid"] and window_byte(slot, cursor + 3) != 0:
+            state["ip"]["unverifiable"] = 1
+    elif kind in L4_KINDS:
+        present = bool(ip["valid"])
+        ip_end = ip["ip_end"] if present else 0
+        length = big_endian(slot, cursor + 4, 2)
+        unverified = (present and (ip["fragmented"] or ip["unverifiable"])) or \
+            (not present and kind != CSUM_ICMPV4) or \
+            (present and ip_end < cursor + desc["min_len"]) or \
+            (kind == CSUM_UDP and (length < 8 or cursor + length > ip_end))
+        check = {
+            "valid": 1, "stage": stage, "kind": kind, "unverified": int(unverified),
+            "no_sum": int(kind == CSUM_UDP and big_endian(slot, cursor + 6, 2) == 0),
+            "to_end": int(kind == CSUM_ICMPV4 and not present), "start": cursor,
+            "range_end": cursor + length if kind == CSUM_UDP else ip_end,
+            "ip_valid": int(present), "ipv6": ip["ipv6"] if present else 0,
+            "ip_cursor": ip["cursor"] if present else 0}
+        for index in range(L4_CHECKS):
+            if not state["l4"][index]["valid"]:
+                state["l4"][index] = check
+                break
+
+
+def process(slot, flag_profiles, tlv_profiles, table, stage):
+    if not slot["valid"]:
+        return empty(slot)
+    out = copy.deepcopy(slot)
+    if not slot["running"]:
         return out
 
     desc = slot["desc"]
@@ -274,6 +355,7 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
     out["hdr_count"] = (slot["hdr_count"] + 1) & 0xF
     out["depth"] = depth
     out["count"] = count
+    checksum(slot, out, desc, header_len, stage)
 
     for r, rule in enumerate(desc["rule"]):
         source = rule["source"]
@@ -403,7 +485,32 @@ class Builder:
             mask = (1 << (8 * slot["win_len"])) - 1
             slot["window"] &= mask
         slot["desc"] = desc if desc is not None else self.desc()
+        if "csum" not in fields:
+            slot["csum"] = self.csum_state()
         return slot
+
+    def csum_state(self, ip=None, ip4=None, l4=None):
+        """Random checksum state of a walk: checks fill from index 0, and an absent layer is
+        all zero, as the lane's entry slot makes it."""
+        rng = self.rng
+        state = randomized(CSUM, rng)
+        if ip is None:
+            ip = rng.random() < 0.6
+        if ip is False:
+            state["ip"] = zero(IP_LAYER)
+        elif ip is not True:
+            state["ip"] = dict(zero(IP_LAYER), **ip)
+        else:
+            state["ip"]["valid"] = 1
+            state["ip"]["ip_end"] = rng.choice([rng.randrange(0, 300),
+                                                rng.getrandbits(17)])
+        used = {"ip4": ip4 if ip4 is not None else rng.randrange(3),
+                "l4": l4 if l4 is not None else rng.randrange(3)}
+        for name, count in used.items():
+            for index, check in enumerate(state[name]):
+                check["valid"] = int(index < count)
+                check["stage"] = rng.randrange(4)
+        return state
 
     def add(self, name, slot, table=None, flags=None, tlvs=None):
         default_flags, default_tlvs = self.profiles()
@@ -703,6 +810,7 @@ def random_nodes(b, count):
     for n in range(count):
         desc = randomized(DESC, rng)
         desc["min_len"] = rng.choice([0, 4, 8, 14, 20, rng.getrandbits(8)])
+        desc["csum_kind"] = rng.choice(list(range(9)) * 2 + [desc["csum_kind"]])
         desc["len_enable"] = rng.getrandbits(1)
         desc["len_mask"] = rng.choice([0xF, 0xF0, 0xFF, 0x3F, 0xFFFF, rng.getrandbits(32)])
         desc["len_mult"] = rng.choice([1, 4, 8, rng.getrandbits(4)])
@@ -745,6 +853,145 @@ def random_nodes(b, count):
         b.add(f"random {n}", slot, table, flags, tlvs)
 
 
+def checksums(b):
+    rng = b.rng
+
+    def ipv4_desc(**fields):
+        desc = b.desc(node_id=4, leaf=1, min_len=20, len_enable=1, len_off=0, len_bytes=1,
+                      len_mask=0x0F, len_mult=4, csum_kind=CSUM_IPV4)
+        desc.update(fields)
+        return desc
+
+    def ipv4_header(ihl=5, total=40, frag=0):
+        header = [0x40 | ihl, 0, total >> 8, total & 0xFF, 0, 1, frag >> 8, frag & 0xFF, 64, 6,
+                  0xAB, 0xCD, 192, 0, 2, 1, 198, 51, 100, 2]
+        return header + [rng.getrandbits(8) for _ in range(4 * max(ihl - 5, 0))]
+
+    def node(kind, min_len=8, **fields):
+        desc = b.desc(node_id=kind + 16, leaf=1, min_len=min_len, csum_kind=kind)
+        desc["rule"][0] = b.rule(SRC_OFFSET)
+        desc.update(fields)
+        return desc
+
+    def layer(ipv6=0, cursor=14, ip_end=54, fragmented=0, unverifiable=0):
+        return {"valid": 1, "ipv6": ipv6, "cursor": cursor, "ip_end": ip_end,
+                "fragmented": fragmented, "unverifiable": unverifiable}
+
+    # ipv4 layers and header checks
+    for frag in (0x0000, 0x4000, 0x2000, 0x0001, 0x1FFF, 0x6000, 0x8000, 0xFFFF):
+        state = b.csum_state(ip4=0)
+        b.add(f"csum ipv4 frag {frag:04x}",
+              b.slot(header_at(14, ipv4_header(frag=frag)), 14, ipv4_desc(), csum=state))
+    for used in range(3):
+        for prior in (False, True):
+            state = b.csum_state(ip=prior, ip4=used)
+            b.add(f"csum ipv4 with {used} checks",
+                  b.slot(header_at(14, ipv4_header()), 14, ipv4_desc(), csum=state))
+    for cursor in (14, 34, 200, 236):
+        for total in (0, 20, 1500, 0xFFFF):
+            b.add(f"csum ipv4 total {total} at {cursor}",
+                  b.slot(header_at(cursor, ipv4_header(total=total)), cursor, ipv4_desc()))
+    for ihl in (6, 15):
+        b.add(f"csum ipv4 ihl {ihl}", b.slot(header_at(14, ipv4_header(ihl=ihl)), 14, ipv4_desc(),
+                                            csum=b.csum_state(ip4=rng.randrange(2))))
+    b.add("csum ipv4 ihl 4 fails", b.slot(header_at(14, ipv4_header(ihl=4)), 14, ipv4_desc(),
+                                          csum=b.csum_state(ip4=0)))
+    b.add("csum ipv4 past window fails", b.slot(header_at(240, ipv4_header()), 240, ipv4_desc(),
+                                                csum=b.csum_state(ip4=1)))
+    b.add("csum ipv4 past packet fails",
+          b.slot(header_at(14, ipv4_header()), 14, ipv4_desc(), csum=b.csum_state(ip4=0),
+                 win_len=30, whole=1, full=0))
+    walk_on = ipv4_desc(leaf=0, next_off=9, next_bytes=1)
+    for name, entries in (("hit", [{"node_value": 4, "key_value": 6}]),
+                          ("miss", [{"node_value": 4, "key_value": 17}])):
+        for entry in entries:
+            entry["action"] = node(CSUM_TCP, min_len=20)
+        b.add(f"csum ipv4 walk {name}", b.slot(header_at(14, ipv4_header()), 14,
+                                               copy.deepcopy(walk_on), csum=b.csum_state(ip4=0)),
+              b.table(entries))
+    cond = ipv4_desc()
+    cond["cond"][0] = {"enable": 1, "negate": 0, "offset": 9, "mask": 0xFF00, "value": 0x1100,
+                       "code": 3}
+    b.add("csum ipv4 condition fails", b.slot(header_at(14, ipv4_header()), 14, cond,
+                                              csum=b.csum_state(ip4=0)))
+
+    # ipv6 layers and their marks
+    for cursor, payload in ((14, 0), (14, 12), (54, 0xFFFF), (100, 1400), (216, 8)):
+        data = [0x60, 0, 0, 0, payload >> 8, payload & 0xFF, 17, 64] + [0x20] * 32
+        b.add(f"csum ipv6 payload {payload} at {cursor}",
+              b.slot(header_at(cursor, data), cursor, node(CSUM_IPV6, min_len=40),
+                     csum=b.csum_state(ip=layer(fragmented=1, unverifiable=1))))
+    for marked in (CSUM_IPV6_FRAG, CSUM_IPV6_ROUTING):
+        for segments in (0, 1, 255):
+            data = [6, 0, 4, segments, 0, 0, 0, 0]
+            for prior in (False, layer(ipv6=1), layer(fragmented=1), layer(unverifiable=1)):
+                b.add(f"csum mark {marked} segments {segments}",
+                      b.slot(header_at(54, data), 54, node(marked), csum=b.csum_state(ip=prior)))
+        data = [6, 0, 4, 1, 0, 0, 0, 0]
+        b.add(f"csum mark {marked} fails", b.slot(header_at(54, data), 54, node(marked, min_len=16),
+                                                  csum=b.csum_state(ip=layer()), win_len=60,
+                                                  whole=1, full=0))
+
+    # tcp and icmp ranges against the current layer
+    for kind in (CSUM_TCP, CSUM_ICMPV4, CSUM_ICMPV6):
+        for name, prior in (
+                ("ipv4", layer()), ("ipv6", layer(ipv6=1, ip_end=94)),
+                ("end at minimum", layer(ip_end=54)), ("end below minimum", layer(ip_end=53)),
+                ("end before cursor", layer(ip_end=20)), ("far end", layer(ip_end=0x1FFFF)),
+                ("fragmented", layer(fragmented=1)), ("unverifiable", layer(unverifiable=1)),
+                ("no layer", False)):
+            b.add(f"csum kind {kind} {name}",
+                  b.slot(header_at(34, [rng.getrandbits(8) for _ in range(20)]), 34,
+                         node(kind, min_len=20), csum=b.csum_state(ip=prior, l4=0)))
+
+    # udp length and zero checksum
+    for length in (8, 12, 13, 7, 0, 0xFFFF, 4):
+        for sum_field in (0x0000, 0x8C9E):
+            for prior in (layer(ipv6=1, ip_end=66), layer(ip_end=0x10006), False):
+                data = [0x13, 0x88, 0, 53, length >> 8, length & 0xFF, sum_field >> 8,
+                        sum_field & 0xFF, 1, 2, 3, 4]
+                b.add(f"csum udp length {length} sum {sum_field:04x}",
+                      b.slot(header_at(54, data), 54, node(CSUM_UDP),
+                             csum=b.csum_state(ip=prior, l4=rng.randrange(2))))
+    b.add("csum udp at window end", b.slot(header_at(248, [0, 1, 0, 2, 0, 8, 0, 0]), 248,
+                                           node(CSUM_UDP), csum=b.csum_state(ip=layer(ip_end=256))))
+    b.add("csum udp at 256", b.slot(b"", 256, node(CSUM_UDP, min_len=0),
+                                    csum=b.csum_state(ip=layer(ip_end=300))))
+    b.add("csum udp past packet fails", b.slot(header_at(54, [0] * 8), 54, node(CSUM_UDP),
+                                               csum=b.csum_state(ip=layer()), win_len=58,
+                                               whole=1, full=0))
+
+    # first two l4 nodes only
+    for used in range(3):
+        for kind in L4_KINDS:
+            b.add(f"csum l4 kind {kind} with {used} checks",
+                  b.slot(header_at(34, [0, 1, 0, 2, 0, 20, 0x12, 0x34]), 34, node(kind),
+                         csum=b.csum_state(l4=used)))
+    l4_cond = node(CSUM_TCP, min_len=20)
+    l4_cond["cond"][1] = {"enable": 1, "negate": 1, "offset": 0, "mask": 0, "value": 0,
+                          "code": 9}
+    b.add("csum tcp condition fails", b.slot(header_at(34, [0] * 20), 34, l4_cond,
+                                             csum=b.csum_state(ip=layer(), l4=0)))
+    b.add("csum tcp past window fails", b.slot(b"", 250, node(CSUM_TCP, min_len=20),
+                                               csum=b.csum_state(ip=layer(), l4=0)))
+    count_fail = node(CSUM_UDP, count_op=COUNT_INCREMENT, count_idx=1)
+    b.add("csum udp counter fails", b.slot(header_at(54, [0, 0, 0, 0, 0, 8, 1, 1]), 54, count_fail,
+                                           csum=b.csum_state(ip=layer(), l4=0),
+                                           count=[0, 5, 0, 0], count_limit=[255, 5, 255, 255]))
+
+    # unassigned kinds act as none
+    for kind in range(9, 16):
+        b.add(f"csum kind {kind}", b.slot(header_at(14, ipv4_header()), 14,
+                                          ipv4_desc(csum_kind=kind)))
+
+    # slots without a walk
+    for valid, running in ((0, 1), (0, 0), (1, 0)):
+        state = b.csum_state(ip=True, ip4=2, l4=2)
+        b.add(f"csum slot valid {valid} running {running}",
+              b.slot(header_at(14, ipv4_header()), 14, ipv4_desc(), csum=state, valid=valid,
+                     running=running, exc=NO_TRANSITION if not running else NONE))
+
+
 def hex_line(spec, value):
     digits = (width(spec) + 3) // 4
     return format(pack(spec, value), f"0{digits}x")
@@ -769,6 +1016,7 @@ def main():
     encapsulation(b)
     configuration(b)
     pass_through(b)
+    checksums(b)
     random_nodes(b, args.random)
 
     os.makedirs(args.out, exist_ok=True)

@@ -150,6 +150,19 @@ module tb_parse_stage;
         $display("  region %0d %h/%h", k, got.regions[k], want.regions[k]);
       end
     end
+    if (got.csum.ip != want.csum.ip) begin
+      $display("  ip layer %h/%h", got.csum.ip, want.csum.ip);
+    end
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      if (got.csum.ip4[i] != want.csum.ip4[i]) begin
+        $display("  ipv4 check %0d %h/%h", i, got.csum.ip4[i], want.csum.ip4[i]);
+      end
+    end
+    for (int i = 0; i < L4_CHECKS; i++) begin
+      if (got.csum.l4[i] != want.csum.l4[i]) begin
+        $display("  l4 check %0d %h/%h", i, got.csum.l4[i], want.csum.l4[i]);
+      end
+    end
   endfunction
 
   // a walk that ends in the stage may leave any descriptor and cursor in
