@@ -22,12 +22,6 @@ module rpe_lane_tail
   localparam int EXTRACT_AT = LAT_TLV_ENGINE - 1;
   localparam int MERGE_AT = LAT_TLV_ENGINE;
 
-  typedef struct packed {
-    logic [STAGES-1:0]             node_valid;
-    logic [STAGES-1:0][NODE_W-1:0] node_trail;
-    par_report_t                   par;
-  } trail_t;
-
   // first two regions in walk order
   region_t [TLV_ENGINES-1:0]              region;
   logic    [TLV_ENGINES-1:0][STAGE_W-1:0] region_stage;
@@ -84,8 +78,26 @@ module rpe_lane_tail
     end
   end
 
+  // reset clears the valid bits and leaves the data unreset
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (!rst_n) begin
+      for (int i = 0; i <= EXTRACT_AT; i++) begin
+        for (int k = 0; k < STAGES; k++) begin
+          for (int r = 0; r < RULES; r++) begin
+            tail_records[i][k][r].valid <= 1'b0;
+          end
+        end
+      end
+      for (int i = 0; i <= MERGE_AT; i++) begin
+        tail_status[i].region_valid <= '0;
+        tail_status[i].tlv_unparsed <= 1'b0;
+        for (int e = 0; e < TLV_ENGINES; e++) begin
+          tail_region[i][e].valid <= 1'b0;
+        end
+        tail_trail[i].node_valid <= '0;
+        tail_trail[i].par.valid  <= 1'b0;
+      end
+    end else if (advance) begin
       tail_window[0]  <= slot.window;
       tail_records[0] <= slot.records;
       tail_status[0]  <= walk_status;
@@ -194,7 +206,10 @@ module rpe_lane_tail
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (!rst_n) begin
+      status_q.region_valid <= '0;
+      status_q.tlv_unparsed <= 1'b0;
+    end else if (advance) begin
       status_q      <= merge_status;
       group_keep_q  <= group_keep;
       group_after_q <= group_after;
@@ -202,7 +217,32 @@ module rpe_lane_tail
     end
   end
 
+  // checksums, finished beside assembly
+  ip4_result_e [IP4_CHECKS-1:0] csum_ip4;
+  l4_part_t    [ L4_CHECKS-1:0] csum_l4;
+
+  rpe_csum_window #(
+      .KEEP_AT(LAT_TLV),
+      .OUT_AT (LAT_TLV + LAT_ASSEMBLE)
+  ) u_csum_window (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (advance),
+      .valid    (slot.valid),
+      .window   (slot.window),
+      .win_len  (slot.win_len),
+      .whole    (slot.whole),
+      .gap      (slot.gap),
+      .ip4_check(slot.csum.ip4),
+      .l4_check (slot.csum.l4),
+      .keep     (group_keep_q),
+      .ip4      (csum_ip4),
+      .l4       (csum_l4)
+  );
+
   // metadata
+  lane_out_t assembled;
+
   rpe_md_assemble #(
       .GROUPS        (STAGES),
       .GROUP_RECORDS (RULES),
@@ -224,8 +264,14 @@ module rpe_lane_tail
       .tlv_data   (area_data[RECORDS-1:RULE_RECORDS]),
       .tlv_enable (area_enable[RECORDS-1:RULE_RECORDS]),
       .tlv_select (area_select[RECORDS-1:RULE_RECORDS]),
-      .out        (out)
+      .out        (assembled)
   );
+
+  always_comb begin
+    out                = assembled;
+    out.status.ext.ip4 = csum_ip4;
+    out.l4             = csum_l4;
+  end
 
   // walk report, registered beside the lane output
   trail_t [LAT_ASSEMBLE:0] report_trail;

@@ -1,0 +1,783 @@
+module tb_csum_window;
+  timeunit 1ns; timeprecision 1ps;
+  import rpe_pkg::*;
+
+  localparam int KEEP_AT = LAT_TLV;
+  localparam int OUT_AT = LAT_TLV + LAT_ASSEMBLE;
+  localparam int RANDOM_PACKETS = 6000;
+  localparam int WATCHDOG = 200000;
+  localparam int MIN_SEEN = 40;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         advance;
+
+  logic        [  WINDOW_W-1:0] window;
+  logic        [ WIN_LEN_W-1:0] win_len;
+  logic                         valid;
+  logic                         whole;
+  logic                         gap;
+  ip4_check_t  [IP4_CHECKS-1:0] ip4_check;
+  l4_check_t   [ L4_CHECKS-1:0] l4_check;
+  logic        [    STAGES-1:0] keep;
+  ip4_result_e [IP4_CHECKS-1:0] ip4;
+  l4_part_t    [ L4_CHECKS-1:0] l4;
+
+  rpe_csum_window #(
+      .KEEP_AT(KEEP_AT),
+      .OUT_AT (OUT_AT)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (advance),
+      .valid    (valid),
+      .window   (window),
+      .win_len  (win_len),
+      .whole    (whole),
+      .gap      (gap),
+      .ip4_check(ip4_check),
+      .l4_check (l4_check),
+      .keep     (keep),
+      .ip4      (ip4),
+      .l4       (l4)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // one packet as the last stage hands it over, with the TLV stop of its walk
+  typedef struct {
+    logic       valid;
+    logic [7:0] bytes[WINDOW_BYTES];
+    int         win_len;
+    logic       whole;
+    logic       gap;
+    ip4_check_t ip4[IP4_CHECKS];
+    l4_check_t  l4[L4_CHECKS];
+    int         tlv_stop;
+  } packet_t;
+
+  typedef struct packed {
+    logic                         valid;
+    logic [STAGES-1:0]            keep;
+    ip4_result_e [IP4_CHECKS-1:0] ip4;
+    l4_part_t [L4_CHECKS-1:0]     l4;
+  } expect_t;
+
+  // reference model, a plain byte loop over the rules of the specification
+  function automatic int window_byte(input packet_t p, input int offset);
+    if (offset < 0 || offset >= WINDOW_BYTES) return 0;
+    return int'(p.bytes[offset]);
+  endfunction
+
+  function automatic int fold(input longint value);
+    while (value > 64'hffff) value = (value & 64'hffff) + (value >> 16);
+    return int'(value);
+  endfunction
+
+  function automatic int swap16(input int value);
+    return ((value & 'hff) << 8) | ((value >> 8) & 'hff);
+  endfunction
+
+  // bytes at even packet offsets are high bytes
+  function automatic longint range_sum(input packet_t p, input int first, input int last);
+    longint total;
+    total = 0;
+    for (int offset = first; offset < last; offset++) begin
+      if (offset % 2 == 0) total += longint'(window_byte(p, offset)) << 8;
+      else total += longint'(window_byte(p, offset));
+    end
+    return total;
+  endfunction
+
+  function automatic int protocol_of(input csum_kind_e kind);
+    case (kind)
+      CSUM_TCP: return 6;
+      CSUM_UDP: return 17;
+      CSUM_ICMPV6: return 58;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic has_pseudo(input l4_check_t c);
+    return c.ip_valid && (c.kind != CSUM_ICMPV4);
+  endfunction
+
+  function automatic int address_first(input l4_check_t c);
+    return int'(c.ip_cursor) + (c.ipv6 ? 8 : 12);
+  endfunction
+
+  function automatic int address_bytes(input l4_check_t c);
+    return c.ipv6 ? 32 : 8;
+  endfunction
+
+  // pseudo-header in its own alignment, then swapped for an odd start
+  function automatic int pseudo_sum(input packet_t p, input l4_check_t c);
+    longint total;
+    longint length;
+    int first;
+    if (!has_pseudo(c)) return 0;
+    total = 0;
+    first = address_first(c);
+    for (int i = 0; i < address_bytes(c); i += 2) begin
+      total += (longint'(window_byte(p, first + i)) << 8) + longint'(window_byte(p, first + i + 1));
+    end
+    length = longint'(c.range_end) - longint'(c.start);
+    total += longint'(protocol_of(c.kind));
+    total += (length >> 16) & 'hffff;
+    total += length & 'hffff;
+    if (c.start[0]) return swap16(fold(total));
+    return fold(total);
+  endfunction
+
+  function automatic int capacity_of(input packet_t p);
+    return p.gap ? SEG_BYTES : WINDOW_BYTES;
+  endfunction
+
+  // window part of an L4 check, the range clipped at the capacity or the packet end
+  function automatic int l4_window_sum(input packet_t p, input l4_check_t c);
+    int last;
+    if (c.to_end) begin
+      last = (p.win_len < capacity_of(p)) ? p.win_len : capacity_of(p);
+    end else begin
+      last = (int'(c.range_end) < capacity_of(p)) ? int'(c.range_end) : capacity_of(p);
+    end
+    return fold(range_sum(p, int'(c.start), last) + longint'(pseudo_sum(p, c)));
+  endfunction
+
+  function automatic logic counted(input packet_t p, input logic [STAGE_W-1:0] stage);
+    return (p.tlv_stop < 0) || (int'(stage) <= p.tlv_stop);
+  endfunction
+
+  function automatic l4_part_t l4_model(input packet_t p, input l4_check_t c);
+    l4_part_t part;
+    int capacity;
+    int sum;
+    part = '0;
+    capacity = capacity_of(p);
+    if (!p.valid || !c.valid || !counted(p, c.stage)) return part;
+    if (c.unverified) begin
+      part.result = L4_UNVERIFIED;
+      return part;
+    end
+    if (c.no_sum) return part;
+    sum = l4_window_sum(p, c);
+    if (c.to_end) begin
+      if (p.whole) begin
+        part.result = (sum == 'hffff) ? L4_GOOD : L4_BAD;
+      end else begin
+        part.pending = 1'b1;
+        part.to_end  = 1'b1;
+        part.sum     = CSUM_W'(sum);
+      end
+    end else if (int'(c.range_end) <= capacity) begin
+      if (p.whole && p.win_len >= int'(c.range_end)) begin
+        part.result = (sum == 'hffff) ? L4_GOOD : L4_BAD;
+      end else begin
+        part.result = L4_UNVERIFIED;
+      end
+    end else if (p.whole) begin
+      part.result = L4_UNVERIFIED;
+    end else begin
+      part.pending   = 1'b1;
+      part.sum       = CSUM_W'(sum);
+      part.range_end = c.range_end;
+    end
+    return part;
+  endfunction
+
+  function automatic expect_t model(input packet_t p);
+    expect_t e;
+    e = '0;
+    e.valid = p.valid;
+    for (int k = 0; k < STAGES; k++) e.keep[k] = (p.tlv_stop < 0) || (k <= p.tlv_stop);
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      if (p.valid && p.ip4[i].valid && counted(p, p.ip4[i].stage)) begin
+        e.ip4[i] = (fold(range_sum(p, int'(p.ip4[i].start), int'(p.ip4[i].stop))) == 'hffff) ?
+            IP4_GOOD : IP4_BAD;
+      end
+    end
+    for (int j = 0; j < L4_CHECKS; j++) e.l4[j] = l4_model(p, p.l4[j]);
+    return e;
+  endfunction
+
+  // stimulus
+  function automatic packet_t idle_packet();
+    packet_t p;
+    p.valid = 1'b0;
+    for (int b = 0; b < WINDOW_BYTES; b++) p.bytes[b] = 8'h00;
+    p.win_len  = 0;
+    p.whole    = 1'b0;
+    p.gap      = 1'b0;
+    p.tlv_stop = -1;
+    for (int i = 0; i < IP4_CHECKS; i++) p.ip4[i] = '0;
+    for (int j = 0; j < L4_CHECKS; j++) p.l4[j] = '0;
+    return p;
+  endfunction
+
+  // overwrite a word of the range so that the L4 sum comes to 0xffff
+  function automatic void fix_l4(inout packet_t p, input l4_check_t c);
+    int last;
+    int word;
+    int total;
+    int first;
+    last = c.to_end ? p.win_len : int'(c.range_end);
+    if (last > p.win_len) last = p.win_len;
+    if (last > capacity_of(p)) last = capacity_of(p);
+    first = int'(c.start) + int'(c.start[0]);
+    if (last - first < 2) return;
+    word = first + 2 * $urandom_range(0, (last - first) / 2 - 1);
+    if (has_pseudo(
+            c
+        ) && word + 1 >= address_first(
+            c
+        ) && word < address_first(
+            c
+        ) + address_bytes(
+            c
+        )) begin
+      return;
+    end
+    p.bytes[word]   = 8'h00;
+    p.bytes[word+1] = 8'h00;
+    total           = l4_window_sum(p, c);
+    p.bytes[word]   = 8'(~total >> 8);
+    p.bytes[word+1] = 8'(~total);
+  endfunction
+
+  // the checksum field of an IPv4 header, in the header's own alignment
+  function automatic void fix_ip4(inout packet_t p, input ip4_check_t c);
+    longint total;
+    int first;
+    int last;
+    first = int'(c.start);
+    last  = int'(c.stop);
+    if (last - first < 12) return;
+    p.bytes[first+10] = 8'h00;
+    p.bytes[first+11] = 8'h00;
+    total = 0;
+    for (int i = first; i < last; i += 2) begin
+      total += (longint'(window_byte(p, i)) << 8) + longint'(window_byte(p, i + 1));
+    end
+    p.bytes[first+10] = 8'(~fold(total) >> 8);
+    p.bytes[first+11] = 8'(~fold(total));
+  endfunction
+
+  function automatic l4_check_t random_l4(input packet_t p);
+    l4_check_t c;
+    int capacity;
+    int a;
+    int r;
+    int min_len;
+    capacity = capacity_of(p);
+    c = '0;
+    c.valid = ($urandom_range(0, 3) != 0);
+    c.stage = STAGE_W'($urandom_range(0, STAGES - 1));
+    case ($urandom_range(
+        0, 3
+    ))
+      0: c.kind = CSUM_TCP;
+      1: c.kind = CSUM_UDP;
+      2: c.kind = CSUM_ICMPV4;
+      default: c.kind = CSUM_ICMPV6;
+    endcase
+    c.ip_valid = ($urandom_range(0, 7) != 0);
+    c.ipv6 = 1'($urandom());
+    c.ip_cursor = CURSOR_W'($urandom_range(0, 200));
+    a = (c.ip_valid && $urandom_range(0, 3) != 0) ?
+        int'(c.ip_cursor) + (c.ipv6 ? 40 : 20) + $urandom_range(0, 24) : $urandom_range(0, 256);
+    if (a > WINDOW_BYTES) a = $urandom_range(0, WINDOW_BYTES);
+    c.start = CURSOR_W'(a);
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1, 2: r = a + $urandom_range(0, (capacity > a) ? capacity - a : 0);
+      3: r = p.win_len + $urandom_range(0, 2) - 1;
+      4: r = capacity + $urandom_range(0, 1);
+      5: r = a + $urandom_range(0, 40);
+      6, 7, 8: r = capacity + 1 + $urandom_range(0, 9216);
+      default: r = $urandom_range(0, (1 << IP_END_W) - 1);
+    endcase
+    if (r < 0) r = 0;
+    c.range_end = IP_END_W'(r);
+    min_len = (c.kind == CSUM_TCP) ? 20 : 8;
+
+    // flags as the stage that took the node sets them
+    c.to_end = (c.kind == CSUM_ICMPV4) && !c.ip_valid;
+    if (c.to_end) c.range_end = IP_END_W'($urandom());
+    c.unverified = (!c.ip_valid && (c.kind != CSUM_ICMPV4)) ||
+        (c.ip_valid && (r < a + min_len)) || ($urandom_range(0, 11) == 0);
+    c.no_sum = (c.kind == CSUM_UDP) && ($urandom_range(0, 7) == 0);
+    return c;
+  endfunction
+
+  function automatic packet_t random_packet();
+    packet_t p;
+    int mode;
+    p = idle_packet();
+    p.valid = ($urandom_range(0, 11) != 0);
+    mode = $urandom_range(0, 19);
+    if (mode < 7) begin
+      p.whole = 1'b1;
+      p.win_len = ($urandom_range(0, 3) == 0) ? $urandom_range(0, WINDOW_BYTES) :
+          $urandom_range(WINDOW_BYTES - 80, WINDOW_BYTES);
+    end else if (mode < 13) begin
+      p.win_len = WINDOW_BYTES;
+    end else if (mode < 16) begin
+      p.win_len = $urandom_range(0, WINDOW_BYTES);
+    end else begin
+      p.gap     = 1'b1;
+      p.win_len = SEG_BYTES;
+    end
+    for (int b = 0; b < WINDOW_BYTES; b++) p.bytes[b] = 8'($urandom());
+    if ($urandom_range(0, 15) == 0) begin
+      for (int b = 0; b < WINDOW_BYTES; b++) p.bytes[b] = 8'h00;
+    end
+
+    // bytes past the end read as zero, but a gap packet keeps stray bytes behind its segment so
+    // that the capacity shows in the sums
+    for (int b = p.win_len; b < WINDOW_BYTES; b++) begin
+      if (!p.gap) p.bytes[b] = 8'h00;
+    end
+
+    p.tlv_stop = ($urandom_range(0, 2) == 0) ? $urandom_range(0, STAGES - 1) : -1;
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      p.l4[j] = random_l4(p);
+      if ($urandom_range(0, 1) == 0) fix_l4(p, p.l4[j]);
+    end
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      int first;
+      int length;
+      p.ip4[i].valid = ($urandom_range(0, 3) != 0);
+      p.ip4[i].stage = STAGE_W'($urandom_range(0, STAGES - 1));
+      length = 20 + 4 * $urandom_range(0, 10);
+      first = $urandom_range(0, capacity_of(p) - length);
+      p.ip4[i].start = CURSOR_W'(first);
+      p.ip4[i].stop = CURSOR_W'(first + length);
+      if ($urandom_range(0, 1) == 0) fix_ip4(p, p.ip4[i]);
+    end
+    return p;
+  endfunction
+
+  // scoreboard
+  expect_t shadow        [OUT_AT];
+  int      errors;
+  int      checked;
+  int      cycle;
+  int      seen_ip4      [     4];
+  int      seen_l4       [     4];
+  int      seen_pending;
+  int      seen_to_end;
+  int      seen_dropped;
+  int      seen_odd_good;
+
+  task automatic clear_shadow();
+    for (int i = 0; i < OUT_AT; i++) shadow[i] = '0;
+  endtask
+
+  task automatic check_output();
+    expect_t e;
+    e = shadow[OUT_AT-1];
+    if (ip4 !== e.ip4 || l4 !== e.l4) begin
+      errors++;
+      if (errors < 20) begin
+        $display("cycle %0d: ip4 %h l4 %h, expected ip4 %h l4 %h", cycle, ip4, l4, e.ip4, e.l4);
+      end
+      return;
+    end
+    if (!e.valid) return;
+    checked++;
+    for (int i = 0; i < IP4_CHECKS; i++) seen_ip4[int'(e.ip4[i])]++;
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      if (e.l4[j].pending) begin
+        seen_pending++;
+        if (e.l4[j].to_end) seen_to_end++;
+      end else begin
+        seen_l4[int'(e.l4[j].result)]++;
+      end
+    end
+  endtask
+
+  task automatic drive(input packet_t p, input logic go);
+    for (int b = 0; b < WINDOW_BYTES; b++) window[8*b+:8] = p.bytes[b];
+    valid   = p.valid;
+    win_len = WIN_LEN_W'(p.win_len);
+    whole   = p.whole;
+    gap     = p.gap;
+    for (int i = 0; i < IP4_CHECKS; i++) ip4_check[i] = p.ip4[i];
+    for (int j = 0; j < L4_CHECKS; j++) l4_check[j] = p.l4[j];
+    advance = go;
+
+    // the stop point of the packet now at KEEP_AT
+    keep = shadow[KEEP_AT-1].keep;
+    if (go) begin
+      for (int i = OUT_AT - 1; i > 0; i--) shadow[i] = shadow[i-1];
+      shadow[0] = model(p);
+      if (p.valid) begin
+        for (int j = 0; j < L4_CHECKS; j++) begin
+          if (p.l4[j].valid && !counted(p, p.l4[j].stage)) seen_dropped++;
+          if (p.l4[j].start[0] && shadow[0].l4[j].result == L4_GOOD) seen_odd_good++;
+        end
+      end
+    end
+  endtask
+
+  task automatic step(input packet_t p, input logic go);
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST csum_window FAIL watchdog");
+      $fatal(1);
+    end
+    check_output();
+    drive(p, go);
+  endtask
+
+  task automatic flush();
+    for (int i = 0; i < OUT_AT + 1; i++) step(idle_packet(), 1'b1);
+  endtask
+
+  // one packet alone, then its outputs against values worked by hand
+  task automatic run_directed(input packet_t p, input ip4_result_e [IP4_CHECKS-1:0] want_ip4,
+                              input l4_part_t [L4_CHECKS-1:0] want_l4, input string name);
+    step(p, 1'b1);
+    for (int i = 0; i < OUT_AT - 1; i++) step(idle_packet(), 1'b1);
+    @(negedge clk);
+    if (ip4 !== want_ip4 || l4 !== want_l4) begin
+      errors++;
+      $display("directed %s: ip4 %h l4 %h, expected ip4 %h l4 %h", name, ip4, l4, want_ip4,
+               want_l4);
+    end
+    cycle++;
+    check_output();
+    drive(idle_packet(), 1'b1);
+  endtask
+
+  function automatic packet_t from_hex(input logic [7:0] bytes[$], input int shift);
+    packet_t p;
+    p = idle_packet();
+    p.valid = 1'b1;
+    p.whole = 1'b1;
+    p.win_len = bytes.size() + shift;
+    for (int b = 0; b < bytes.size(); b++) p.bytes[b+shift] = bytes[b];
+    return p;
+  endfunction
+
+  function automatic ip4_check_t make_ip4(input int stage, input int first, input int last);
+    ip4_check_t c;
+    c = '0;
+    c.valid = 1'b1;
+    c.stage = STAGE_W'(stage);
+    c.start = CURSOR_W'(first);
+    c.stop = CURSOR_W'(last);
+    return c;
+  endfunction
+
+  function automatic l4_check_t make_l4(input int stage, input csum_kind_e kind, input int first,
+                                        input int last, input logic ipv6, input int ip_cursor);
+    l4_check_t c;
+    c           = '0;
+    c.valid     = 1'b1;
+    c.stage     = STAGE_W'(stage);
+    c.kind      = kind;
+    c.start     = CURSOR_W'(first);
+    c.range_end = IP_END_W'(last);
+    c.ip_valid  = 1'b1;
+    c.ipv6      = ipv6;
+    c.ip_cursor = CURSOR_W'(ip_cursor);
+    return c;
+  endfunction
+
+  function automatic l4_part_t finished(input l4_result_e result);
+    l4_part_t part;
+    part = '0;
+    part.result = result;
+    return part;
+  endfunction
+
+  initial begin
+    packet_t p;
+    ip4_result_e [IP4_CHECKS-1:0] want_ip4;
+    l4_part_t [L4_CHECKS-1:0] want_l4;
+    logic [7:0] tcp_frame[$];
+    logic [7:0] udp_frame[$];
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(32'd20261221 + 32'(seed) - 1));
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    seen_pending = 0;
+    seen_to_end = 0;
+    seen_dropped = 0;
+    seen_odd_good = 0;
+    for (int i = 0; i < 4; i++) begin
+      seen_ip4[i] = 0;
+      seen_l4[i]  = 0;
+    end
+    clear_shadow();
+    drive(idle_packet(), 1'b1);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // TCP over IPv4 and UDP over IPv6, the worked examples of the specification
+    tcp_frame = '{
+        8'h02,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h02,
+        8'h02,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h01,
+        8'h08,
+        8'h00,
+        8'h45,
+        8'h00,
+        8'h00,
+        8'h28,
+        8'h00,
+        8'h01,
+        8'h00,
+        8'h00,
+        8'h40,
+        8'h06,
+        8'h8e,
+        8'h98,
+        8'hc0,
+        8'h00,
+        8'h02,
+        8'h01,
+        8'hc6,
+        8'h33,
+        8'h64,
+        8'h02,
+        8'h04,
+        8'hd2,
+        8'h00,
+        8'h50,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h01,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h50,
+        8'h02,
+        8'h20,
+        8'h00,
+        8'h9e,
+        8'h88,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00
+    };
+    udp_frame = '{
+        8'h02,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h02,
+        8'h02,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h01,
+        8'h86,
+        8'hdd,
+        8'h60,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h0c,
+        8'h11,
+        8'h40,
+        8'h20,
+        8'h01,
+        8'h0d,
+        8'hb8,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h01,
+        8'h20,
+        8'h01,
+        8'h0d,
+        8'hb8,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h02,
+        8'h13,
+        8'h88,
+        8'h00,
+        8'h35,
+        8'h00,
+        8'h0c,
+        8'h8c,
+        8'h9e,
+        8'h01,
+        8'h02,
+        8'h03,
+        8'h04
+    };
+
+    p = from_hex(tcp_frame, 0);
+    p.ip4[0] = make_ip4(1, 14, 34);
+    p.l4[0] = make_l4(2, CSUM_TCP, 34, 54, 1'b0, 14);
+    want_ip4 = '0;
+    want_ip4[0] = IP4_GOOD;
+    want_l4 = '0;
+    want_l4[0] = finished(L4_GOOD);
+    run_directed(p, want_ip4, want_l4, "tcp over ipv4");
+
+    // one byte later every word changes place, and the results stay good
+    p = from_hex(tcp_frame, 1);
+    p.ip4[1] = make_ip4(3, 15, 35);
+    p.l4[1] = make_l4(4, CSUM_TCP, 35, 55, 1'b0, 15);
+    want_ip4 = '0;
+    want_ip4[1] = IP4_GOOD;
+    want_l4 = '0;
+    want_l4[1] = finished(L4_GOOD);
+    run_directed(p, want_ip4, want_l4, "tcp over ipv4 at an odd offset");
+
+    // a bad header word and a bad TCP word
+    p = from_hex(tcp_frame, 0);
+    p.bytes[20] = 8'h01;
+    p.bytes[40] = 8'h01;
+    p.ip4[0] = make_ip4(1, 14, 34);
+    p.l4[0] = make_l4(2, CSUM_TCP, 34, 54, 1'b0, 14);
+    want_ip4 = '0;
+    want_ip4[0] = IP4_BAD;
+    want_l4 = '0;
+    want_l4[0] = finished(L4_BAD);
+    run_directed(p, want_ip4, want_l4, "bad words");
+
+    // a range past the window leaves the lane part: 0x13ae over the TCP bytes plus a
+    // pseudo-header of length 266, 0xec51 - 20 + 266 = 0xed47, which folds to 0x00f6
+    p = from_hex(tcp_frame, 0);
+    p.whole = 1'b0;
+    p.win_len = WINDOW_BYTES;
+    p.l4[0] = make_l4(2, CSUM_TCP, 34, 300, 1'b0, 14);
+    want_ip4 = '0;
+    want_l4 = '0;
+    want_l4[0].pending = 1'b1;
+    want_l4[0].sum = 16'h00f6;
+    want_l4[0].range_end = IP_END_W'(300);
+    run_directed(p, want_ip4, want_l4, "pending tcp");
+
+    // the range ends in the window, but more of the packet follows
+    p.l4[0] = make_l4(2, CSUM_TCP, 34, 54, 1'b0, 14);
+    want_l4 = '0;
+    want_l4[0] = finished(L4_UNVERIFIED);
+    run_directed(p, want_ip4, want_l4, "trailer past the window");
+
+    p = from_hex(udp_frame, 0);
+    p.l4[0] = make_l4(2, CSUM_UDP, 54, 66, 1'b1, 14);
+    want_ip4 = '0;
+    want_l4 = '0;
+    want_l4[0] = finished(L4_GOOD);
+    run_directed(p, want_ip4, want_l4, "udp over ipv6");
+
+    // the packet ends before the range
+    p.l4[0].range_end = IP_END_W'(67);
+    want_l4[0] = finished(L4_UNVERIFIED);
+    run_directed(p, want_ip4, want_l4, "short packet");
+
+    // a zero header sums to 0x0000, which is not 0xffff
+    p = idle_packet();
+    p.valid = 1'b1;
+    p.whole = 1'b1;
+    p.win_len = 100;
+    p.ip4[0] = make_ip4(0, 10, 30);
+    want_ip4 = '0;
+    want_ip4[0] = IP4_BAD;
+    want_l4 = '0;
+    run_directed(p, want_ip4, want_l4, "zero header");
+
+    // a TLV stop at stage 1 drops the checks of later nodes
+    p = from_hex(tcp_frame, 0);
+    p.ip4[0] = make_ip4(1, 14, 34);
+    p.l4[0] = make_l4(2, CSUM_TCP, 34, 54, 1'b0, 14);
+    p.tlv_stop = 1;
+    want_ip4 = '0;
+    want_ip4[0] = IP4_GOOD;
+    want_l4 = '0;
+    run_directed(p, want_ip4, want_l4, "tlv stop");
+
+    // random traffic with stalls
+    for (int n = 0; n < RANDOM_PACKETS; n++) begin
+      logic go;
+      go = ($urandom_range(0, 4) != 0);
+      step(random_packet(), go);
+    end
+
+    // reset in mid-traffic, then traffic from the first cycle after it
+    for (int n = 0; n < 5; n++) step(random_packet(), 1'b1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive(idle_packet(), 1'b1);
+    clear_shadow();
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (ip4 !== '0 || l4 !== '0) begin
+      errors++;
+      $display("outputs not cleared by reset");
+    end
+    for (int n = 0; n < 500; n++) step(random_packet(), 1'b1);
+    flush();
+
+    $display("checked %0d packets: ip4 none %0d good %0d bad %0d", checked, seen_ip4[0],
+             seen_ip4[1], seen_ip4[2]);
+    $display("l4 none %0d good %0d bad %0d unverified %0d pending %0d (to end %0d)", seen_l4[0],
+             seen_l4[1], seen_l4[2], seen_l4[3], seen_pending, seen_to_end);
+    $display("dropped by a tlv stop %0d, good at an odd start %0d", seen_dropped, seen_odd_good);
+    if (seen_ip4[1] < MIN_SEEN || seen_ip4[2] < MIN_SEEN || seen_l4[1] < MIN_SEEN ||
+        seen_l4[2] < MIN_SEEN || seen_l4[3] < MIN_SEEN || seen_pending < MIN_SEEN ||
+        seen_to_end < MIN_SEEN || seen_dropped < MIN_SEEN || seen_odd_good < MIN_SEEN) begin
+      errors++;
+      $display("too few of some result");
+    end
+
+    if (errors == 0 && checked > RANDOM_PACKETS / 2) begin
+      $display("TEST csum_window PASS");
+      $finish;
+    end else begin
+      $display("TEST csum_window FAIL %0d mismatches, %0d packets checked", errors, checked);
+      $fatal(1);
+    end
+  end
+
+endmodule

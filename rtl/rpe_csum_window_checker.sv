@@ -1,0 +1,163 @@
+module rpe_csum_window_checker
+  import rpe_pkg::*;
+#(
+    parameter int KEEP_AT = LAT_TLV,
+    parameter int OUT_AT  = LAT_TLV + LAT_ASSEMBLE
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         advance,
+    input logic                         valid,
+    input logic                         whole,
+    input logic                         gap,
+    input ip4_check_t  [IP4_CHECKS-1:0] ip4_check,
+    input l4_check_t   [ L4_CHECKS-1:0] l4_check,
+    input logic        [    STAGES-1:0] keep,
+    input ip4_result_e [IP4_CHECKS-1:0] ip4,
+    input l4_part_t    [ L4_CHECKS-1:0] l4
+);
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  whole;
+    logic                  gap;
+    logic [IP4_CHECKS-1:0] ip4_valid;
+    logic [L4_CHECKS-1:0]  l4_valid;
+    logic [L4_CHECKS-1:0]  l4_unverified;
+    logic [L4_CHECKS-1:0]  l4_no_sum;
+    logic [L4_CHECKS-1:0]  l4_to_end;
+    logic [IP4_CHECKS-1:0] ip4_dropped;
+    logic [L4_CHECKS-1:0]  l4_dropped;
+  } shadow_t;
+
+  typedef struct packed {
+    logic [IP4_CHECKS-1:0][STAGE_W-1:0] ip4;
+    logic [L4_CHECKS-1:0][STAGE_W-1:0]  l4;
+  } stages_t;
+
+  // slot facts carried to the output, with the stop point added on the way
+  shadow_t [ OUT_AT:1] shadow;
+  shadow_t             shadow_in;
+  shadow_t             shadow_kept;
+  shadow_t             shadow_out;
+  stages_t [KEEP_AT:1] stage;
+  stages_t             stage_in;
+
+  always_comb begin
+    shadow_in       = '0;
+    shadow_in.valid = valid;
+    shadow_in.whole = whole;
+    shadow_in.gap   = gap;
+    stage_in        = '0;
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      shadow_in.ip4_valid[i] = valid && ip4_check[i].valid;
+      stage_in.ip4[i]        = ip4_check[i].stage;
+    end
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      shadow_in.l4_valid[j]      = valid && l4_check[j].valid;
+      stage_in.l4[j]             = l4_check[j].stage;
+      shadow_in.l4_unverified[j] = l4_check[j].unverified;
+      shadow_in.l4_no_sum[j]     = l4_check[j].no_sum;
+      shadow_in.l4_to_end[j]     = l4_check[j].to_end;
+    end
+  end
+
+  always_comb begin
+    shadow_kept = shadow[KEEP_AT];
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      shadow_kept.ip4_dropped[i] = (int'(stage[KEEP_AT].ip4[i]) >= STAGES) ||
+          !keep[int'(stage[KEEP_AT].ip4[i])%STAGES];
+    end
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      shadow_kept.l4_dropped[j] = (int'(stage[KEEP_AT].l4[j]) >= STAGES) ||
+          !keep[int'(stage[KEEP_AT].l4[j])%STAGES];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow <= '0;
+      stage  <= '0;
+    end else if (advance) begin
+      stage[1] <= stage_in;
+      for (int k = 2; k <= KEEP_AT; k++) begin
+        stage[k] <= stage[k-1];
+      end
+      shadow[1] <= shadow_in;
+      for (int k = 2; k <= OUT_AT; k++) begin
+        shadow[k] <= (k == KEEP_AT + 1) ? shadow_kept : shadow[k-1];
+      end
+    end
+  end
+
+  assign shadow_out = shadow[OUT_AT];
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ip4) && !$isunknown(l4));
+
+  a_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(ip4) && $stable(l4));
+
+  a_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !shadow_out.valid |-> (ip4 == '0) && (l4 == '0));
+
+  for (genvar i = 0; i < IP4_CHECKS; i++) begin : g_ip4
+    a_ip4_code :
+    assert property (@(posedge clk) disable iff (!rst_n) ip4[i] != 2'd3);
+
+    // a check that no counting node took reads as none, any other is good or bad
+    a_ip4_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ip4[i] != IP4_NONE) == (shadow_out.ip4_valid[i] && !shadow_out.ip4_dropped[i]));
+  end
+
+  for (genvar j = 0; j < L4_CHECKS; j++) begin : g_l4
+    a_l4_untaken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!shadow_out.l4_valid[j] || shadow_out.l4_dropped[j]) |-> (l4[j] == '0));
+
+    a_l4_rule_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_out.l4_valid[j] && !shadow_out.l4_dropped[j] |->
+        (shadow_out.l4_unverified[j] ? (l4[j].result == L4_UNVERIFIED) && !l4[j].pending :
+         shadow_out.l4_no_sum[j] ? (l4[j] == '0) : 1'b1));
+
+    // a pending check carries only its partial sum and range, a finished one only its result
+    a_l4_pending_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        l4[j].pending |->
+        (l4[j].result == L4_NONE) && (l4[j].to_end ? (l4[j].range_end == '0) :
+         (int'(l4[j].range_end) > (shadow_out.gap ? SEG_BYTES : WINDOW_BYTES))));
+
+    a_l4_finished_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !l4[j].pending |-> (l4[j].sum == '0) && (l4[j].range_end == '0) && !l4[j].to_end);
+
+    // a packet held whole finishes every check in the lane
+    a_l4_whole :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_out.whole |-> !l4[j].pending);
+
+    a_l4_to_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        l4[j].pending |-> (l4[j].to_end == shadow_out.l4_to_end[j]));
+  end
+
+endmodule
+
+bind rpe_csum_window rpe_csum_window_checker #(
+    .KEEP_AT(KEEP_AT),
+    .OUT_AT (OUT_AT)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .advance  (advance),
+    .valid    (valid),
+    .whole    (whole),
+    .gap      (gap),
+    .ip4_check(ip4_check),
+    .l4_check (l4_check),
+    .keep     (keep),
+    .ip4      (ip4),
+    .l4       (l4)
+);
