@@ -10,8 +10,17 @@ module rpe_delay_line
     input logic advance,
 
     input  beat_t beat_in,
-    output beat_t beat_out
+    output beat_t beat_out,
+
+    // the beat that leaves next, framing and segment sums
+    output logic                                  ahead_valid,
+    output logic [SEGMENTS-1:0]                   ahead_sop,
+    output logic [SEGMENTS-1:0]                   ahead_eop,
+    output logic [SEGMENTS-1:0][SEG_COUNT_W-1:0]  ahead_count,
+    output logic [SEGMENTS-1:0][     CSUM_W-1:0]  ahead_sum
 );
+
+  localparam int SUM_LAG = 3;
 
   typedef struct packed {
     logic                                 valid;
@@ -23,7 +32,8 @@ module rpe_delay_line
     logic [SEGMENTS-1:0]                  trunc;
   } framing_t;
 
-  if ((1 << ADDR_W) != DEPTH || DEPTH < DELAY || DELAY < 2) begin : g_depth_check
+  // the sums are written SUM_LAG cycles after their beat and read one entry ahead of it
+  if ((1 << ADDR_W) != DEPTH || DEPTH < DELAY || DELAY < SUM_LAG + 3) begin : g_depth_check
     $error("rpe_delay_line: depth must be a power of two of at least the delay");
   end
 
@@ -32,18 +42,22 @@ module rpe_delay_line
 
   logic     [ADDR_W-1:0] wr_ptr;
   logic     [ADDR_W-1:0] rd_ptr;
+  logic     [ADDR_W-1:0] ahead_ptr;
   framing_t              framing_in;
+  framing_t              framing_ahead;
   framing_t              framing_out;
   framing_t [ DEPTH-1:0] framing;
   logic     [BEAT_W-1:0] data_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr <= '0;
-      rd_ptr <= READ_START;
+      wr_ptr    <= '0;
+      rd_ptr    <= READ_START;
+      ahead_ptr <= READ_START + 1'b1;
     end else if (advance) begin
-      wr_ptr <= wr_ptr + 1'b1;
-      rd_ptr <= rd_ptr + 1'b1;
+      wr_ptr    <= wr_ptr + 1'b1;
+      rd_ptr    <= rd_ptr + 1'b1;
+      ahead_ptr <= ahead_ptr + 1'b1;
     end
   end
 
@@ -71,15 +85,55 @@ module rpe_delay_line
   assign framing_in.port    = beat_in.port;
   assign framing_in.trunc   = beat_in.trunc;
 
+  // framing one beat ahead of the output, for the checksum running sum
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      framing     <= '0;
-      framing_out <= '0;
+      framing       <= '0;
+      framing_ahead <= '0;
+      framing_out   <= '0;
     end else if (advance) begin
       framing[wr_ptr] <= framing_in;
-      framing_out     <= framing[rd_ptr];
+      framing_ahead   <= framing[ahead_ptr];
+      framing_out     <= framing_ahead;
     end
   end
+
+  // segment sums, written at their beat's address once formed
+  logic                            sum_valid;
+  logic [SEGMENTS-1:0][CSUM_W-1:0] sum;
+
+  rpe_seg_sum #(
+      .LAG(SUM_LAG)
+  ) u_seg_sum (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (advance),
+      .beat_valid(beat_in.valid),
+      .beat_data (beat_in.data),
+      .beat_eop  (beat_in.eop),
+      .beat_count(beat_in.count),
+      .sum_valid(sum_valid),
+      .sum      (sum)
+  );
+
+  rpe_ram_1r1w #(
+      .WIDTH(SEGMENTS * CSUM_W),
+      .DEPTH(DEPTH)
+  ) u_sum_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (advance && sum_valid),
+      .wr_addr(wr_ptr - ADDR_W'(SUM_LAG)),
+      .wr_data(sum),
+      .rd_en  (advance),
+      .rd_addr(ahead_ptr),
+      .rd_data(ahead_sum)
+  );
+
+  assign ahead_valid = framing_ahead.valid;
+  assign ahead_sop   = framing_ahead.sop;
+  assign ahead_eop   = framing_ahead.eop;
+  assign ahead_count = framing_ahead.count;
 
   assign beat_out.valid   = framing_out.valid;
   assign beat_out.data    = data_out;

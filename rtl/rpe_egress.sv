@@ -19,7 +19,8 @@ module rpe_egress
     output logic [     SEGMENTS*PORT_W-1:0] m_axis_tport,
     output logic [            SEGMENTS-1:0] m_axis_ttrunc,
     output logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta,
-    output logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus
+    output logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus,
+    output logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] m_axis_tl4
 );
 
   // the delay line ends one cycle after the lanes deliver, the output buffer adds one
@@ -40,17 +41,27 @@ module rpe_egress
   end
 
   // payload delay line
-  beat_t line_out;
+  beat_t                                  line_out;
+  logic                                   ahead_valid;
+  logic  [SEGMENTS-1:0]                   ahead_sop;
+  logic  [SEGMENTS-1:0]                   ahead_eop;
+  logic  [SEGMENTS-1:0][SEG_COUNT_W-1:0]  ahead_count;
+  logic  [SEGMENTS-1:0][     CSUM_W-1:0]  ahead_sum;
 
   rpe_delay_line #(
       .DELAY(LINE_DELAY),
       .DEPTH(LINE_DEPTH)
   ) u_line (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .advance (advance),
-      .beat_in (beat_in.beat),
-      .beat_out(line_out)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .beat_in    (beat_in.beat),
+      .beat_out   (line_out),
+      .ahead_valid(ahead_valid),
+      .ahead_sop  (ahead_sop),
+      .ahead_eop  (ahead_eop),
+      .ahead_count(ahead_count),
+      .ahead_sum  (ahead_sum)
   );
 
   // lane outputs, one register to meet the delay line output
@@ -95,6 +106,37 @@ module rpe_egress
     end
   end
 
+  // L4 checks, finished at each end segment
+  logic       [SEGMENTS-1:0]                lane_valid;
+  logic       [SEGMENTS-1:0]                lane_gap;
+  l4_part_t   [SEGMENTS-1:0][L4_CHECKS-1:0] lane_l4;
+  l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] l4;
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      lane_valid[s] = lane_out[s].valid;
+      lane_gap[s]   = lane_out[s].status.gap;
+      lane_l4[s]    = lane_out[s].l4;
+    end
+  end
+
+  rpe_csum_check u_csum (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance     (advance),
+      .ahead_valid (ahead_valid),
+      .ahead_sop   (ahead_sop),
+      .ahead_eop   (ahead_eop),
+      .ahead_count (ahead_count),
+      .ahead_sum   (ahead_sum),
+      .lane_valid  (lane_valid),
+      .lane_gap    (lane_gap),
+      .lane_l4     (lane_l4),
+      .line_mac_err(line_out.mac_err),
+      .line_trunc  (line_out.trunc),
+      .result      (l4)
+  );
+
   // output buffer
   /* verilator lint_off UNUSEDSIGNAL */
   // the head's valid bit is the buffer's own out_valid
@@ -102,6 +144,7 @@ module rpe_egress
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [SEGMENTS-1:0][    MD_W-1:0] out_meta;
   logic  [SEGMENTS-1:0][STATUS_W-1:0] out_status;
+  l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] out_l4;
 
   rpe_out_buffer u_out (
       .clk        (clk),
@@ -110,11 +153,13 @@ module rpe_egress
       .push_beat  (line_out),
       .push_meta  (meta),
       .push_status(status),
+      .push_l4    (l4),
       .out_valid  (m_axis_tvalid),
       .out_ready  (m_axis_tready),
       .out_beat   (out_beat),
       .out_meta   (out_meta),
-      .out_status (out_status)
+      .out_status (out_status),
+      .out_l4     (out_l4)
   );
 
   assign m_axis_tdata   = out_beat.data;
@@ -126,5 +171,6 @@ module rpe_egress
   assign m_axis_ttrunc  = out_beat.trunc;
   assign m_axis_tmeta   = out_meta;
   assign m_axis_tstatus = out_status;
+  assign m_axis_tl4     = out_l4;
 
 endmodule

@@ -22,7 +22,27 @@ module rpe_egress_checker
     input logic [     SEGMENTS*PORT_W-1:0] tport,
     input logic [            SEGMENTS-1:0] ttrunc,
     input logic [       SEGMENTS*MD_W-1:0] tmeta,
-    input logic [   SEGMENTS*STATUS_W-1:0] tstatus
+    input logic [   SEGMENTS*STATUS_W-1:0] tstatus,
+    input logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tl4,
+
+    // checksum running sum
+    input logic                                  ahead_valid,
+    input logic       [SEGMENTS-1:0]             ahead_sop,
+    input logic       [SEGMENTS-1:0]             ahead_eop,
+    input logic       [SEGMENTS-1:0][CSUM_W-1:0] ahead_sum,
+    input logic       [SEGMENTS-1:0]             lane_start,
+    input logic                                  line_eop_valid,
+    input logic       [SEGMENTS-1:0]             line_eop,
+    input logic                                  csum_open,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the pending bits of the open packet's checks
+    input l4_part_t   [L4_CHECKS-1:0]            csum_part,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                  csum_open_next,
+    input logic       [IP_END_W-$clog2(SEG_BYTES):0]          csum_segs,
+    input logic       [IP_END_W-$clog2(SEG_BYTES):0]          csum_segs_next,
+    input logic       [SEGMENTS-1:0]             csum_ends,
+    input logic       [SEGMENTS-1:0]             csum_end_q
 );
 
   localparam int SEG_W = SEG_BYTES * 8;
@@ -248,6 +268,109 @@ module rpe_egress_checker
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
 
+  // checksum framing: at most one packet open, a start only outside it, an end only inside it
+  logic open_after_first;
+
+  assign open_after_first = (ahead_sop[0] || csum_open) && !ahead_eop[0];
+
+  a_csum_start_outside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_valid |-> !(ahead_sop[0] && csum_open) && !(ahead_sop[1] && open_after_first));
+  a_csum_end_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_valid |-> (ahead_eop & ~csum_ends) == '0);
+  logic [L4_CHECKS-1:0] csum_pending;
+
+  always_comb begin
+    for (int k = 0; k < L4_CHECKS; k++) begin
+      csum_pending[k] = csum_part[k].pending;
+    end
+  end
+
+  a_csum_pending_open :
+  assert property (@(posedge clk) disable iff (!rst_n) csum_pending != '0 |-> csum_open);
+  a_csum_lane_beside_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance |-> lane_start == (ahead_valid ? ahead_sop : '0));
+  a_csum_end_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance |-> csum_end_q == (line_eop_valid ? line_eop : '0));
+
+  // the segment count of a packet never wraps
+  a_csum_length_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_valid && (ahead_sop == '0) && csum_open |-> csum_segs_next >= csum_segs);
+
+  a_csum_idle_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ahead_valid |-> csum_open_next == csum_open && csum_segs_next == csum_segs);
+
+  // every result is zero on a segment without an end
+  for (genvar s = 0; s < SEGMENTS; s++) begin : g_l4_segment
+    localparam int L4_W = L4_CHECKS * $bits(l4_result_e);
+
+    a_l4_only_at_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tvalid && !teop[s] |-> tl4[s*L4_W+:L4_W] == '0);
+  end
+
+  a_l4_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(tl4));
+
+  // segment sums travel with their beat: a sum formed here from the entering beat, byte by byte,
+  // must come out of the delay line beside the same beat
+  localparam int AHEAD_DELAY = LATENCY - 2;
+  localparam int RING = 1 << $clog2(AHEAD_DELAY + 1);
+
+  typedef struct packed {
+    logic                            valid;
+    logic [SEGMENTS-1:0][CSUM_W-1:0] sum;
+  } sum_tag_t;
+
+  function automatic logic [CSUM_W-1:0] reference_sum(input logic [BEAT_W-1:0] data,
+                                                      input logic end_segment,
+                                                      input logic [SEG_COUNT_W-1:0] count,
+                                                      input int segment);
+    logic [CSUM_W:0] acc;
+    int              bytes;
+    bytes = SEG_BYTES;
+    if (end_segment && (count != '0) && (int'(count) <= SEG_BYTES)) begin
+      bytes = int'(count);
+    end
+    acc = '0;
+    for (int i = 0; i < bytes; i++) begin
+      logic [7:0] value;
+      value = data[(segment*SEG_BYTES+i)*8+:8];
+      acc = acc + ((i % 2 == 0) ? {1'b0, value, 8'h00} : {9'h000, value});
+      acc = {1'b0, acc[CSUM_W-1:0]} + (CSUM_W + 1)'(acc[CSUM_W]);
+    end
+    return acc[CSUM_W-1:0];
+  endfunction
+
+  sum_tag_t [RING-1:0] sum_ring;
+  sum_tag_t            sum_entered;
+  sum_tag_t            sum_due;
+
+  always_comb begin
+    sum_entered.valid = beat_in.valid;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      sum_entered.sum[s] = reference_sum(beat_in.data, beat_in.eop[s], beat_in.count[s], s);
+    end
+  end
+
+  assign sum_due = sum_ring[(stamp_now-STAMP_W'(AHEAD_DELAY))%RING];
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      sum_ring[stamp_now%RING] <= sum_entered;
+    end
+  end
+
+  a_sum_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance && (stamp_now > STAMP_W'(AHEAD_DELAY)) |->
+      ahead_valid == sum_due.valid && (!ahead_valid || ahead_sum == sum_due.sum));
+
 endmodule
 
 bind rpe_egress rpe_egress_checker u_egress_checker (
@@ -270,5 +393,20 @@ bind rpe_egress rpe_egress_checker u_egress_checker (
     .tport     (m_axis_tport),
     .ttrunc    (m_axis_ttrunc),
     .tmeta     (m_axis_tmeta),
-    .tstatus   (m_axis_tstatus)
+    .tstatus   (m_axis_tstatus),
+    .tl4       (m_axis_tl4),
+    .ahead_valid(ahead_valid),
+    .ahead_sop(ahead_sop),
+    .ahead_eop(ahead_eop),
+    .ahead_sum(ahead_sum),
+    .lane_start(lane_valid),
+    .line_eop_valid(line_out.valid),
+    .line_eop(line_out.eop),
+    .csum_open(u_csum.packet_q.open),
+    .csum_part(u_csum.packet_q.part),
+    .csum_open_next(u_csum.packet_d.open),
+    .csum_segs(u_csum.packet_q.segs),
+    .csum_segs_next(u_csum.packet_d.segs),
+    .csum_ends(u_csum.ends),
+    .csum_end_q(u_csum.end_q)
 );

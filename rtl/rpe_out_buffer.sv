@@ -8,18 +8,21 @@ module rpe_out_buffer
     input beat_t                              push_beat,
     input logic  [SEGMENTS-1:0][    MD_W-1:0] push_meta,
     input logic  [SEGMENTS-1:0][STATUS_W-1:0] push_status,
+    input l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] push_l4,
 
     output logic                               out_valid,
     input  logic                               out_ready,
     output beat_t                              out_beat,
     output logic  [SEGMENTS-1:0][    MD_W-1:0] out_meta,
-    output logic  [SEGMENTS-1:0][STATUS_W-1:0] out_status
+    output logic  [SEGMENTS-1:0][STATUS_W-1:0] out_status,
+    output l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] out_l4
 );
 
   typedef struct packed {
     beat_t                             beat;
     logic [SEGMENTS-1:0][MD_W-1:0]     meta;
     logic [SEGMENTS-1:0][STATUS_W-1:0] status;
+    l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] l4;
   } entry_t;
 
   entry_t head;
@@ -32,6 +35,7 @@ module rpe_out_buffer
   assign incoming.beat = push_beat;
   assign incoming.meta = push_meta;
   assign incoming.status = push_status;
+  assign incoming.l4 = push_l4;
 
   assign pop = head_valid && out_ready;
 
@@ -74,5 +78,6 @@ module rpe_out_buffer
   assign out_beat   = head.beat;
   assign out_meta   = head.meta;
   assign out_status = head.status;
+  assign out_l4     = head.l4;
 
 endmodule

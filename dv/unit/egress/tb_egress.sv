@@ -30,6 +30,7 @@ module tb_egress;
   logic [            SEGMENTS-1:0] ttrunc;
   logic [       SEGMENTS*MD_W-1:0] tmeta;
   logic [   SEGMENTS*STATUS_W-1:0] tstatus;
+  logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tl4;
 
   rpe_egress u_dut (
       .clk           (clk),
@@ -48,7 +49,8 @@ module tb_egress;
       .m_axis_tport  (tport),
       .m_axis_ttrunc (ttrunc),
       .m_axis_tmeta  (tmeta),
-      .m_axis_tstatus(tstatus)
+      .m_axis_tstatus(tstatus),
+      .m_axis_tl4    (tl4)
   );
 
   int errors = 0;
@@ -91,6 +93,9 @@ module tb_egress;
     return data;
   endfunction
 
+  // framing of the beats entered so far, which keeps one packet open at most
+  logic packet_open = 1'b0;
+
   function automatic beat_t random_beat(logic valid);
     beat_t beat;
     beat.valid   = valid;
@@ -101,6 +106,19 @@ module tb_egress;
     beat.mac_err = 2'($urandom_range(0, 3));
     beat.port    = 8'($urandom());
     beat.trunc   = 2'($urandom_range(0, 3));
+    return beat;
+  endfunction
+
+  // a beat that enters the delay line keeps the normalised framing
+  function automatic beat_t framed_beat(logic valid);
+    beat_t beat;
+    beat = random_beat(valid);
+    if (!valid) return beat;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      beat.sop[s] = !packet_open && ($urandom_range(0, 2) != 0);
+      beat.eop[s] = (packet_open || beat.sop[s]) && ($urandom_range(0, 2) == 0);
+      packet_open = (packet_open || beat.sop[s]) && !beat.eop[s];
+    end
     return beat;
   endfunction
 
@@ -125,8 +143,9 @@ module tb_egress;
         lane_out_t lanes [SEGMENTS];
         int        slot;
         valid = ($urandom_range(0, 99) < valid_percent);
-        beat  = random_beat(valid);
+        beat  = framed_beat(valid);
         for (int s = 0; s < SEGMENTS; s++) begin
+          lanes[s].l4 = '0;
           lanes[s].valid = valid && beat.sop[s];
           lanes[s].md = random_meta();
           lanes[s].status = STATUS_W'({$urandom(), $urandom(), $urandom(), $urandom()});
@@ -202,6 +221,10 @@ module tb_egress;
           if (tmeta !== head.meta || tstatus !== head.status) begin
             fail($sformatf("metadata of beat from unstalled cycle %0d differs", head.entered));
           end
+          // every lane part reads none, so no check has a result
+          if (tl4 !== '0) begin
+            fail($sformatf("L4 result beside beat from unstalled cycle %0d", head.entered));
+          end
           if (tready) begin
             void'(expected.pop_front());
             head_seen = 1'b0;
@@ -232,6 +255,7 @@ module tb_egress;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    packet_open = 1'b0;
     expected.delete();
     head_seen = 1'b0;
     unstalled = 0;

@@ -1,0 +1,522 @@
+module tb_csum_check;
+  import rpe_pkg::*;
+
+  // timing and coding from the interface document
+  localparam int LATENCY_EXPECTED = 51;
+  localparam int LANE_DELAY = 49;
+  localparam int SEGMENT = 128;
+  localparam int RESULT_W = 2;
+  localparam int L4_W = SEGMENTS * L4_CHECKS * RESULT_W;
+  localparam int JUMBO = 9216;
+  localparam longint WATCHDOG = 600000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  rpe_beat_if beat_if ();
+  rpe_lane_out_if lane_0 ();
+  rpe_lane_out_if lane_1 ();
+
+  logic                            advance;
+  logic                            tvalid;
+  logic                            tready = 1'b0;
+  logic [              BEAT_W-1:0] tdata;
+  logic [            SEGMENTS-1:0] tsop;
+  logic [            SEGMENTS-1:0] teop;
+  logic [SEGMENTS*SEG_COUNT_W-1:0] tcount;
+  logic [            SEGMENTS-1:0] terr;
+  logic [     SEGMENTS*PORT_W-1:0] tport;
+  logic [            SEGMENTS-1:0] ttrunc;
+  logic [       SEGMENTS*MD_W-1:0] tmeta;
+  logic [   SEGMENTS*STATUS_W-1:0] tstatus;
+  logic [                L4_W-1:0] tl4;
+
+  rpe_egress u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .advance       (advance),
+      .beat_in       (beat_if.sink),
+      .lane_0        (lane_0.sink),
+      .lane_1        (lane_1.sink),
+      .m_axis_tvalid (tvalid),
+      .m_axis_tready (tready),
+      .m_axis_tdata  (tdata),
+      .m_axis_tsop   (tsop),
+      .m_axis_teop   (teop),
+      .m_axis_tcount (tcount),
+      .m_axis_terr   (terr),
+      .m_axis_tport  (tport),
+      .m_axis_ttrunc (ttrunc),
+      .m_axis_tmeta  (tmeta),
+      .m_axis_tstatus(tstatus),
+      .m_axis_tl4    (tl4)
+  );
+
+  int errors = 0;
+  string first_error = "";
+
+  function automatic void fail(string what);
+    errors++;
+    if (first_error == "") first_error = what;
+    if (errors < 20) $display("[%0d] error: %s", cycle, what);
+  endfunction
+
+  // ones' complement sum as the interface document defines it: words paired from packet
+  // offset 0, carries folded back until the value fits in 16 bits
+  function automatic int unsigned fold(longint unsigned value);
+    while (value > 64'hffff) value = (value & 64'hffff) + (value >> 16);
+    return int'(value);
+  endfunction
+
+  class packet_c;
+    int              length;
+    byte unsigned    data[];
+    logic            gap;
+    int              start_segment;
+    int              sent;
+    l4_part_t        part[L4_CHECKS];
+    logic            mac_err;
+    logic            trunc;
+    l4_result_e      expected[L4_CHECKS];
+
+    // bytes from the end of the window to the end of the packet
+    function int unsigned tail_sum();
+      longint unsigned total;
+      int capacity;
+      capacity = gap ? SEGMENT : 2 * SEGMENT;
+      total = 0;
+      for (int i = capacity; i < length; i++) begin
+        total += (i % 2 == 0) ? (longint'(data[i]) << 8) : longint'(data[i]);
+      end
+      return fold(total);
+    endfunction
+
+    function void predict();
+      for (int k = 0; k < L4_CHECKS; k++) begin
+        l4_result_e result;
+        if (!part[k].pending) begin
+          result = part[k].result;
+        end else if (part[k].to_end || (length == int'(part[k].range_end))) begin
+          result = (fold(longint'(part[k].sum) + longint'(tail_sum())) == 16'hffff) ? L4_GOOD
+              : L4_BAD;
+        end else begin
+          result = L4_UNVERIFIED;
+        end
+        if (result != L4_NONE && (mac_err || trunc)) result = L4_UNVERIFIED;
+        expected[k] = result;
+      end
+    endfunction
+  endclass
+
+  // one expected transmit beat
+  typedef struct {
+    beat_t           beat;
+    logic [L4_W-1:0] l4;
+    longint          entered;
+  } expect_t;
+
+  expect_t   expected          [  $];
+  lane_out_t history_0         [128];
+  lane_out_t history_1         [128];
+  longint    unstalled = 0;
+  logic      head_seen = 1'b0;
+  int        received = 0;
+  int        valid_percent = 70;
+  int        start_percent = 70;
+  int        ready_mode = 0;
+  int        long_length = 0;
+  packet_c   current = null;
+
+  // what the stimulus reached
+  int        seen_start_1 = 0;
+  int        seen_gap = 0;
+  int        seen_two_ends = 0;
+  int        seen_start_end_1_after_end_0 = 0;
+  int        seen_jumbo = 0;
+  int        seen_mac_err = 0;
+  int        seen_trunc = 0;
+  int        seen_count_zero = 0;
+  int        seen_count_above = 0;
+  int        seen_result[4];
+  int        seen_pending_result[4];
+
+  function automatic int random_length();
+    int pick;
+    if (long_length != 0) begin
+      pick = long_length;
+      long_length = 0;
+      return pick;
+    end
+    pick = $urandom_range(0, 99);
+    if (pick < 35) return $urandom_range(1, SEGMENT);
+    if (pick < 60) return $urandom_range(SEGMENT + 1, 3 * SEGMENT);
+    if (pick < 80) return $urandom_range(3 * SEGMENT + 1, 1500);
+    if (pick < 94) return $urandom_range(1501, JUMBO);
+    return JUMBO;
+  endfunction
+
+  function automatic packet_c new_packet(int segment);
+    packet_c packet;
+    int      pattern;
+    packet               = new();
+    packet.length        = random_length();
+    packet.start_segment = segment;
+    packet.gap           = (segment == 1) && ($urandom_range(0, 3) == 0);
+    packet.sent          = 0;
+    packet.mac_err       = ($urandom_range(0, 11) == 0);
+    packet.trunc         = ($urandom_range(0, 11) == 0);
+    packet.data          = new[packet.length];
+    pattern              = $urandom_range(0, 19);
+    for (int i = 0; i < packet.length; i++) begin
+      if (pattern == 0) packet.data[i] = 8'h00;
+      else if (pattern == 1) packet.data[i] = 8'hff;
+      else packet.data[i] = 8'($urandom());
+    end
+
+    for (int k = 0; k < L4_CHECKS; k++) begin
+      l4_part_t part;
+      int       kind;
+      int       good;
+      part.result    = l4_result_e'($urandom_range(0, 3));
+      part.pending   = 1'b0;
+      part.to_end    = 1'($urandom());
+      part.sum       = 16'($urandom());
+      part.range_end = 17'($urandom());
+      kind           = $urandom_range(0, 99);
+      if (kind >= 25) begin
+        part.pending = 1'b1;
+        part.to_end  = ($urandom_range(0, 6) == 0);
+        kind         = $urandom_range(0, 9);
+        if (kind < 7) part.range_end = 17'(packet.length);
+        else if (kind == 7) part.range_end = 17'(packet.length + 1);
+        else if (kind == 8) part.range_end = 17'(packet.length - 1);
+        good = 16'hffff - packet.tail_sum();
+        kind = $urandom_range(0, 9);
+        if (kind < 6) part.sum = 16'(good);
+        else if (kind == 6 && good == 0) part.sum = 16'hffff;
+        else if (kind == 6 && good == 16'hffff) part.sum = 16'h0000;
+      end
+      packet.part[k] = part;
+    end
+    packet.predict();
+
+    if (segment == 1) seen_start_1++;
+    if (packet.gap) seen_gap++;
+    if (packet.length == JUMBO) seen_jumbo++;
+    if (packet.mac_err) seen_mac_err++;
+    if (packet.trunc) seen_trunc++;
+    for (int k = 0; k < L4_CHECKS; k++) begin
+      if (packet.part[k].pending) seen_pending_result[int'(packet.expected[k])]++;
+      else seen_result[int'(packet.expected[k])]++;
+    end
+    return packet;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] random_data();
+    logic [BEAT_W-1:0] data;
+    for (int w = 0; w < BEAT_W / 32; w++) data[32*w+:32] = $urandom();
+    return data;
+  endfunction
+
+  // next beat of the stream, with the lane parts of its starts and the results of its ends
+  task automatic next_beat(input logic valid, output beat_t beat, output logic [L4_W-1:0] l4,
+                           output lane_out_t lanes[SEGMENTS]);
+    int ends = 0;
+    int ended_in_0 = 0;
+    beat         = '0;
+    beat.valid   = valid;
+    beat.data    = random_data();
+    beat.count   = 16'($urandom());
+    beat.mac_err = 2'($urandom());
+    beat.trunc   = 2'($urandom());
+    beat.port    = 8'($urandom());
+    l4           = '0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      lanes[s] = '0;
+    end
+    if (!valid) return;
+
+    for (int s = 0; s < SEGMENTS; s++) begin
+      if (current == null && ($urandom_range(0, 99) < start_percent)) begin
+        current = new_packet(s);
+        beat.sop[s] = 1'b1;
+        lanes[s].valid = 1'b1;
+        lanes[s].status.gap = current.gap;
+        for (int k = 0; k < L4_CHECKS; k++) lanes[s].l4[k] = current.part[k];
+        if (s == 1 && ended_in_0 != 0 && current.length <= SEGMENT) seen_start_end_1_after_end_0++;
+      end
+      if (current == null) continue;
+
+      for (int i = 0; i < SEGMENT; i++) begin
+        if (current.sent + i < current.length) begin
+          beat.data[(s*SEGMENT+i)*8+:8] = current.data[current.sent+i];
+        end
+      end
+      if (current.sent + SEGMENT >= current.length) begin
+        int count;
+        count = current.length - current.sent;
+        beat.eop[s] = 1'b1;
+        beat.mac_err[s] = current.mac_err;
+        beat.trunc[s] = current.trunc;
+        if (count == SEGMENT && $urandom_range(0, 3) == 0) begin
+          count = 0;
+          seen_count_zero++;
+        end else if (count == SEGMENT && $urandom_range(0, 2) == 0) begin
+          count = $urandom_range(SEGMENT + 1, 255);
+          seen_count_above++;
+        end
+        beat.count[s] = 8'(count);
+        for (int k = 0; k < L4_CHECKS; k++) begin
+          l4[(s*L4_CHECKS+k)*RESULT_W+:RESULT_W] = current.expected[k];
+        end
+        ends++;
+        if (s == 0) ended_in_0 = 1;
+        current = null;
+      end else begin
+        current.sent += SEGMENT;
+      end
+    end
+    if (ends == SEGMENTS) seen_two_ends++;
+  endtask
+
+  // source side: a new beat in every unstalled cycle, junk otherwise
+  initial begin
+    beat_if.beat = '0;
+    lane_0.out   = '0;
+    lane_1.out   = '0;
+    forever begin
+      @(posedge clk);
+      #1;
+      if (!rst_n) begin
+        beat_if.beat = '0;
+        lane_0.out   = '0;
+        lane_1.out   = '0;
+        continue;
+      end
+      if (advance) begin
+        logic            valid;
+        beat_t           beat;
+        logic [L4_W-1:0] l4;
+        lane_out_t       lanes[SEGMENTS];
+        int              slot;
+        valid = ($urandom_range(0, 99) < valid_percent);
+        next_beat(valid, beat, l4, lanes);
+        slot = int'(unstalled % 128);
+        history_0[slot] = lanes[0];
+        history_1[slot] = lanes[1];
+        if (valid) begin
+          expect_t entry;
+          entry.beat    = beat;
+          entry.l4      = l4;
+          entry.entered = unstalled;
+          expected.push_back(entry);
+        end
+        beat_if.beat = beat;
+      end else begin
+        beat_if.beat = '{valid: 1'($urandom()), data: random_data(), sop: 2'($urandom()),
+                         eop: 2'($urandom()), count: 16'($urandom()), mac_err: 2'($urandom()),
+                         port: 8'($urandom()), trunc: 2'($urandom())};
+      end
+
+      // lanes hand on what entered 49 unstalled cycles ago, held while stalled
+      if (unstalled >= LANE_DELAY) begin
+        lane_0.out = history_0[int'((unstalled-LANE_DELAY)%128)];
+        lane_1.out = history_1[int'((unstalled-LANE_DELAY)%128)];
+      end else begin
+        lane_0.out = '0;
+        lane_1.out = '0;
+      end
+
+      case (ready_mode)
+        0: tready = 1'b1;
+        1: tready = ($urandom_range(0, 1) == 1);
+        2: tready = ($urandom_range(0, 9) == 0);
+        3: tready = ((cycle / 37) % 2 == 0);
+        default: tready = ($urandom_range(0, 9) != 0);
+      endcase
+    end
+  end
+
+  // freezes at every point of the checksum path
+  int stall_ahead_start = 0;
+  int stall_ahead_end = 0;
+  int stall_line_end = 0;
+  int stall_open_pending = 0;
+  int stall_sum_stage[3];
+
+  always @(posedge clk) begin
+    if (rst_n && !advance) begin
+      if (u_dut.ahead_valid && u_dut.ahead_sop != '0) stall_ahead_start++;
+      if (u_dut.ahead_valid && u_dut.ahead_eop != '0) stall_ahead_end++;
+      if (u_dut.line_out.valid && u_dut.line_out.eop != '0) stall_line_end++;
+      if (u_dut.u_csum.packet_q.open && u_dut.u_csum.packet_q.part[0].pending) stall_open_pending++;
+      if (u_dut.u_line.u_seg_sum.group_valid) stall_sum_stage[0]++;
+      if (u_dut.u_line.u_seg_sum.total_valid) stall_sum_stage[1]++;
+      if (u_dut.u_line.u_seg_sum.sum_valid) stall_sum_stage[2]++;
+    end
+  end
+
+  // sink side: every beat in order with its results
+  logic rst_n_sampled = 1'b0;
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #2;
+      if (!rst_n_sampled && tvalid) fail("tvalid high in reset");
+      if (!rst_n) continue;
+      if (tvalid) begin
+        if (expected.size() == 0) begin
+          fail("beat with none expected");
+        end else begin
+          expect_t head;
+          head = expected[0];
+          if (!head_seen) begin
+            longint passed;
+            passed = unstalled + longint'(advance) - (head.entered + 1);
+            if (passed != LATENCY_EXPECTED) begin
+              fail($sformatf("beat from unstalled cycle %0d shown after %0d", head.entered, passed
+                   ));
+            end
+            head_seen = 1'b1;
+          end
+          if (tdata !== head.beat.data || tsop !== head.beat.sop || teop !== head.beat.eop) begin
+            fail($sformatf("beat from unstalled cycle %0d differs", head.entered));
+          end
+          if (tl4 !== head.l4) begin
+            fail($sformatf("L4 results %h beside beat from unstalled cycle %0d, expected %h", tl4,
+                           head.entered, head.l4));
+          end
+          if (tready) begin
+            void'(expected.pop_front());
+            head_seen = 1'b0;
+            received++;
+          end
+        end
+      end
+      unstalled += longint'(advance);
+    end
+  end
+
+  task automatic run(int cycles, int mode, int percent);
+    ready_mode    = mode;
+    valid_percent = percent;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // finish the open packet, then let every beat leave
+  task automatic drain_out();
+    start_percent = 0;
+    valid_percent = 100;
+    while (current != null) @(posedge clk);
+    valid_percent = 0;
+    ready_mode = 0;
+    repeat (LATENCY_EXPECTED + 8) @(posedge clk);
+    start_percent = 70;
+    valid_percent = 70;
+  endtask
+
+  task automatic apply_reset();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    current = null;
+    expected.delete();
+    head_seen = 1'b0;
+    unstalled = 0;
+  endtask
+
+  task automatic expect_hit(string what, int count);
+    $display("  %-46s %0d", what, count);
+    if (count == 0) fail($sformatf("stimulus never reached: %s", what));
+  endtask
+
+  initial begin
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(32'd7717 + 32'(seed) - 1));
+    apply_reset();
+    run(2000, 0, 80);
+    run(6000, 1, 85);
+    run(3000, 2, 100);
+    run(4000, 3, 60);
+    run(6000, 4, 100);
+    drain_out();
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+
+    // packets past the 17-bit IP end, so that a wrapping length would match a short range end
+    long_length = (1 << 17) + 1000;
+    run(10, 4, 100);
+    drain_out();
+    long_length = (1 << 18) + 300;
+    run(10, 1, 100);
+    drain_out();
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+
+    // reset in mid-packet: nothing old leaves, and the next packets start clean
+    start_percent = 100;
+    long_length = 5000;
+    run(300, 1, 100);
+    valid_percent = 0;
+    ready_mode = 0;
+    apply_reset();
+    repeat (2 * LATENCY_EXPECTED) begin
+      @(posedge clk);
+      #3;
+      if (tvalid) fail("stale beat after reset");
+    end
+    start_percent = 70;
+    run(4000, 4, 90);
+    drain_out();
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+    if (received < 15000) fail($sformatf("only %0d beats checked", received));
+
+    $display("stimulus reached:");
+    expect_hit("packets starting in segment 1", seen_start_1);
+    expect_hit("head gap packets", seen_gap);
+    expect_hit("beats with two ends", seen_two_ends);
+    expect_hit("start and end in segment 1 after an end in 0", seen_start_end_1_after_end_0);
+    expect_hit("9,216-byte packets", seen_jumbo);
+    expect_hit("MAC error ends", seen_mac_err);
+    expect_hit("truncated ends", seen_trunc);
+    expect_hit("full end segment with count 0", seen_count_zero);
+    expect_hit("full end segment with count above 128", seen_count_above);
+    for (int r = 0; r < 4; r++) begin
+      expect_hit($sformatf("lane result %s", l4_result_e'(r)), seen_result[r]);
+    end
+    for (int r = 1; r < 4; r++) begin
+      expect_hit($sformatf("pending check finished %s", l4_result_e'(r)), seen_pending_result[r]);
+    end
+    expect_hit("freeze with a start in the next beat", stall_ahead_start);
+    expect_hit("freeze with an end in the next beat", stall_ahead_end);
+    expect_hit("freeze with an end leaving", stall_line_end);
+    expect_hit("freeze with a pending check open", stall_open_pending);
+    for (int i = 0; i < 3; i++) expect_hit($sformatf("freeze in segment sum cycle %0d", i + 1),
+                                           stall_sum_stage[i]);
+
+    if (errors == 0) begin
+      $display("TEST tb_csum_check PASS");
+      $finish;
+    end else begin
+      $display("TEST tb_csum_check FAIL %0d errors, first: %s", errors, first_error);
+      $fatal(1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("TEST tb_csum_check FAIL watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+endmodule

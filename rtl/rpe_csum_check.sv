@@ -1,0 +1,196 @@
+module rpe_csum_check
+  import rpe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic advance,
+
+    // the beat that leaves the delay line next
+    input logic                                 ahead_valid,
+    input logic [SEGMENTS-1:0]                  ahead_sop,
+    input logic [SEGMENTS-1:0]                  ahead_eop,
+    input logic [SEGMENTS-1:0][SEG_COUNT_W-1:0] ahead_count,
+    input logic [SEGMENTS-1:0][     CSUM_W-1:0] ahead_sum,
+
+    // lane parts of the packets starting in that beat
+    input logic     [SEGMENTS-1:0]                lane_valid,
+    input logic     [SEGMENTS-1:0]                lane_gap,
+    input l4_part_t [SEGMENTS-1:0][L4_CHECKS-1:0] lane_l4,
+
+    // the beat leaving the delay line
+    input logic [SEGMENTS-1:0] line_mac_err,
+    input logic [SEGMENTS-1:0] line_trunc,
+
+    output l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] result
+);
+
+  localparam int SEG_SHIFT = $clog2(SEG_BYTES);
+  // one spare bit, so that a saturated count never equals an IP end
+  localparam int SEGS_W = IP_END_W - SEG_SHIFT + 1;
+  localparam int LENGTH_W = SEGS_W + SEG_SHIFT + 1;
+  // a running sum with its carries not yet folded stays below 0x30001
+  localparam int RUN_W = CSUM_W + 2;
+  localparam logic [RUN_W-1:0] ONES_ONCE = RUN_W'(17'h0ffff);
+  localparam logic [RUN_W-1:0] ONES_TWICE = RUN_W'(17'h1fffe);
+
+  typedef struct packed {
+    l4_result_e        result;
+    logic              pending;
+    logic              to_end;
+    logic [CSUM_W-1:0] sum;
+  } end_part_t;
+
+  typedef struct packed {
+    logic                         open;
+    logic                         skip;
+    logic [SEGS_W-1:0]            segs;
+    l4_part_t [L4_CHECKS-1:0]     part;
+  } packet_t;
+
+  // open packet
+  packet_t              packet_q;
+  packet_t              packet_d;
+  logic    [RUN_W-1:0]  run_q;
+
+  // segments of the next beat in order, each seeing the state the one before left
+  logic     [SEGMENTS-1:0]                             starts;
+  logic     [SEGMENTS-1:0]                             continues;
+  logic     [SEGMENTS-1:0]                             adds;
+  logic     [SEGMENTS-1:0]                             ends;
+  logic     [SEGMENTS-1:0][  LENGTH_W-1:0]             length;
+  l4_part_t [SEGMENTS-1:0][ L4_CHECKS-1:0]             end_part;
+
+  always_comb begin
+    packet_t            packet;
+    logic  [SEGS_W-1:0] prior;
+    packet = packet_q;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      starts[s]    = ahead_valid && ahead_sop[s];
+      continues[s] = ahead_valid && !ahead_sop[s] && packet.open;
+      adds[s]      = continues[s] && !packet.skip;
+      ends[s]      = (starts[s] || continues[s]) && ahead_eop[s];
+      prior        = starts[s] ? '0 : packet.segs;
+
+      if ((ahead_count[s] == '0) || (int'(ahead_count[s]) > SEG_BYTES)) begin
+        length[s] = LENGTH_W'({prior, SEG_SHIFT'(0)}) + LENGTH_W'(SEG_BYTES);
+      end else begin
+        length[s] = LENGTH_W'({prior, SEG_SHIFT'(0)}) + LENGTH_W'(ahead_count[s]);
+      end
+
+      if (starts[s] || continues[s]) begin
+        packet.open = !ahead_eop[s];
+        packet.segs = (prior == '1) ? prior : prior + 1'b1;
+      end
+      if (starts[s]) begin
+        // the window holds the next segment too, unless the packet has a head gap
+        packet.skip = !lane_gap[s];
+        packet.part = lane_valid[s] ? lane_l4[s] : '0;
+      end else if (continues[s]) begin
+        packet.skip = 1'b0;
+      end
+      end_part[s] = packet.part;
+    end
+    packet_d = packet;
+    if (!packet.open) begin
+      packet_d.part = '0;
+    end
+  end
+
+  // running sum up to each segment, as one add per end
+  logic [SEGMENTS-1:0][CSUM_W-1:0] addend;
+  logic [SEGMENTS-1:0][ RUN_W-1:0] end_run;
+  logic [   CSUM_W-1:0]            run_low;
+  logic [RUN_W-CSUM_W-1:0]         run_high;
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      addend[s] = adds[s] ? ahead_sum[s] : '0;
+    end
+    run_low  = run_q[CSUM_W-1:0];
+    run_high = run_q[RUN_W-1:CSUM_W];
+    if (starts[0]) begin
+      end_run[0] = RUN_W'(addend[0]);
+    end else begin
+      end_run[0] = RUN_W'(run_low) + RUN_W'(run_high) + RUN_W'(addend[0]);
+    end
+    if (starts[1]) begin
+      end_run[1] = RUN_W'(addend[1]);
+    end else if (starts[0]) begin
+      end_run[1] = RUN_W'(addend[0]) + RUN_W'(addend[1]);
+    end else begin
+      end_run[1] = RUN_W'(run_low) + RUN_W'(run_high) + RUN_W'(addend[0]) + RUN_W'(addend[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_q <= '0;
+      run_q    <= '0;
+    end else if (advance) begin
+      packet_q <= packet_d;
+      run_q    <= end_run[SEGMENTS-1];
+    end
+  end
+
+  // ends of the next beat, with their sums and length compares
+  logic      [SEGMENTS-1:0]                end_q;
+  logic      [SEGMENTS-1:0][    RUN_W-1:0] end_run_q;
+  logic      [SEGMENTS-1:0][L4_CHECKS-1:0] end_length_q;
+  end_part_t [SEGMENTS-1:0][L4_CHECKS-1:0] end_part_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_q <= '0;
+    end else if (advance) begin
+      end_q <= ends;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int s = 0; s < SEGMENTS; s++) begin
+        end_run_q[s] <= end_run[s];
+        for (int k = 0; k < L4_CHECKS; k++) begin
+          end_length_q[s][k] <= (LENGTH_W'(end_part[s][k].range_end) == length[s]);
+          end_part_q[s][k] <= '{
+              result: end_part[s][k].result,
+              pending: end_part[s][k].pending,
+              to_end: end_part[s][k].to_end,
+              sum: end_part[s][k].sum
+          };
+        end
+      end
+    end
+  end
+
+  // results beside the beat
+  // a sum folds to 0xffff exactly when the unfolded total is 0xffff or 0x1fffe
+  logic [SEGMENTS-1:0][L4_CHECKS-1:0][RUN_W-1:0] total;
+  logic [SEGMENTS-1:0][L4_CHECKS-1:0]            sum_good;
+  l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0]      decided;
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      for (int k = 0; k < L4_CHECKS; k++) begin
+        total[s][k] = RUN_W'(end_part_q[s][k].sum) + RUN_W'(end_run_q[s][CSUM_W-1:0])
+            + RUN_W'(end_run_q[s][RUN_W-1:CSUM_W]);
+        sum_good[s][k] = (total[s][k] == ONES_ONCE) || (total[s][k] == ONES_TWICE);
+
+        if (!end_part_q[s][k].pending) begin
+          decided[s][k] = end_part_q[s][k].result;
+        end else if (end_part_q[s][k].to_end || end_length_q[s][k]) begin
+          decided[s][k] = sum_good[s][k] ? L4_GOOD : L4_BAD;
+        end else begin
+          decided[s][k] = L4_UNVERIFIED;
+        end
+
+        if ((decided[s][k] != L4_NONE) && (line_mac_err[s] || line_trunc[s])) begin
+          decided[s][k] = L4_UNVERIFIED;
+        end
+
+        result[s][k] = end_q[s] ? decided[s][k] : L4_NONE;
+      end
+    end
+  end
+
+endmodule
