@@ -34,6 +34,8 @@ module rpe_cfg
     rpe_report_if.sink report_0,
     rpe_report_if.sink report_1,
     input logic [SEGMENTS-1:0] tx_start,
+    input logic [SEGMENTS-1:0] tx_end,
+    input logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tx_l4,
 
     input logic [31:0] rx_dropped,
     input logic [31:0] rx_truncated,
@@ -276,6 +278,8 @@ module rpe_cfg
       .report_1(report_1),
       .admit   (epoch.admit),
       .tx_start(tx_start),
+      .tx_end  (tx_end),
+      .tx_l4   (tx_l4),
       .regs    (block_regs[BLOCK_STATS])
   );
 

@@ -230,6 +230,10 @@ module rpe_cfg_checker
   a_commands_block_reads :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_busy |-> !arready);
 
+  // no commit or other write can overtake a table command before its entry is stored
+  a_commands_block_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_busy |-> !awready && !wready);
+
   // commit against the shadow epochs
   a_commit_response :
   assert property (@(posedge clk) disable iff (!rst_n)

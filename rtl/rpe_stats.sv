@@ -10,6 +10,8 @@ module rpe_stats
 
     input logic [SEGMENTS-1:0] admit,
     input logic [SEGMENTS-1:0] tx_start,
+    input logic [SEGMENTS-1:0] tx_end,
+    input logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tx_l4,
 
     rpe_reg_if.block regs
 );
@@ -21,16 +23,24 @@ module rpe_stats
   localparam int EXC_COUNTERS = int'(EXC_TLV_LIMIT) + 1;
   localparam int PACKET_W = $clog2(SEGMENTS + 1);
 
-  // counter index: nodes, then exception codes, then packets in and out
+  localparam int RESULT_W = $bits(l4_result_e);
+
+  // counter index: nodes, exception codes, packets in and out, then checksum results
   localparam int EXC_FIRST = NODES;
   localparam int PKT_IN_INDEX = EXC_FIRST + EXC_COUNTERS;
   localparam int PKT_OUT_INDEX = PKT_IN_INDEX + 1;
-  localparam int TOTAL = PKT_OUT_INDEX + 1;
+  localparam int IP4_BAD_INDEX = PKT_OUT_INDEX + 1;
+  localparam int L4_BAD_INDEX = IP4_BAD_INDEX + 1;
+  localparam int L4_UNVERIFIED_INDEX = L4_BAD_INDEX + 1;
+  localparam int TOTAL = L4_UNVERIFIED_INDEX + 1;
   localparam int INDEX_W = $clog2(TOTAL);
 
   localparam logic [REG_WORD_W-1:0] WORD_CTRL = REG_STATS_CTRL[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_PKT_IN = REG_STATS_PKT_IN[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_PKT_OUT = REG_STATS_PKT_OUT[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_IP4_BAD = REG_STATS_IP4_BAD[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_L4_BAD = REG_STATS_L4_BAD[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_L4_UNVERIFIED = REG_STATS_L4_UNVERIFIED[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_EXC = REG_STATS_EXC[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_NODE = REG_STATS_NODE[11:2];
 
@@ -51,6 +61,35 @@ module rpe_stats
   exc_e [SEGMENTS-1:0]             walk_exc;
   logic [SEGMENTS-1:0]             admit_seen;
   logic [SEGMENTS-1:0]             start_seen;
+  logic [SEGMENTS-1:0]             ip4_bad_seen;
+  logic [SEGMENTS-1:0]             l4_bad_seen;
+  logic [SEGMENTS-1:0]             l4_unverified_seen;
+
+  // checksum events: a walk with a bad header check, an end segment with a bad or unverified check
+  logic [SEGMENTS-1:0] ip4_bad;
+  logic [SEGMENTS-1:0] l4_bad;
+  logic [SEGMENTS-1:0] l4_unverified;
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      ip4_bad[s]       = 1'b0;
+      l4_bad[s]        = 1'b0;
+      l4_unverified[s] = 1'b0;
+      for (int k = 0; k < IP4_CHECKS; k++) begin
+        if (report[s].status.ext.ip4[k] == IP4_BAD) begin
+          ip4_bad[s] = advance && report[s].valid;
+        end
+      end
+      for (int k = 0; k < L4_CHECKS; k++) begin
+        if (l4_result_e'(tx_l4[(s*L4_CHECKS+k)*RESULT_W+:RESULT_W]) == L4_BAD) begin
+          l4_bad[s] = tx_end[s];
+        end
+        if (l4_result_e'(tx_l4[(s*L4_CHECKS+k)*RESULT_W+:RESULT_W]) == L4_UNVERIFIED) begin
+          l4_unverified[s] = tx_end[s];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -58,6 +97,9 @@ module rpe_stats
       walk_valid  <= '0;
       admit_seen  <= '0;
       start_seen  <= '0;
+      ip4_bad_seen <= '0;
+      l4_bad_seen <= '0;
+      l4_unverified_seen <= '0;
     end else begin
       for (int s = 0; s < SEGMENTS; s++) begin
         for (int k = 0; k < STAGES; k++) begin
@@ -67,6 +109,9 @@ module rpe_stats
       end
       admit_seen <= admit;
       start_seen <= tx_start;
+      ip4_bad_seen <= ip4_bad;
+      l4_bad_seen <= l4_bad;
+      l4_unverified_seen <= l4_unverified;
     end
   end
 
@@ -100,6 +145,9 @@ module rpe_stats
   logic [EXC_COUNTERS-1:0][PACKET_W-1:0] exc_inc;
   logic [PACKET_W-1:0] in_inc;
   logic [PACKET_W-1:0] out_inc;
+  logic [PACKET_W-1:0] ip4_bad_inc;
+  logic [PACKET_W-1:0] l4_bad_inc;
+  logic [PACKET_W-1:0] l4_unverified_inc;
 
   // compare and count, one tree per node id
   for (genvar n = 0; n < NODES; n++) begin : g_tally
@@ -131,11 +179,17 @@ module rpe_stats
       exc_inc  <= '0;
       in_inc   <= '0;
       out_inc  <= '0;
+      ip4_bad_inc <= '0;
+      l4_bad_inc <= '0;
+      l4_unverified_inc <= '0;
     end else begin
       node_inc <= node_inc_next;
       exc_inc  <= exc_inc_next;
       in_inc   <= PACKET_W'(admit_seen[0]) + PACKET_W'(admit_seen[1]);
       out_inc  <= PACKET_W'(start_seen[0]) + PACKET_W'(start_seen[1]);
+      ip4_bad_inc <= PACKET_W'(ip4_bad_seen[0]) + PACKET_W'(ip4_bad_seen[1]);
+      l4_bad_inc <= PACKET_W'(l4_bad_seen[0]) + PACKET_W'(l4_bad_seen[1]);
+      l4_unverified_inc <= PACKET_W'(l4_unverified_seen[0]) + PACKET_W'(l4_unverified_seen[1]);
     end
   end
 
@@ -196,6 +250,42 @@ module rpe_stats
       .carry    (carry[PKT_OUT_INDEX])
   );
 
+  rpe_stats_counter #(
+      .INC_W(PACKET_W)
+  ) u_ip4_bad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(ip4_bad_inc),
+      .low      (low[IP4_BAD_INDEX]),
+      .high     (high[IP4_BAD_INDEX]),
+      .carry    (carry[IP4_BAD_INDEX])
+  );
+
+  rpe_stats_counter #(
+      .INC_W(PACKET_W)
+  ) u_l4_bad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(l4_bad_inc),
+      .low      (low[L4_BAD_INDEX]),
+      .high     (high[L4_BAD_INDEX]),
+      .carry    (carry[L4_BAD_INDEX])
+  );
+
+  rpe_stats_counter #(
+      .INC_W(PACKET_W)
+  ) u_l4_unverified (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(l4_unverified_inc),
+      .low      (low[L4_UNVERIFIED_INDEX]),
+      .high     (high[L4_UNVERIFIED_INDEX]),
+      .carry    (carry[L4_UNVERIFIED_INDEX])
+  );
+
   // read decode, every counter is a low word and a high word
   logic               rd_counter;
   logic               rd_zero;
@@ -216,6 +306,15 @@ module rpe_stats
     end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_PKT_OUT[REG_WORD_W-1:1]) begin
       rd_counter = 1'b1;
       rd_index   = INDEX_W'(PKT_OUT_INDEX);
+    end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_IP4_BAD[REG_WORD_W-1:1]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(IP4_BAD_INDEX);
+    end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_L4_BAD[REG_WORD_W-1:1]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(L4_BAD_INDEX);
+    end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_L4_UNVERIFIED[REG_WORD_W-1:1]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(L4_UNVERIFIED_INDEX);
     end else if (regs.rd_word[REG_WORD_W-1:5] == WORD_EXC[REG_WORD_W-1:5]) begin
       if (int'(regs.rd_word[4:1]) < EXC_COUNTERS) begin
         rd_counter = 1'b1;

@@ -5,7 +5,7 @@ module rpe_stats_checker
     parameter int VISIT_COUNT_W = 5,
     parameter int EXC_COUNTERS = 13,
     parameter int PACKET_W = 2,
-    parameter int TOTAL = 79
+    parameter int TOTAL = 82
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -19,6 +19,9 @@ module rpe_stats_checker
     input logic [EXC_COUNTERS-1:0][     PACKET_W-1:0] exc_inc,
     input logic [    PACKET_W-1:0]                    in_inc,
     input logic [    PACKET_W-1:0]                    out_inc,
+    input logic [    PACKET_W-1:0]                    ip4_bad_inc,
+    input logic [    PACKET_W-1:0]                    l4_bad_inc,
+    input logic [    PACKET_W-1:0]                    l4_unverified_inc,
     input logic [       TOTAL-1:0][             31:0] low,
     input logic [       TOTAL-1:0][             15:0] high,
     input logic [       TOTAL-1:0]                    carry
@@ -72,8 +75,11 @@ module rpe_stats_checker
     for (int c = 0; c < EXC_COUNTERS; c++) begin
       increment[NODES+c] = 48'(exc_inc[c]);
     end
-    increment[TOTAL-2] = 48'(in_inc);
-    increment[TOTAL-1] = 48'(out_inc);
+    increment[NODES+EXC_COUNTERS]   = 48'(in_inc);
+    increment[NODES+EXC_COUNTERS+1] = 48'(out_inc);
+    increment[NODES+EXC_COUNTERS+2] = 48'(ip4_bad_inc);
+    increment[NODES+EXC_COUNTERS+3] = 48'(l4_bad_inc);
+    increment[NODES+EXC_COUNTERS+4] = 48'(l4_unverified_inc);
   end
 
   for (genvar i = 0; i < TOTAL; i++) begin : g_counter
@@ -115,6 +121,9 @@ bind rpe_stats rpe_stats_checker #(
     .exc_inc      (exc_inc),
     .in_inc       (in_inc),
     .out_inc      (out_inc),
+    .ip4_bad_inc  (ip4_bad_inc),
+    .l4_bad_inc   (l4_bad_inc),
+    .l4_unverified_inc(l4_unverified_inc),
     .low          (low),
     .high         (high),
     .carry        (carry)

@@ -17,7 +17,7 @@ module tb_cfg;
   localparam logic [11:0] A_RX_STRAY = 12'h0a8;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
-  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0000;
+  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0001;
   localparam logic [31:0] PARAMS_EXPECTED = {8'd51, 8'd32, 4'd12, 4'd8, 8'd64};
 
   localparam logic [1:0] OKAY = 2'b00;
@@ -34,7 +34,7 @@ module tb_cfg;
   localparam int T_FLAG = 2;
   localparam int T_TLV = 3;
 
-  localparam int IMAGE_BITS[4] = '{384, 362, 310, 490};
+  localparam int IMAGE_BITS[4] = '{388, 366, 310, 490};
   localparam int TABLE_SIZE[4] = '{32, 8, 8, 4};
   localparam int TABLE_STAGES = 12;
 
@@ -112,6 +112,8 @@ module tb_cfg;
       .report_0      (report_if_0.sink),
       .report_1      (report_if_1.sink),
       .tx_start      (2'b00),
+      .tx_end        (2'b00),
+      .tx_l4         (8'h00),
       .rx_dropped    (RX_DROPPED_VALUE),
       .rx_truncated  (RX_TRUNCATED_VALUE),
       .rx_stray      (RX_STRAY_VALUE)
@@ -801,8 +803,8 @@ module tb_cfg;
       logic [511:0] image = random_image();
       set_staging(image);
       run_command(C_WRITE, T_ROOT, 0, 6);
-      if (prof_if.root[6].entry.port_set !== image[361:346]) fail("root port_set placement");
-      if (prof_if.root[6].entry.header_limit !== image[345:342]) fail("root header_limit");
+      if (prof_if.root[6].entry.port_set !== image[365:350]) fail("root port_set placement");
+      if (prof_if.root[6].entry.header_limit !== image[349:346]) fail("root header_limit");
       if (prof_if.root[6].entry.root.node_id !== image[307:302]) fail("root node_id placement");
       if (prof_if.root[6].entry.root.rule[0].arg !== image[15:0]) fail("rule 0 arg placement");
       run_command(C_WRITE, T_FLAG, 0, 6);
@@ -813,8 +815,8 @@ module tb_cfg;
       if (prof_if.tlv[1].entry.min_tlv !== image[439:437]) fail("tlv min_tlv placement");
       if (prof_if.tlv[1].entry.types[15].tlv_type !== image[27*15+25-:8]) fail("tlv type 15");
       run_command(C_WRITE, T_MATCH, 11, 31);
-      if (bank[11][31].entry.node_value !== image[383:378]) fail("match node_value placement");
-      if (bank[11][31].entry.key_mask !== image[339:308]) fail("match key_mask placement");
+      if (bank[11][31].entry.node_value !== image[387:382]) fail("match node_value placement");
+      if (bank[11][31].entry.key_mask !== image[343:312]) fail("match key_mask placement");
     end
 
     // out-of-range fields

@@ -25,8 +25,8 @@ EMPTY_DIGEST = "e3b0c44298fc1c149afbf4c8996fb92427ae41e4649b934ca495991b7852b855
 
 TABLES = [
     # code, stages, entries, image bits
-    (0, 12, 32, 384),
-    (1, 1, 8, 362),
+    (0, 12, 32, 388),
+    (1, 1, 8, 366),
     (2, 1, 8, 310),
     (3, 1, 4, 490),
 ]

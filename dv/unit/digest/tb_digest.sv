@@ -304,6 +304,8 @@ module tb_digest;
       .report_0      (report_if_0.sink),
       .report_1      (report_if_1.sink),
       .tx_start      (2'b00),
+      .tx_end        (2'b00),
+      .tx_l4         (8'h00),
       .rx_dropped    (32'd0),
       .rx_truncated  (32'd0),
       .rx_stray      (32'd0)

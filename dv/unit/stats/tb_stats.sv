@@ -8,6 +8,9 @@ module tb_stats;
   localparam logic [11:0] A_STATS_CTRL = 12'h400;
   localparam logic [11:0] A_PKT_IN = 12'h480;
   localparam logic [11:0] A_PKT_OUT = 12'h488;
+  localparam logic [11:0] A_IP4_BAD = 12'h490;
+  localparam logic [11:0] A_L4_BAD = 12'h498;
+  localparam logic [11:0] A_L4_UNVERIFIED = 12'h4a0;
   localparam logic [11:0] A_EXC = 12'h500;
   localparam logic [11:0] A_NODE = 12'h600;
 
@@ -15,9 +18,12 @@ module tb_stats;
   localparam int TB_CODES = 16;
   localparam int PRODUCED_CODES = 13;
   localparam int TB_STAGES = 12;
-  localparam int COUNTERS = TB_NODES + TB_CODES + 2;
+  localparam int COUNTERS = TB_NODES + TB_CODES + 5;
   localparam int IN_INDEX = TB_NODES + TB_CODES;
   localparam int OUT_INDEX = IN_INDEX + 1;
+  localparam int IP4_BAD_INDEX = OUT_INDEX + 1;
+  localparam int L4_BAD_INDEX = OUT_INDEX + 2;
+  localparam int L4_UNVERIFIED_INDEX = OUT_INDEX + 3;
   localparam int READ_AGE = 4;
   localparam int CYCLES = 40000;
   localparam int SEED = 17;
@@ -28,6 +34,8 @@ module tb_stats;
   logic advance;
   logic [1:0] admit;
   logic [1:0] tx_start;
+  logic [1:0] tx_end;
+  logic [7:0] tx_l4;
   logic irq;
 
   always #5 clk = !clk;
@@ -45,6 +53,8 @@ module tb_stats;
       .report_1(report_1.sink),
       .admit   (admit),
       .tx_start(tx_start),
+      .tx_end  (tx_end),
+      .tx_l4   (tx_l4),
       .regs    (stats_regs.block)
   );
 
@@ -88,6 +98,9 @@ module tb_stats;
   function automatic int counter_of(input logic [11:0] address);
     if (address[11:3] == A_PKT_IN[11:3]) return IN_INDEX;
     if (address[11:3] == A_PKT_OUT[11:3]) return OUT_INDEX;
+    if (address[11:3] == A_IP4_BAD[11:3]) return IP4_BAD_INDEX;
+    if (address[11:3] == A_L4_BAD[11:3]) return L4_BAD_INDEX;
+    if (address[11:3] == A_L4_UNVERIFIED[11:3]) return L4_UNVERIFIED_INDEX;
     if (address >= A_EXC && address < A_EXC + 12'h080) return TB_NODES + int'(address[6:3]);
     if (address >= A_NODE) return int'(address[8:3]);
     return -1;
@@ -99,6 +112,8 @@ module tb_stats;
     report = '0;
     report.valid = busy || ($urandom % 2 == 0);
     report.status.exc = exc_e'($urandom % PRODUCED_CODES);
+    // header checks: 0 none, 1 good, 2 bad
+    for (int k = 0; k < IP4_CHECKS; k++) report.status.ext.ip4[k] = ip4_result_e'($urandom % 3);
     visits = busy ? TB_STAGES : $urandom % (TB_STAGES + 1);
     for (int k = 0; k < TB_STAGES; k++) begin
       report.node_valid[k] = k < visits;
@@ -133,6 +148,17 @@ module tb_stats;
         end
         if (admit[s]) count_after[cycle][IN_INDEX]++;
         if (tx_start[s]) count_after[cycle][OUT_INDEX]++;
+        if (advance && report[s].valid && (report[s].status.ext.ip4[0] == IP4_BAD ||
+                                           report[s].status.ext.ip4[1] == IP4_BAD)) begin
+          count_after[cycle][IP4_BAD_INDEX]++;
+        end
+        // bits 4s+1:4s and 4s+3:4s+2, 2 bad and 3 unverified
+        if (tx_end[s] && (tx_l4[4*s+:2] == 2'd2 || tx_l4[4*s+2+:2] == 2'd2)) begin
+          count_after[cycle][L4_BAD_INDEX]++;
+        end
+        if (tx_end[s] && (tx_l4[4*s+:2] == 2'd3 || tx_l4[4*s+2+:2] == 2'd3)) begin
+          count_after[cycle][L4_UNVERIFIED_INDEX]++;
+        end
       end
     end
 
@@ -257,8 +283,8 @@ module tb_stats;
   endtask
 
   function automatic logic [11:0] random_address();
-    case ($urandom % 8)
-      0: return A_PKT_IN + 12'(($urandom % 2) * 8);
+    case ($urandom % 9)
+      0: return A_PKT_IN + 12'(($urandom % 5) * 8);
       1, 2: return A_EXC + 12'(($urandom % TB_CODES) * 8);
       3: return 12'h400 + 12'(($urandom % 256) * 4);
       default: return A_NODE + 12'((($urandom % 4 == 0) ? $urandom % 64 : $urandom % 3) * 8);
@@ -346,6 +372,8 @@ module tb_stats;
     advance = 1'b0;
     admit = '0;
     tx_start = '0;
+    tx_end = '0;
+    tx_l4 = '0;
     report_0.report = '0;
     report_1.report = '0;
     stats_regs.wr_en = 1'b0;
@@ -382,6 +410,8 @@ module tb_stats;
       report_1.report = ((cycle % 400) < 300) ? random_report(busy) : '0;
       admit = ((cycle % 400) < 300) ? 2'($urandom) & {2{advance}} : '0;
       tx_start = ((cycle % 400) < 300) ? 2'($urandom) : '0;
+      tx_end = ((cycle % 400) < 300) ? 2'($urandom) : '0;
+      tx_l4 = 8'($urandom);
       if (busy && advance) full_rate_cycles++;
 
       // statistics port

@@ -2,12 +2,12 @@ module tb_xmatch;
   import rpe_pkg::*;
 
   // match image as the interface document gives it
-  localparam int IMAGE_BITS = 384;
-  localparam int NODE_VALUE_LSB = 378;
-  localparam int NODE_MASK_LSB = 372;
-  localparam int KEY_VALUE_LSB = 340;
-  localparam int KEY_MASK_LSB = 308;
-  localparam int DESC_BITS = 308;
+  localparam int IMAGE_BITS = 388;
+  localparam int NODE_VALUE_LSB = 382;
+  localparam int NODE_MASK_LSB = 376;
+  localparam int KEY_VALUE_LSB = 344;
+  localparam int KEY_MASK_LSB = 312;
+  localparam int DESC_BITS = 312;
   localparam int TB_ENTRIES = ENTRIES;
   localparam int LANES = 2;
   localparam int SEED = 11;
