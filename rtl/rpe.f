@@ -11,6 +11,10 @@ rtl/rpe_report_if.sv
 rtl/rpe_tbl_if.sv
 rtl/rpe_axil_slave.sv
 rtl/rpe_cfg.sv
+rtl/rpe_csum_check.sv
+rtl/rpe_csum_compress.sv
+rtl/rpe_csum_range.sv
+rtl/rpe_csum_window.sv
 rtl/rpe_delay_line.sv
 rtl/rpe_digest_image.sv
 rtl/rpe_sha256_core.sv
@@ -31,6 +35,8 @@ rtl/rpe_md_extract.sv
 rtl/rpe_md_merge.sv
 rtl/rpe_node_checks.sv
 rtl/rpe_node_ops.sv
+rtl/rpe_csum_fields.sv
+rtl/rpe_csum_capture.sv
 rtl/rpe_out_buffer.sv
 rtl/rpe_par_capture.sv
 rtl/rpe_parse_stage.sv
@@ -38,6 +44,7 @@ rtl/rpe_ram_1r1w.sv
 rtl/rpe_root_lookup.sv
 rtl/rpe_rule_records.sv
 rtl/rpe_rx_normalise.sv
+rtl/rpe_seg_sum.sv
 rtl/rpe_skid_fifo.sv
 rtl/rpe_stats.sv
 rtl/rpe_stats_counter.sv

@@ -5,11 +5,16 @@ module rpe_bounds_checker
 ) (
     input logic                        clk,
     input logic                        rst_n,
+    input logic                        advance,
     /* verilator lint_off UNUSEDSIGNAL */
+    // slots are read in part
+    input slot_t                       slot_in,
+    input slot_t                       slot_out,
     // the node's window, cursor and descriptor are read in part
     input slot_t                       node,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                        node_process,
+    input flag_prof_t                  flag_profile,
     input logic                        profile_error,
     input logic  [1:0][FLAG_SUM_W-1:0] flag_total,
     input logic                        passed,
@@ -64,7 +69,50 @@ module rpe_bounds_checker
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // sizes of the present flags, from the big-endian flags word at word_off
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WIDE_W-1:0] flag_length(slot_t slot, flag_prof_t profile);
+    logic [15:0] word;
+    int unsigned position;
+    flag_length = '0;
+    if (!slot.desc.flag_enable) return flag_length;
+    word = '0;
+    for (int word_byte = 0; word_byte < 2; word_byte++) begin
+      position = int'(slot.cursor) + int'(profile.word_off) + word_byte;
+      if (position < WINDOW_BYTES) word[(1-word_byte)*8+:8] = slot.window[position*8+:8];
+    end
+    for (int i = 0; i < FLAGS; i++) begin
+      if (profile.flag[i].enable && (word & profile.flag[i].mask) == profile.flag[i].value) begin
+        flag_length = flag_length + WIDE_W'(profile.flag[i].size);
+      end
+    end
+  endfunction
+
+  // window length, running cursor and every TLV region inside the window
+  function automatic logic slot_held(slot_t slot);
+    slot_held = (slot.win_len <= WIN_LEN_W'(WINDOW_BYTES)) &&
+        (!slot.running || (slot.cursor <= slot.win_len));
+    for (int k = 0; k < STAGES; k++) begin
+      if (slot.regions[k].valid && ((slot.regions[k].length == '0) ||
+          (WIDE_W'(slot.regions[k].offset) + WIDE_W'(slot.regions[k].length) >
+          WIDE_W'(slot.win_len)))) begin
+        slot_held = 1'b0;
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // flag profile of the node, taken with it from stage cycle 1
+  flag_prof_t node_profile;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      node_profile <= flag_profile;
+    end
+  end
+
   logic [WIDE_W-1:0] base_len;
+  logic [WIDE_W-1:0] flag_len;
   logic [WIDE_W-1:0] min_end;
   logic [WIDE_W-1:0] header_end;
   logic [WIDE_W-1:0] window_end;
@@ -72,9 +120,9 @@ module rpe_bounds_checker
   logic              checked;
 
   assign base_len = base_length(node);
+  assign flag_len = flag_length(node, node_profile);
   assign min_end = WIDE_W'(node.cursor) + WIDE_W'(node.desc.min_len);
-  assign header_end = WIDE_W'(node.cursor) + base_len +
-      (node.desc.flag_enable ? WIDE_W'(flag_total[0]) + WIDE_W'(flag_total[1]) : '0);
+  assign header_end = WIDE_W'(node.cursor) + base_len + flag_len;
   assign window_end = WIDE_W'(node.win_len);
   assign short_length = node.desc.len_enable && (base_len < WIDE_W'(node.desc.min_len));
   assign checked = node_process && !profile_error;
@@ -95,6 +143,18 @@ module rpe_bounds_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       node_process && passed |-> (min_end <= window_end) && (header_end <= window_end));
 
+  // the flag sizes reach the header bound exactly, with no carry dropped
+  a_flag_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_process |-> (WIDE_W'(flag_total[0]) + WIDE_W'(flag_total[1])) == flag_len);
+
+  // every slot between stages keeps to what the header bound of the next stage relies on
+  a_slot_in_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_in.valid |-> slot_held(slot_in));
+
+  a_slot_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_out.valid |-> slot_held(slot_out));
+
   a_whole_minimum_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       checked && node.whole && (min_end > window_end) |->
@@ -107,8 +167,12 @@ bind rpe_parse_stage rpe_bounds_checker #(
 ) u_bounds_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .advance      (advance),
+    .slot_in      (slot_in),
+    .slot_out     (slot_out),
     .node         (slot_2),
     .node_process (process_2),
+    .flag_profile (flag_profile_1),
     .profile_error(prof_parity_2 || prof_config_2),
     .flag_total   (flag_total_2),
     .passed       (passed_c3),

@@ -2,6 +2,7 @@ rtl/rpe_cfg_checker.sv
 rtl/rpe_egress_checker.sv
 rtl/rpe_ingress_checker.sv
 rtl/rpe_lane_checker.sv
+rtl/rpe_csum_window_checker.sv
 rtl/rpe_par_capture_checker.sv
 rtl/rpe_parse_stage_checker.sv
 rtl/rpe_tlv_checker.sv

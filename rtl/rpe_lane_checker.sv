@@ -16,6 +16,15 @@ module rpe_lane_checker
     input lane_out_t                    out,
     input walk_report_t                 report,
 
+    input slot_t [STAGES:0] stage_slot,
+    input logic [LAT_TLV-1:0] tail_valid,
+    input record_t [LAT_TLV_ENGINE-1:0][STAGES-1:0][RULES-1:0] tail_records,
+    input region_t [LAT_TLV_ENGINE:0][TLV_ENGINES-1:0] tail_region,
+    input status_t [LAT_TLV_ENGINE:0] tail_status,
+    input trail_t [LAT_TLV_ENGINE:0] tail_trail,
+    input logic [STATUS_REGIONS-1:0] merge_region_valid,
+    input logic merge_unparsed,
+
     input region_t     [TLV_ENGINES-1:0]                       engine_region,
     input tlv_result_t [TLV_ENGINES-1:0]                       engine_result,
     input logic        [TLV_ENGINES-1:0][TLV_REGION_BYTES-1:0] engine_starts
@@ -70,7 +79,7 @@ module rpe_lane_checker
   // status word
   a_bubble_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !out.valid |-> (out.md == '0) && (out.status == '0));
+      !out.valid |-> (out.md == '0) && (out.status == '0) && (out.l4 == '0));
 
   a_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,6 +187,51 @@ module rpe_lane_checker
         engine_result[e].valid |-> requested[e][LAT_TLV_ENGINE-1] && engine_starts[e][0]);
   end
 
+  // a slot without a packet carries no valid bit, from the first cycle after reset
+  for (genvar k = 0; k <= STAGES; k++) begin : g_slot
+    logic clear;
+
+    assign clear = stage_slot[k] == slot_empty(stage_slot[k]);
+
+    a_empty_slot_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) !stage_slot[k].valid |-> clear);
+  end
+
+  for (genvar i = 0; i <= LAT_TLV_ENGINE; i++) begin : g_tail
+    logic flagged;
+
+    always_comb begin
+      flagged = (tail_status[i].region_valid != '0) || tail_status[i].tlv_unparsed ||
+          (tail_trail[i].node_valid != '0) || tail_trail[i].par.valid;
+      for (int e = 0; e < TLV_ENGINES; e++) begin
+        flagged |= tail_region[i][e].valid;
+      end
+    end
+
+    a_empty_tail_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) !tail_valid[i] |-> !flagged);
+  end
+
+  a_empty_merge_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tail_valid[LAT_TLV-1] |-> (merge_region_valid == '0) && !merge_unparsed);
+
+  for (genvar i = 0; i < LAT_TLV_ENGINE; i++) begin : g_tail_records
+    logic flagged;
+
+    always_comb begin
+      flagged = 1'b0;
+      for (int k = 0; k < STAGES; k++) begin
+        for (int r = 0; r < RULES; r++) begin
+          flagged |= tail_records[i][k][r].valid;
+        end
+      end
+    end
+
+    a_empty_records_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) !tail_valid[i] |-> !flagged);
+  end
+
   for (genvar k = 0; k < STAGES; k++) begin : g_region
     a_region_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,21 +242,29 @@ module rpe_lane_checker
 endmodule
 
 bind rpe_lane rpe_lane_checker u_lane_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .advance      (advance),
-    .head_valid   (head.head.valid),
-    .head_epoch   (head.head.epoch),
-    .head_win_len (head.head.win_len),
-    .head_trunc   (head.head.trunc),
-    .head_mac_err (head.head.mac_err),
-    .head_gap     (head.head.gap),
-    .head_full    (head.head.full),
-    .walk_valid   (stage_slot[STAGES].valid),
-    .walk_running (stage_slot[STAGES].running),
-    .out          (out.out),
-    .report       (report.report),
-    .engine_region(engine_region),
-    .engine_result(engine_result),
-    .engine_starts(engine_starts)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .advance           (advance),
+    .head_valid        (head.head.valid),
+    .head_epoch        (head.head.epoch),
+    .head_win_len      (head.head.win_len),
+    .head_trunc        (head.head.trunc),
+    .head_mac_err      (head.head.mac_err),
+    .head_gap          (head.head.gap),
+    .head_full         (head.head.full),
+    .walk_valid        (stage_slot[STAGES].valid),
+    .walk_running      (stage_slot[STAGES].running),
+    .stage_slot        (stage_slot),
+    .tail_valid        (u_tail.tail_valid),
+    .tail_records      (u_tail.tail_records),
+    .tail_region       (u_tail.tail_region),
+    .tail_status       (u_tail.tail_status),
+    .tail_trail        (u_tail.tail_trail),
+    .merge_region_valid(u_tail.status_q.region_valid),
+    .merge_unparsed    (u_tail.status_q.tlv_unparsed),
+    .out               (out.out),
+    .report            (report.report),
+    .engine_region     (engine_region),
+    .engine_result     (engine_result),
+    .engine_starts     (engine_starts)
 );

@@ -1,7 +1,9 @@
 module rpe_tlv_checker
   import rpe_pkg::*;
 #(
-    parameter int REGION_BYTES = TLV_REGION_BYTES
+    parameter int REGION_BYTES = TLV_REGION_BYTES,
+    parameter int PTR_W = $clog2(REGION_BYTES + 1),
+    parameter int LIMIT_W = $clog2(TLV_RECORDS + 1)
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -12,10 +14,25 @@ module rpe_tlv_checker
     input logic        [     DEPTH_W-1:0] region_depth,
     input logic        [             4:0] count_limit,
     input tlv_result_t                    result,
-    input logic        [REGION_BYTES-1:0] starts
+    input logic        [REGION_BYTES-1:0] starts,
+
+    // position tables of cycles 2 to 4, and the walk input of cycle 5
+    input logic    [           2:0]                           table_valid,
+    input logic    [           2:0][REGION_BYTES:0][PTR_W-1:0] jump_table,
+    input logic                                               collect_valid,
+    input logic    [REGION_BYTES-1:0]                         collect_error,
+    input record_t [REGION_BYTES-1:0]                         collect_records,
+    input logic    [     LIMIT_W-1:0]                         collect_limit
 );
 
   localparam int COUNT_W = $clog2(REGION_BYTES + 1);
+
+  function automatic logic [REGION_BYTES-1:0] collect_valid_records(
+      record_t [REGION_BYTES-1:0] records);
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      collect_valid_records[p] = records[p].valid;
+    end
+  endfunction
 
   // region shadow, one entry per unstalled cycle
   logic [LAT_TLV_ENGINE-1:0]              shadow_valid;
@@ -83,6 +100,28 @@ module rpe_tlv_checker
     end
   end
 
+  // every position table points forward or to the terminal, which points to itself, so that
+  // each doubling step takes in a rising table
+  function automatic logic rising(logic [REGION_BYTES:0][PTR_W-1:0] jump);
+    rising = jump[REGION_BYTES] == PTR_W'(REGION_BYTES);
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      if ((jump[p] <= PTR_W'(p)) || (jump[p] > PTR_W'(REGION_BYTES))) rising = 1'b0;
+    end
+  endfunction
+
+  for (genvar c = 0; c < 3; c++) begin : g_table
+    a_table_rises :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_valid[c] |-> rising(jump_table[c]));
+  end
+
+  // the walk of cycle 6 takes a count limit of 1 to TLV_RECORDS and no record at a failing TLV
+  a_collect_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      collect_valid |-> (collect_limit >= LIMIT_W'(1)) &&
+      (collect_limit <= LIMIT_W'(TLV_RECORDS)) &&
+      ((collect_error & collect_valid_records(collect_records)) == '0));
+
   a_region_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       advance && region_valid |->
@@ -146,16 +185,24 @@ module rpe_tlv_checker
 endmodule
 
 bind rpe_tlv rpe_tlv_checker #(
-    .REGION_BYTES(REGION_BYTES)
+    .REGION_BYTES(REGION_BYTES),
+    .PTR_W       (PTR_W),
+    .LIMIT_W     (LIMIT_W)
 ) u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .advance      (advance),
-    .region_valid (region.valid),
-    .region_offset(region.offset),
-    .region_length(region.length),
-    .region_depth (region.depth),
-    .count_limit  (prof.count_limit),
-    .result       (result),
-    .starts       (starts)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .advance        (advance),
+    .region_valid   (region.valid),
+    .region_offset  (region.offset),
+    .region_length  (region.length),
+    .region_depth   (region.depth),
+    .count_limit    (prof.count_limit),
+    .result         (result),
+    .starts         (starts),
+    .table_valid    ({valid_4, valid_3, valid_2}),
+    .jump_table     ({jump_4, jump_3, jump_2}),
+    .collect_valid  (valid_5),
+    .collect_error  (error_5),
+    .collect_records(records_5),
+    .collect_limit  (limit_5)
 );

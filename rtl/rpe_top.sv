@@ -29,6 +29,7 @@ module rpe_top
     output logic [            SEGMENTS-1:0] m_axis_ttrunc,
     output logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta,
     output logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus,
+    output logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] m_axis_tl4,
 
     // register port
     input  logic        s_axil_awvalid,
@@ -152,13 +153,16 @@ module rpe_top
       .m_axis_tport  (m_axis_tport),
       .m_axis_ttrunc (m_axis_ttrunc),
       .m_axis_tmeta  (m_axis_tmeta),
-      .m_axis_tstatus(m_axis_tstatus)
+      .m_axis_tstatus(m_axis_tstatus),
+      .m_axis_tl4    (m_axis_tl4)
   );
 
-  // start segments accepted by the receiver
+  // start and end segments accepted by the receiver
   logic [SEGMENTS-1:0] tx_start;
+  logic [SEGMENTS-1:0] tx_end;
 
   assign tx_start = (m_axis_tvalid && m_axis_tready) ? m_axis_tsop : '0;
+  assign tx_end   = (m_axis_tvalid && m_axis_tready) ? m_axis_teop : '0;
 
   rpe_cfg #(
       .SKID_DEPTH(SKID_DEPTH)
@@ -190,6 +194,8 @@ module rpe_top
       .report_0      (report_if_0.sink),
       .report_1      (report_if_1.sink),
       .tx_start      (tx_start),
+      .tx_end        (tx_end),
+      .tx_l4         (m_axis_tl4),
       .rx_dropped    (rx_dropped),
       .rx_truncated  (rx_truncated),
       .rx_stray      (rx_stray)
