@@ -11,6 +11,8 @@ MAX_NODE_ID = 63
 
 SOURCES = ("header", "flag", "offset", "length", "node", "counter", "constant")
 COUNT_OPS = ("none", "increment", "clear", "decrement")
+# checksum kinds in descriptor code order
+CSUM_KINDS = ("none", "ipv4", "ipv6", "ipv6-fragment", "ipv6-routing", "tcp", "udp", "icmpv4", "icmpv6")
 
 
 def number(value, default=0):
@@ -123,6 +125,7 @@ class Node:
     count_op: str
     count_idx: int
     rules: list
+    csum: str = "none"
 
 
 @dataclass(frozen=True)
@@ -356,7 +359,10 @@ def _node(spec, node_id):
         count_op=count_op,
         count_idx=check_range("counter index", number(counter.get("index")), 2),
         rules=rules,
+        csum=spec.get("csum", "none"),
     )
+    if node.csum not in CSUM_KINDS:
+        raise ValueError(f"{name}: unknown checksum kind {node.csum}")
     if not 0 <= node.next_bytes <= 4:
         raise ValueError(f"{name}: next-proto field-len must be 0 to 4")
     return node

@@ -3,7 +3,7 @@ import sys
 
 sys.dont_write_bytecode = True
 
-from cpl import SOURCES, COUNT_OPS, STAGES, load_graph
+from cpl import SOURCES, COUNT_OPS, CSUM_KINDS, STAGES, load_graph
 from rpe_config import ENTRIES
 from rpe_model import Faults
 
@@ -58,7 +58,8 @@ def rule_image(rule):
 
 
 def descriptor(node, flag_index, tlv_index):
-    image = Image(308)
+    image = Image(312)
+    image.put(311, 308, CSUM_KINDS.index(node.csum))
     image.put(307, 302, node.node_id)
     image.put(301, 301, int(node.leaf))
     image.put(300, 300, int(node.overlay))
@@ -94,23 +95,23 @@ def descriptor(node, flag_index, tlv_index):
 
 
 def match_image(source_id, entry, action):
-    image = Image(384)
-    image.put(383, 378, source_id)
-    image.put(377, 372, 0x3F)
-    image.put(371, 340, entry.key & entry.mask)
-    image.put(339, 308, entry.mask)
-    image.put(307, 0, action)
+    image = Image(388)
+    image.put(387, 382, source_id)
+    image.put(381, 376, 0x3F)
+    image.put(375, 344, entry.key & entry.mask)
+    image.put(343, 312, entry.mask)
+    image.put(311, 0, action)
     return image.value
 
 
 def root_image(parser, action):
-    image = Image(362)
-    image.put(361, 346, parser.ports)
-    image.put(345, 342, parser.header_limit)
-    image.put(341, 340, parser.encap_limit)
+    image = Image(366)
+    image.put(365, 350, parser.ports)
+    image.put(349, 346, parser.header_limit)
+    image.put(345, 344, parser.encap_limit)
     for index, limit in enumerate(parser.count_limits):
-        image.put(8 * index + 315, 8 * index + 308, limit)
-    image.put(307, 0, action)
+        image.put(8 * index + 319, 8 * index + 312, limit)
+    image.put(311, 0, action)
     return image.value
 
 

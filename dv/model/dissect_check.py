@@ -25,6 +25,18 @@ import rpe_model  # noqa: E402
 
 SAMPLES = 40
 
+# Checksum verdicts. tshark's checksum status is 0 bad, 1 good, 2 unverified, 3 not present (a zero UDP
+# checksum over IPv4) and 4 illegal (a zero UDP checksum over IPv6). The specification reports both zero
+# cases as none, because the kernel accepts a zero UDP checksum over IPv6 at this layer and leaves it to
+# the socket, so 3 and 4 map to none.
+TSHARK_VERDICTS = {0: rpe_model.CSUM_BAD, 1: rpe_model.CSUM_GOOD, 2: rpe_model.CSUM_UNVERIFIED,
+                   3: rpe_model.CSUM_NONE, 4: rpe_model.CSUM_NONE}
+VERDICT_NAMES = {rpe_model.CSUM_NONE: "none", rpe_model.CSUM_GOOD: "good", rpe_model.CSUM_BAD: "bad",
+                 rpe_model.CSUM_UNVERIFIED: "unverified"}
+CHECKSUM_FIELDS = {"ipv4": "ip.checksum.status", "tcp": "tcp.checksum.status", "udp": "udp.checksum.status",
+                   "icmpv4": "icmp.checksum.status", "icmpv6": "icmpv6.checksum.status"}
+CHECKSUM_OPTIONS = ["-o", "ip.check_checksum:TRUE", "-o", "tcp.check_checksum:TRUE", "-o", "udp.check_checksum:TRUE"]
+
 NODE_KINDS = [("ether", "eth"), ("ipv4", "ip"), ("ipv6", "ipv6"), ("gre", "gre"), ("udp", "udp"), ("tcp", "tcp"),
               ("vxlan", "vxlan"), ("geneve", "geneve"), ("hbh", "hbh"), ("rt", "rt"), ("dst", "dst"),
               ("stag", "vlan"), ("ctag", "vlan"), ("vlan", "vlan"), ("ports", "l4"), ("l4", "l4"), ("ext", "ext")]
@@ -258,6 +270,86 @@ def check_graph(name, folder):
     return checked
 
 
+def tshark_checksums(packets, folder):
+    """tshark's checksum status of every IPv4, TCP, UDP, ICMP and ICMPv6 layer, in frame order per protocol."""
+    pcap = Path(folder) / "checksums.pcap"
+    wrpcap(str(pcap), [Ether(p) for p in packets])
+    command = ["tshark", "-r", str(pcap), *CHECKSUM_OPTIONS, "-d", "udp.port==4789,vxlan", "-T", "fields",
+               "-E", "occurrence=a", "-E", "aggregator=,"]
+    for name in CHECKSUM_FIELDS.values():
+        command += ["-e", name]
+    output = subprocess.run(command, check=True, capture_output=True, text=True).stdout.splitlines()
+    if len(output) != len(packets):
+        raise RuntimeError(f"tshark gave {len(output)} lines for {len(packets)} frames")
+    result = []
+    for line in output:
+        columns = line.split("\t")
+        result.append({kind: [int(v) for v in column.split(",") if v]
+                       for kind, column in zip(CHECKSUM_FIELDS, columns)})
+    return result
+
+
+def checksum_frames(rng):
+    """Frames with good and spoiled checksums of every kind, as (graph name, label, bytes)."""
+    frames = [("csum", label, data) for label, data, _, _ in gen.csum_layer_cases(rng)]
+    for kind in gen.FULL_KINDS:
+        for size in (64, 200, 300, 1500, 9216):
+            for fault in (None, "field", "header", 0):
+                if len(bytes(gen.full_head(rng, kind)[0])) <= size:
+                    label, data, _, _ = gen.full_case(rng, kind, size, fault)
+                    frames.append(("csum", label, data))
+    for name in ("gre_ipv6_tcp", "vxlan", "geneve", "ipv6_ext", "tcp_options", "qinq"):
+        frames += [(name, f"{name} sample", bytes(pkt)) for pkt in samples(name, rng)]
+    return frames
+
+
+# The model's verdict is compared wherever tshark gives one. The k-th check of a kind in walk order meets the
+# k-th layer of that protocol that tshark dissects. tshark does not apply the rules that make a check
+# unverified: it validates the layers behind a routing header with segments left (it knows the final
+# destination), the TCP of an IP end below the TCP minimum and a range that a trailer past the window
+# follows or that runs past the frame. It does not dissect the layers after an IPv4 or IPv6 fragment, a
+# UDP length below 8 or this project's shim and bare ICMP ethertypes, and it sees neither a MAC error nor a
+# truncation. An unverified model check is therefore compared only when tshark says unverified as well, and
+# is otherwise counted as not judged.
+def check_checksums(folder):
+    rng = random.Random(1100)
+    frames = checksum_frames(rng)
+    statuses = tshark_checksums([data for _, _, data in frames], folder)
+    graphs = {}
+    compared = {}
+    unjudged = 0
+    for (name, label, data), tshark in zip(frames, statuses):
+        graph = graphs.setdefault(name, cpl.case(name))
+        result = rpe_model.run_packet(graph, data)
+        checks = [("ipv4", check.result) for check in result.ip4]
+        checks += [(check.kind, check.result) for check in result.l4]
+        seen = {}
+        for kind, verdict in checks:
+            index = seen.get(kind, 0)
+            seen[kind] = index + 1
+            found = tshark[kind]
+            if index >= len(found):
+                unjudged += 1
+                continue
+            other = TSHARK_VERDICTS.get(found[index])
+            if verdict == rpe_model.CSUM_UNVERIFIED and other != verdict:
+                unjudged += 1
+                continue
+            if other != verdict:
+                return (f"{label}: {kind} check {index} is {VERDICT_NAMES[verdict]} in the model, "
+                        f"tshark status {found[index]}")
+            compared[(kind, verdict)] = compared.get((kind, verdict), 0) + 1
+    needed = [(kind, verdict) for kind in CHECKSUM_FIELDS for verdict in (rpe_model.CSUM_GOOD, rpe_model.CSUM_BAD)]
+    needed += [("udp", rpe_model.CSUM_NONE), ("udp", rpe_model.CSUM_UNVERIFIED)]
+    missing = [item for item in needed if not compared.get(item)]
+    if missing:
+        return "no frame compared for " + ", ".join(f"{kind} {VERDICT_NAMES[verdict]}" for kind, verdict in missing)
+    total = sum(compared.values())
+    print(f"checksums: {total} verdicts compared, {unjudged} not judged by tshark, "
+          + ", ".join(f"{kind} {VERDICT_NAMES[verdict]} {count}" for (kind, verdict), count in sorted(compared.items())))
+    return total
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/model")
@@ -272,6 +364,11 @@ def main():
                 return 1
             print(f"{name}: {outcome} field comparisons")
             total += outcome
+        outcome = check_checksums(folder)
+        if isinstance(outcome, str):
+            print(f"TEST dissect_check FAIL {outcome}")
+            return 1
+        total += outcome
     if total == 0:
         print("TEST dissect_check FAIL nothing compared")
         return 1

@@ -13,9 +13,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(1, str(Path(__file__).resolve().parent.parent / "coverage"))
 logging.getLogger("scapy").setLevel(logging.ERROR)
 
-from scapy.all import (Dot1AD, Dot1Q, Ether, GRE, ICMP, IP, IPv6, IPv6ExtHdrDestOpt,  # noqa: E402
-                       IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Pad1, Raw, TCP, UDP, ARP,
+from scapy.all import (Dot1AD, Dot1Q, Ether, GRE, ICMP, ICMPv6EchoRequest, IP, IPv6, IPv6ExtHdrDestOpt,  # noqa: E402
+                       IPv6ExtHdrFragment, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Pad1, Raw, TCP, UDP, ARP,
                        RouterAlert, HBHOptUnknown)
+from scapy.utils import checksum  # noqa: E402
 from scapy.contrib.geneve import GENEVE, GeneveOptions  # noqa: E402
 from scapy.layers.vxlan import VXLAN  # noqa: E402
 
@@ -26,14 +27,14 @@ import digest  # noqa: E402
 import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
 from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, table_command, CMD_CLEAR_IDLE, CMD_READ, CMD_WRITE,  # noqa: E402
-                      TBL_MATCH, TBL_ROOT)
+                      STAGING_WORDS, TBL_MATCH, TBL_ROOT, parity)
 
 REG_ID = 0x000
 REG_PARAMS = 0x004
 REG_VERSION = 0x008
 REG_EPOCH = 0x010
 ID_VALUE = 0x52504531
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config.STAGES << 12 | 8 << 8
                 | rpe_config.SKID_DEPTH)
 
@@ -103,7 +104,8 @@ class Stim:
             else:
                 result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults,
                                               open_end=open_end, hold_beat=hold_beat)
-            self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()}")
+            self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()} "
+                              f"{result.l4_code:x}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
             self.lines.append(cover_line(ident, epoch, graph, result, data, err, model_seg,
@@ -135,7 +137,7 @@ class Stim:
 
 def walk_line(ident, epoch, cut, result):
     nodes = ",".join(f"{node_id:x}" for node_id in result.nodes) or "-"
-    return f"N {ident} {epoch} {cut} {result.exception:x} {nodes}"
+    return f"N {ident} {epoch} {cut} {result.exception:x} {nodes} {int(result.ip4_bad)} {result.l4_code:x}"
 
 
 def setup(stim, loader, graph):
@@ -735,15 +737,19 @@ def test_throughput(folder):
     stim = Stim("throughput", 114)
     stim.knobs(idle_pct=0, bp_pct=0)
     loader = Loader()
-    graph = cpl.case("five_tuple")
+    graph = cpl.case("csum")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
-    templates = [bytearray(five_tuple_packet(rng, 64)) for _ in range(16)]
+
+    # 64-byte frames with every check on, a few of them with a spoiled header or l4 checksum
+    templates = []
+    for index in range(512):
+        kind = rng.choice(["tcp4", "udp4", "udp4", "udp6", "icmp4", "bare_icmp"])
+        fault = rng.choice([None] * 12 + ["field", "field", "header", 0])
+        data, _, _ = full_frame(rng, kind, rng.choice([54, 60, 64]) if kind == "tcp4" else 64, fault)
+        templates.append(pad_to(rng, data, 64))
     for index in range(20000):
-        data = templates[index % 16]
-        data[26:30] = rng.getrandbits(32).to_bytes(4, "big")
-        data[34:38] = rng.getrandbits(32).to_bytes(4, "big")
-        stim.packet(bytes(data), [(graph, epoch)], port=index & 15)
+        stim.packet(templates[index % len(templates)], [(graph, epoch)], port=index & 15)
     stim.drain()
     return stim.save(folder)
 
@@ -768,10 +774,15 @@ def test_linerate(folder):
             size = rng.randrange(4000, 9217)
         if index == 7:
             size = 9216
-        data = bytes(random_packet(rng, budget=0))
-        if len(data) > size:
-            data = bytes(ether(rng) / ipv4(rng) / udp(rng))
-        data = (data + filler)[:size]
+        kind = rng.choice(["tcp4", "udp4", "tcp6", "udp6", "vxlan"])
+        if rng.randrange(2) and len(bytes(full_head(rng, kind)[0])) <= size:
+            # l4 ranges to the frame's end, summed through every later segment
+            data, _, _ = full_frame(rng, kind, size, rng.choice([None, None, None, "field", 0]))
+        else:
+            data = bytes(random_packet(rng, budget=0))
+            if len(data) > size:
+                data = bytes(ether(rng) / ipv4(rng) / udp(rng))
+            data = (data + filler)[:size]
         stim.packet(data, [(graph, epoch)], port=rng.randrange(12))
     stim.drain()
     return stim.save(folder)
@@ -971,7 +982,7 @@ def test_stats(folder):
 
     stim.comment("register block responses")
     stim.read(counters.REG_STATS_CTRL + 4, 0, resp=2)
-    stim.read(counters.REG_PKT_OUT + 8, 0, resp=2)
+    stim.read(counters.REG_L4_UNVERIFIED + 8, 0, resp=2)
     stim.read(counters.REG_EXC + 8 * counters.EXC_COUNTERS, 0, resp=2)
     stim.write(counters.REG_PKT_IN, 0, 2)
     stim.write(counters.REG_EXC + 8 * rpe_model.NONE, 0, 2)
@@ -1031,6 +1042,43 @@ def digest_run(stim, loader):
 def digest_invalid(stim):
     stim.read(digest.REG_DIGEST_STATUS, 0, 3)
     stim.ops(digest.reads([0] * digest.DIGEST_WORDS))
+
+
+def stage_words(image):
+    return " ".join(f"{image >> 32 * word & 0xFFFFFFFF:x}" for word in range(STAGING_WORDS))
+
+
+def test_tbl_timing(folder):
+    stim = Stim("tbl_timing", 131)
+    stim.knobs()
+    loader = Loader()
+    rng = stim.rng
+    first = cpl.case("five_tuple")
+    second = cpl.case("vxlan")
+    epoch_first = setup(stim, loader, first)
+    stim.ops(loader.load(second))
+    epoch_second = loader.idle
+
+    # the testbench rewrites this root entry with its image in every round and
+    # empties it again afterwards, so its ports find no root in the idle epoch between rounds
+    parser = second.parsers[0]
+    key = loader.locate(("root", parser.name))
+    image = loader.entries[key].image
+    stim.comment(f"root entry {key} of the idle epoch emptied")
+    stim.ops(write_image(loader, key, 0))
+    member = 1 << epoch_second
+    tag = member | member << 2 | parity(image) << 4
+    stim.lines.append(f"X {table_command(CMD_WRITE, *key):x} {table_command(CMD_READ, *key):x} {tag:x} "
+                      f"{stage_words(0)} {stage_words(image)}")
+
+    ports = [port for port in range(16) if parser.ports >> port & 1]
+    stim.comment("packets for both epochs, on the entry's ports")
+    for _ in range(60):
+        size = rng.choice([64, 100, 128])
+        data = vxlan_packet(rng, size) if rng.randrange(2) else five_tuple_packet(rng, size)
+        stim.packet(data, [(first, epoch_first), (second, epoch_second)], port=rng.choice(ports))
+    stim.drain()
+    return stim.save(folder)
 
 
 def write_image(loader, key, image):
@@ -2474,6 +2522,449 @@ def test_rx_framing(folder):
     return stim.save(folder)
 
 
+# checksum tests
+
+CS_GOOD = rpe_model.CSUM_GOOD
+CS_BAD = rpe_model.CSUM_BAD
+CS_UNVERIFIED = rpe_model.CSUM_UNVERIFIED
+CS_NONE = rpe_model.CSUM_NONE
+L4_FIELD = {TCP: 16, UDP: 6, ICMP: 2, ICMPv6EchoRequest: 2}
+
+
+def l4_code(*results):
+    return sum(result << 2 * index for index, result in enumerate(results))
+
+
+def layer_offset(pkt, cls, nth=1):
+    return len(bytes(pkt)) - len(bytes(pkt.getlayer(cls, nth)))
+
+
+def spoil(data, at):
+    """Frame with the 16-bit checksum field at offset at changed to a wrong value that is not zero."""
+    data = bytearray(data)
+    value = int.from_bytes(data[at:at + 2], "big") ^ 0x0101
+    data[at:at + 2] = (value or 0x0202).to_bytes(2, "big")
+    return bytes(data)
+
+
+def fix_ipv4(data, at):
+    """Frame with the header checksum of the IPv4 header at offset at recomputed."""
+    data = bytearray(data)
+    size = 4 * (data[at] & 0x0F)
+    data[at + 10:at + 12] = bytes(2)
+    data[at + 10:at + 12] = checksum(bytes(data[at:at + size])).to_bytes(2, "big")
+    return bytes(data)
+
+
+def set_word(data, at, value):
+    data = bytearray(data)
+    data[at:at + 2] = value.to_bytes(2, "big")
+    return bytes(data)
+
+
+def icmp6(rng, size=8):
+    return ICMPv6EchoRequest(id=rng.randrange(65536), seq=rng.randrange(65536), data=payload(rng, size).load)
+
+
+def icmp4(rng, size=8):
+    return ICMP(id=rng.randrange(65536), seq=rng.randrange(65536)) / payload(rng, size)
+
+
+def shim_bytes(ethertype):
+    return bytes(5 - 2) + ethertype.to_bytes(2, "big")
+
+
+class CsumCases:
+    """Frames over csum.json with the checksum results their construction intends."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.items = []
+
+    def add(self, label, data, l4, ip4=()):
+        self.items.append((label, bytes(data), l4, list(ip4)))
+        return bytes(data)
+
+    def pair(self, label, pkt, cls, good, bad, ip4=(), nth=1, size=None, prefix=b""):
+        """The frame as built and with the checksum of its nth cls layer spoiled."""
+        data = prefix + bytes(pkt)
+        if size:
+            data = pad_to(self.rng, data, size)
+        self.add(label, data, good, ip4)
+        at = len(prefix) + layer_offset(pkt, cls, nth) + L4_FIELD[cls]
+        self.add(label + ", checksum spoiled", spoil(data, at), bad, ip4)
+        return data
+
+
+def csum_layer_cases(rng):
+    cases = CsumCases(rng)
+    good, bad, unverified, none = CS_GOOD, CS_BAD, CS_UNVERIFIED, CS_NONE
+
+    def body(size=None):
+        return payload(rng, rng.randrange(0, 40) if size is None else size)
+
+    # tcp, udp and icmp over ipv4 and ipv6
+    for label, pkt, cls in (
+            ("tcp over ipv4", ether(rng) / ipv4(rng) / tcp(rng) / body(), TCP),
+            ("udp over ipv4", ether(rng) / ipv4(rng) / udp(rng) / body(), UDP),
+            ("tcp over ipv6", ether(rng) / ipv6(rng) / tcp(rng) / body(), TCP),
+            ("udp over ipv6", ether(rng) / ipv6(rng) / udp(rng) / body(), UDP),
+            ("icmpv4", ether(rng) / ipv4(rng) / icmp4(rng, rng.randrange(0, 30)), ICMP),
+            ("icmpv6", ether(rng) / ipv6(rng) / icmp6(rng, rng.randrange(0, 30)), ICMPv6EchoRequest)):
+        ip4 = [good] if pkt.haslayer(IP) else []
+        cases.pair(label, pkt, cls, good, bad, ip4)
+
+    # ipv4 header checks, the first two of a walk
+    pkt = ether(rng) / ipv4(rng, option_words=rng.choice([0, 1, 10])) / tcp(rng) / body()
+    data = bytes(pkt)
+    cases.add("ipv4 header spoiled", spoil(data, 24), good, [bad])
+    inner = ether(rng) / ipv4(rng) / ipv4(rng, option_words=2) / tcp(rng) / body()
+    data = cases.pair("ipv4 in ipv4", inner, TCP, good, bad, [good, good])
+    cases.add("ipv4 in ipv4, outer header spoiled", spoil(data, 24), good, [bad, good])
+    cases.add("ipv4 in ipv4, inner header spoiled", spoil(data, 44), good, [good, bad])
+    cases.pair("ipv6 in ipv4", ether(rng) / ipv4(rng) / ipv6(rng) / udp(rng) / body(), UDP, good, bad, [good])
+
+    # ipv6 extension headers
+    hbh = IPv6ExtHdrHopByHop(options=[PadN(optdata=b"\x00" * 2)])
+    cases.pair("ipv6 hop-by-hop", ether(rng) / ipv6(rng) / hbh / tcp(rng) / body(), TCP, good, bad)
+    for segments_left, result in ((0, good), (1, unverified)):
+        route = IPv6ExtHdrRouting(addresses=[ipv6_addr(rng), ipv6_addr(rng)], segleft=segments_left)
+        cases.pair(f"ipv6 routing, segments left {segments_left}", ether(rng) / ipv6(rng) / route / udp(rng) / body(),
+                   UDP, result, unverified if result == unverified else bad)
+    fragment = IPv6ExtHdrFragment(offset=0, m=1, id=rng.randrange(1 << 32))
+    cases.pair("ipv6 fragment", ether(rng) / ipv6(rng) / fragment / tcp(rng) / body(), TCP, unverified, unverified)
+    fragment = IPv6ExtHdrFragment(offset=0, m=0, id=rng.randrange(1 << 32))
+    cases.add("ipv6 atomic fragment, zero udp checksum",
+              ether(rng) / ipv6(rng) / fragment / UDP(sport=7, dport=9, chksum=0) / body(), unverified)
+    cases.pair("ipv6 fragment, icmpv6", ether(rng) / ipv6(rng) / IPv6ExtHdrFragment(offset=5, m=0) / icmp6(rng),
+               ICMPv6EchoRequest, unverified, unverified)
+
+    # ipv4 fragments
+    cases.pair("ipv4 more fragments", ether(rng) / ipv4(rng, flags="MF") / udp(rng) / body(), UDP, unverified,
+               unverified, [good])
+    cases.pair("ipv4 fragment offset", ether(rng) / ipv4(rng, frag=185) / tcp(rng) / body(), TCP, unverified,
+               unverified, [good])
+    cases.pair("ipv4 don't fragment", ether(rng) / ipv4(rng, flags="DF") / tcp(rng) / body(), TCP, good, bad, [good])
+
+    # vxlan, the outer udp and the inner tcp
+    tunnel = (ether(rng) / ipv4(rng) / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv4(rng)
+              / tcp(rng) / body())
+    # the outer udp covers the inner checksum field, so both go bad
+    data = cases.pair("vxlan, inner tcp spoiled", tunnel, TCP, l4_code(good, good), l4_code(bad, bad), [good, good])
+    at = layer_offset(tunnel, UDP) + 6
+    cases.add("vxlan, outer udp spoiled", spoil(data, at), l4_code(bad, good), [good, good])
+    cases.add("vxlan, outer udp zero", set_word(data, at, 0), l4_code(none, good), [good, good])
+    tunnel6 = (ether(rng) / ipv6(rng) / UDP(sport=rng.randrange(1024, 65536), dport=4789, chksum=0)
+               / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv6(rng) / udp(rng) / body())
+    cases.pair("vxlan over ipv6, zero outer udp", tunnel6, UDP, l4_code(none, good), l4_code(none, bad), nth=2)
+    triple = (ether(rng) / ipv4(rng) / udp(rng, 4789) / VXLAN() / ether(rng) / ipv4(rng) / udp(rng, 4789) / VXLAN()
+              / ether(rng) / ipv4(rng) / tcp(rng) / body())
+    cases.pair("two vxlan, third l4 node unchecked", triple, TCP, l4_code(good, good), l4_code(bad, bad),
+               [good, good])
+
+    # zero udp checksums
+    for label, net in (("ipv4", ipv4(rng)), ("ipv6", ipv6(rng))):
+        cases.add(f"zero udp checksum over {label}", ether(rng) / net / UDP(sport=5, dport=6, chksum=0) / body(), none,
+                  [good] if label == "ipv4" else [])
+
+    # udp length against the ip payload
+    for net, label in ((ipv4(rng), "ipv4"), (ipv6(rng), "ipv6")):
+        ip4 = [good] if label == "ipv4" else []
+        data = bytes(ether(rng) / net / udp(rng) / body(12)) + bytes(rng.randrange(256) for _ in range(8))
+        if label == "ipv4":
+            data = fix_ipv4(set_word(data, 16, len(data) - 14), 14)
+        else:
+            data = set_word(data, 18, len(data) - 54)
+        at = len(data) - 28
+        cases.add(f"udp shorter than the {label} payload", data, good, ip4)
+        cases.add(f"udp shorter than the {label} payload, checksum spoiled", spoil(data, at + 6), bad, ip4)
+        data = bytes(ether(rng) / net.copy() / udp(rng) / body(12))
+        at = len(data) - 20
+        cases.add(f"udp length above the {label} payload", set_word(data, at + 4, 21), unverified, ip4)
+        cases.add(f"udp length 7 over {label}", set_word(set_word(data, at + 4, 7), at + 6, 0), unverified, ip4)
+
+    # ip end against the l4 node and the frame
+    data = bytes(ether(rng) / ipv4(rng) / tcp(rng, []) / body(10))
+    cases.add("ip end below the tcp minimum", fix_ipv4(set_word(data, 16, 20 + 19), 14), unverified, [good])
+    cases.add("ipv4 total length above the frame", fix_ipv4(set_word(data, 16, len(data) - 14 + 6), 14), unverified,
+              [good])
+    data = bytes(ether(rng) / ipv6(rng) / tcp(rng) / body(20))
+    cases.add("ipv6 payload length above the frame", set_word(data, 18, len(data) - 54 + 1), unverified)
+
+    # ethernet padding and trailers
+    for size in (60, 64):
+        cases.pair(f"tcp syn padded to {size}", ether(rng) / ipv4(rng) / tcp(rng, []), TCP, good, bad, [good], size=size)
+        cases.pair(f"udp padded to {size}", ether(rng) / ipv4(rng) / udp(rng) / body(2), UDP, good, bad, [good],
+                   size=size)
+    pkt = ether(rng) / ipv6(rng) / tcp(rng) / body(30)
+    cases.pair("trailer to byte 256", pkt, TCP, good, bad, size=256)
+    cases.pair("trailer to byte 257", pkt, TCP, unverified, unverified, size=257)
+    cases.pair("trailer past the window", ether(rng) / ipv4(rng) / udp(rng) / body(40), UDP, unverified, unverified,
+               [good], size=700)
+
+    # an l4 header at an odd offset, behind a 5-byte shim
+    for label, pkt, cls in (("tcp", ipv4(rng) / tcp(rng) / body(), TCP),
+                            ("udp over ipv6", ipv6(rng) / udp(rng) / body(), UDP),
+                            ("icmpv4", ipv4(rng) / icmp4(rng), ICMP),
+                            ("icmpv6", ipv6(rng) / icmp6(rng, 5), ICMPv6EchoRequest)):
+        ethertype = 0x800 if pkt.haslayer(IP) else 0x86DD
+        prefix = bytes(ether(rng, 0x88B5)) + shim_bytes(ethertype)
+        cases.pair(f"odd offset {label}", pkt, cls, good, bad, [good] if pkt.haslayer(IP) else [], prefix=prefix)
+    prefix = bytes(ether(rng, 0x88B5)) + shim_bytes(0x800)
+    pkt = ipv4(rng) / tcp(rng) / body(300)
+    cases.pair("odd offset tcp past the window", pkt, TCP, good, bad, [good], prefix=prefix)
+
+    # l4 nodes without an ip layer
+    cases.pair("tcp without an ip layer", ether(rng, 0x88B7) / tcp(rng), TCP, unverified, unverified)
+    cases.pair("icmpv4 without an ip layer", ether(rng, 0x88B6) / icmp4(rng, 20), ICMP, good, bad)
+    cases.pair("icmpv4 without an ip layer, to a far end", ether(rng, 0x88B6) / icmp4(rng, 1000), ICMP, good, bad)
+
+    # a tlv stop at hop-by-hop cuts the nodes after it
+    for label, inner, ip4 in (("tcp", tcp(rng), []), ("ipv4 and tcp", ipv4(rng) / tcp(rng), [])):
+        nh = 6 if inner.haslayer(TCP) and not inner.haslayer(IP) else 4
+        pkt = ether(rng) / ipv6(rng) / IPv6ExtHdrHopByHop(nh=nh, options=[PadN(optdata=b"\x00" * 4)]) / inner
+        data = bytes(pkt)
+        clean = [good] if inner.haslayer(IP) else []
+        cases.add(f"hop-by-hop then {label}", data, good, clean)
+        cases.add(f"tlv stop at hop-by-hop cuts {label}", data[:56] + bytes.fromhex("0505") + data[58:], none, ip4)
+    return cases.items
+
+
+def csum_check(graph, cases):
+    """Stops the generator where the model disagrees with the results a frame was built to carry."""
+    for label, data, l4, ip4 in cases:
+        result = rpe_model.run_packet(graph, data)
+        seen = [check.result for check in result.ip4]
+        if (result.l4_code, seen) != (l4, ip4):
+            raise AssertionError(f"{label}: the model gives l4 {result.l4_code:x} and ipv4 {seen}, "
+                                 f"built for {l4:x} and {ip4}")
+
+
+FULL_KINDS = ("tcp4", "udp4", "tcp6", "udp6", "icmp4", "icmp6", "bare_icmp", "vxlan")
+
+
+def full_head(rng, kind):
+    """Headers of a frame whose l4 ranges end at the frame's end, the l4 layer classes and the ipv4 header count."""
+    if kind == "tcp4":
+        return ether(rng) / ipv4(rng) / tcp(rng), [TCP], 1
+    if kind == "udp4":
+        return ether(rng) / ipv4(rng) / udp(rng), [UDP], 1
+    if kind == "tcp6":
+        return ether(rng) / ipv6(rng) / tcp(rng), [TCP], 0
+    if kind == "udp6":
+        return ether(rng) / ipv6(rng) / udp(rng), [UDP], 0
+    if kind == "icmp4":
+        return ether(rng) / ipv4(rng) / ICMP(id=rng.randrange(65536)), [ICMP], 1
+    if kind == "icmp6":
+        return ether(rng) / ipv6(rng) / ICMPv6EchoRequest(id=rng.randrange(65536)), [ICMPv6EchoRequest], 0
+    if kind == "bare_icmp":
+        return ether(rng, 0x88B6) / ICMP(id=rng.randrange(65536)), [ICMP], 0
+    return (ether(rng) / ipv4(rng) / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv6(rng)
+            / tcp(rng), [UDP, TCP], 1)
+
+
+def full_frame(rng, kind, size, fault=None):
+    """Frame of about size bytes over csum.json with every l4 range ending at its end, and its intended results.
+
+    fault is None, "field" (the first l4 checksum field), "header" (the first ipv4 header checksum) or an offset
+    from the frame's end of a payload byte to flip.
+    """
+    head, layers, headers = full_head(rng, kind)
+    body = max(size - len(bytes(head)), 0)
+    pkt = head / payload(rng, body)
+    data = bytes(pkt)
+    l4 = [CS_GOOD] * len(layers)
+    ip4 = [CS_GOOD] * headers
+    if fault == "field":
+        data = spoil(data, layer_offset(pkt, layers[0]) + L4_FIELD[layers[0]])
+        l4[0] = CS_BAD
+    elif fault == "header" and headers:
+        data = spoil(data, 24)
+        ip4[0] = CS_BAD
+    elif isinstance(fault, int) and body > fault:
+        data = bytearray(data)
+        data[len(data) - 1 - fault] ^= 1 << rng.randrange(8)
+        data = bytes(data)
+        l4 = [CS_BAD] * len(layers)
+    return data, l4_code(*l4), ip4
+
+
+def full_case(rng, kind, size, fault=None):
+    data, l4, ip4 = full_frame(rng, kind, size, fault)
+    return (f"{kind} {len(data)} bytes, fault {fault}", data, l4, ip4)
+
+
+def test_csum_layers(folder):
+    stim = Stim("csum_layers", 126)
+    loader = Loader()
+    graph = cpl.case("csum")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    cases = csum_layer_cases(rng)
+    csum_check(graph, cases)
+    for round_index in range(2):
+        stim.knobs(idle_pct=40, bp_pct=25, bp_mode=round_index)
+        for label, data, _, _ in cases:
+            stim.comment(label)
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", 0, 1]))
+    stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
+def test_csum_jumbo(folder):
+    stim = Stim("csum_jumbo", 127)
+    loader = Loader()
+    graph = cpl.case("csum")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    sizes = [257, 258, 300, 383, 384, 385, 511, 512, 513, 1000, 1500, 1519, 4000, 9215, 9216]
+    cases = []
+    for kind in FULL_KINDS:
+        for size in sizes:
+            fault = rng.choice(["field", "header", 0, rng.randrange(size - 256) if size > 300 else 1])
+            cases.append(full_case(rng, kind, size))
+            cases.append(full_case(rng, kind, size, fault))
+    csum_check(graph, cases)
+
+    # a trailer past the window, from the udp length and from the ip end
+    for size in (300, 1500, 9216):
+        data, _, _ = full_frame(rng, "udp6", size - 8)
+        data = set_word(data, 18, len(data) - 54 + 8) + bytes(8)
+        cases.append((f"udp6 {size} bytes, udp shorter than the payload", data, CS_UNVERIFIED, []))
+        data, _, _ = full_frame(rng, "tcp4", size - 1)
+        cases.append((f"tcp4 {size} bytes, one byte past the ip end", data + b"\x00", CS_UNVERIFIED, [CS_GOOD]))
+    csum_check(graph, cases)
+
+    for round_index, (bp_pct, bp_mode) in enumerate(((30, 0), (40, 1))):
+        stim.knobs(rate_gbps=300, bp_pct=bp_pct, bp_mode=bp_mode)
+        for label, data, _, _ in cases[round_index::2]:
+            stim.comment(label)
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
+def test_csum_placement(folder):
+    stim = Stim("csum_placement", 128)
+    loader = Loader()
+    graph = cpl.case("csum")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    expect = [(graph, epoch)]
+
+    def frame(size):
+        kind = rng.choice([k for k in FULL_KINDS if len(bytes(full_head(rng, k)[0])) <= size] or ["bare_icmp"])
+        fault = rng.choice([None, None, "field", 0])
+        data, _, _ = full_frame(rng, kind, size, fault)
+        if len(data) < size:
+            data = pad_to(rng, data, size)
+        return data
+
+    def send(size, seg="a"):
+        stim.packet(frame(size), expect, port=rng.randrange(16), seg=seg)
+
+    for idle_pct, bp_pct, rate in ((0, 0, 0), (0, 30, 300), (20, 20, 0)):
+        stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, rate_gbps=rate)
+        for _ in range(4):
+            stim.comment("two packets ending in one beat")
+            send(rng.choice([60, 64, 100, 128]), 0)
+            send(rng.choice([64, 99, 127, 128]))
+            stim.comment("a packet starting and ending in segment 1 after another ends in segment 0")
+            send(rng.choice([257, 300, 383, 384, 640, 1100]), 0)
+            send(rng.choice([60, 64, 127, 128]))
+            send(rng.choice([300, 1500]), 1)
+            send(rng.choice([64, 128]))
+            stim.comment("an end and the start of a long packet in one beat")
+            send(rng.choice([129, 200, 256]), 1)
+            send(rng.choice([257, 500, 1500, 9216]))
+            send(rng.choice([385, 1000]))
+            stim.comment("packets starting in segment 1")
+            for _ in range(3):
+                send(rng.choice([64, 128, 129, 255, 256, 257, 600]), 1)
+        stim.comment("back to back at random sizes")
+        for _ in range(150):
+            send(rng.choice([60, 64, 64, 100, 128, 129, 200, 255, 256, 257, 300, 383, 384, 385, 500, 640, 1000,
+                             1519, 3000]), rng.choice(["a", "a", "a", 0, 1]))
+        stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
+def test_csum_errors(folder):
+    stim = Stim("csum_errors", 129)
+    loader = Loader()
+    graph = cpl.case("csum")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    expect = [(graph, epoch)]
+
+    def send(data, **kw):
+        stim.packet(data, expect, port=rng.randrange(16), **kw)
+
+    zero_udp = bytes(ether(rng) / ipv4(rng) / UDP(sport=9, dport=10, chksum=0) / payload(rng, 400))
+    fragment = bytes(ether(rng) / ipv6(rng) / IPv6ExtHdrFragment(m=1) / tcp(rng) / payload(rng, 200))
+
+    stim.knobs(idle_pct=30, bp_pct=30)
+    stim.comment("MAC errors")
+    for size in (60, 64, 200, 256, 257, 1000, 9216):
+        for kind in ("tcp4", "udp6", "icmp6", "bare_icmp", "vxlan"):
+            data, _, _ = full_frame(rng, kind, size, rng.choice([None, "field", "header"]))
+            send(pad_to(rng, data, size), err=1, seg=rng.choice(["a", 0, 1]))
+    send(zero_udp, err=1)
+    send(fragment, err=1)
+    send(bytes(ether(rng) / ipv4(rng) / tcp(rng))[:13], err=1)
+    send(bytes(ether(rng) / ipv4(rng) / tcp(rng))[:1], err=1)
+    stim.drain()
+
+    # no idle beats here, because one more idle cycle would move a gap across the hold wait
+    stim.knobs(bp_pct=30)
+    stim.comment("head gap packets")
+    for size in (129, 200, 256, 600, 3000):
+        for fault in (None, "header"):
+            data, _, _ = full_frame(rng, rng.choice(["tcp4", "udp4", "vxlan"]), size, fault)
+            send(data, seg=1, hold=30)
+            send(full_frame(rng, "udp6", 64)[0], seg=0)
+    send(zero_udp, seg=1, hold=30)
+    send(full_frame(rng, "tcp4", 64)[0], seg=0)
+
+    stim.comment("gaps short of the hold wait, at it, and after a later beat")
+    for seg, hold, beat, size in ((1, 10, 1, 300), (1, 15, 1, 600), (0, 15, 1, 600), (0, 16, 1, 600),
+                                  (0, 16, 2, 1100), (1, 16, 2, 1100), (0, 15, 2, 1100), (1, 30, 3, 2000)):
+        data, _, _ = full_frame(rng, rng.choice(["tcp6", "icmp4", "vxlan"]), size)
+        send(data, seg=seg, hold=hold, hold_beat=beat)
+        send(full_frame(rng, "udp4", 100)[0])
+    stim.drain()
+
+    stim.knobs(bp_pct=20)
+    stim.comment("packets closed by the next start")
+    for size, seg in ((128, 0), (256, 1), (384, 0), (640, "a")):
+        data, _, _ = full_frame(rng, rng.choice(["tcp4", "icmp6"]), 2000)
+        stim.packet(data[:size], expect, port=rng.randrange(16), seg=seg, open_end=True)
+        send(full_frame(rng, "tcp4", rng.choice([64, 300]))[0])
+    stim.packet(zero_udp[:256], expect, seg=0, open_end=True)
+    send(full_frame(rng, "udp4", 64)[0])
+    stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
+def test_csum_overflow(folder):
+    stim = Stim("csum_overflow", 130)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("csum")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for index in range(24):
+        size = rng.choice([64, 200, 300, 700, 1500, 3000]) if index >= 8 else 300 + 150 * index
+        data, _, _ = full_frame(rng, FULL_KINDS[index % len(FULL_KINDS)], size, rng.choice([None, None, "field", 0]))
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(16))
+    stim.drain()
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -2505,6 +2996,12 @@ TESTS = {
     "exception_lanes": test_exception_lanes,
     "features": test_features,
     "rx_framing": test_rx_framing,
+    "tbl_timing": test_tbl_timing,
+    "csum_layers": test_csum_layers,
+    "csum_jumbo": test_csum_jumbo,
+    "csum_placement": test_csum_placement,
+    "csum_errors": test_csum_errors,
+    "csum_overflow": test_csum_overflow,
 }
 
 

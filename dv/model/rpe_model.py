@@ -26,6 +26,18 @@ HEADER_LIMIT = 10
 TLV_LENGTH = 11
 TLV_LIMIT = 12
 
+# checksum results
+CSUM_NONE = 0
+CSUM_GOOD = 1
+CSUM_BAD = 2
+CSUM_UNVERIFIED = 3
+IP4_CHECKS = 2
+L4_CHECKS = 2
+L4_KINDS = ("tcp", "udp", "icmpv4", "icmpv6")
+PROTOCOL = {"tcp": 6, "udp": 17, "icmpv6": 58}
+UDP_HEADER = 8
+STATUS_BYTES = 48
+
 TABLE_MATCH = 0
 TABLE_ROOT = 1
 TABLE_FLAG = 2
@@ -50,6 +62,9 @@ class Head:
     mac_err: bool
     out_len: int
     cut: bool = False
+    # bytes that leave, and the MAC error on their end
+    data: bytes = b""
+    err_end: bool = False
 
 
 def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
@@ -60,7 +75,7 @@ def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
         inside = len(data) <= WINDOW_BYTES
         window = bytes(data[:win_len]) + bytes(WINDOW_BYTES - win_len)
         return Head(window=window, win_len=win_len, whole=False, full=not inside, trunc=inside, gap=False,
-                    mac_err=False, out_len=len(data), cut=True)
+                    mac_err=False, out_len=len(data), cut=True, data=bytes(data))
 
     # a later beat held past HOLD_WAIT ends the packet there, after its window
     first_beat = SEG_BYTES if seg == 1 else WINDOW_BYTES
@@ -70,6 +85,7 @@ def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
         head = capture(data, err, seg)
         if cut:
             head.out_len, head.cut, head.mac_err = beat_end, True, False
+            head.data, head.err_end = bytes(data[:beat_end]), False
         return head
 
     # HOLD_WAIT idle cycles after a start beat end the packet at that beat
@@ -90,6 +106,8 @@ def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
         mac_err=bool(err) and ends_inside and not cut,
         out_len=out_len,
         cut=cut,
+        data=bytes(data[:out_len]),
+        err_end=bool(err) and not cut,
     )
 
 
@@ -129,12 +147,85 @@ class Result:
     nodes: list = field(default_factory=list)
     par: tuple = None
     tlv: list = field(default_factory=list)
+    ip4: list = field(default_factory=list)
+    l4: list = field(default_factory=list)
+
+    @property
+    def ip4_bad(self):
+        return any(check.result == CSUM_BAD for check in self.ip4)
+
+    @property
+    def l4_code(self):
+        """m_axis_tl4 bits of the packet's end segment, check 0 in bits 1:0."""
+        code = 0
+        for index, check in enumerate(self.l4):
+            code |= check.result << 2 * index
+        return code
 
     def status_hex(self):
-        return self.status.to_bytes(40, "little").hex()
+        return self.status.to_bytes(STATUS_BYTES, "little").hex()
 
     def md_hex(self):
         return self.md.hex()
+
+
+@dataclass
+class IpLayer:
+    ipv6: bool
+    cursor: int
+    end: int
+    fragmented: bool = False
+    unverifiable: bool = False
+
+
+@dataclass
+class Ip4Check:
+    start: int
+    length: int
+    total: int
+    result: int
+
+
+@dataclass
+class L4Check:
+    kind: str
+    start: int
+    stop: int = None
+    pseudo: int = None
+    words: int = None
+    total: int = None
+    result: int = CSUM_NONE
+    rule: int = 0
+
+
+def fold(total):
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def ones_sum(data, start, stop):
+    """Ones' complement sum of data[start:stop] in packet alignment, the byte at an even offset high."""
+    chunk = bytes(data[start:stop])
+    chunk += bytes(max(stop - start - len(chunk), 0))
+    high, low = (chunk[0::2], chunk[1::2]) if start % 2 == 0 else (chunk[1::2], chunk[0::2])
+    return fold((sum(high) << 8) + sum(low))
+
+
+def swap16(value):
+    return (value >> 8 | value << 8) & 0xFFFF
+
+
+def pseudo_header(window, layer, kind, length):
+    """Pseudo-header sum in L4 alignment: addresses, protocol and the 32-bit L4 length."""
+    if kind == "icmpv4":
+        return 0
+    if layer.ipv6:
+        addresses = read(window, layer.cursor + 8, 32)
+    else:
+        addresses = read(window, layer.cursor + 12, 8)
+    total = ones_sum(addresses, 0, len(addresses)) + PROTOCOL[kind] + (length >> 16) + (length & 0xFFFF)
+    return fold(total)
 
 
 def length_function(window, cursor, func):
@@ -228,6 +319,8 @@ class Walk:
         self.records = []
         self.trace = []
         self.par = None
+        self.ip4 = []
+        self.l4 = []
 
     # records wait for the stop point, which is final only once the regions are walked
     def write(self, frame, md_off, data, stage=None):
@@ -245,6 +338,83 @@ class Walk:
         self.stage_walk()
         self.tlv_stop()
         self.merge()
+        self.checksums()
+
+    # counting nodes in walk order: those that passed, up to the final stop point
+    def checksums(self):
+        self.ip4, self.l4 = [], []
+        window = self.head.window
+        layer = None
+        for step in self.trace:
+            if not step.passed:
+                continue
+            node = self.graph.nodes[step.node]
+            kind = node.csum
+            cursor = step.cursor
+            if kind == "ipv4":
+                fragment = big_endian(window, cursor + 6, 2) & 0x3FFF
+                layer = IpLayer(False, cursor, cursor + big_endian(window, cursor + 2, 2), fragmented=bool(fragment))
+                if len(self.ip4) < IP4_CHECKS:
+                    total = ones_sum(window, cursor, cursor + step.length)
+                    self.ip4.append(Ip4Check(cursor, step.length, total,
+                                             CSUM_GOOD if total == 0xFFFF else CSUM_BAD))
+            elif kind == "ipv6":
+                layer = IpLayer(True, cursor, cursor + 40 + big_endian(window, cursor + 4, 2))
+            elif kind == "ipv6-fragment":
+                if layer is not None:
+                    layer.fragmented = True
+            elif kind == "ipv6-routing":
+                if layer is not None and big_endian(window, cursor + 3, 1) != 0:
+                    layer.unverifiable = True
+            elif kind in L4_KINDS and len(self.l4) < L4_CHECKS:
+                self.l4.append(self.l4_check(node, cursor, layer))
+
+    def l4_check(self, node, start, layer):
+        head = self.head
+        window = head.window
+        kind = node.csum
+        packet_len = head.out_len
+        capacity = SEG_BYTES if head.gap else WINDOW_BYTES
+        check = L4Check(kind, start)
+
+        # range
+        udp_len = big_endian(window, start + 4, 2) if kind == "udp" else None
+        if layer is None:
+            if kind != "icmpv4":
+                check.result, check.rule = CSUM_UNVERIFIED, 1
+                return check
+            check.stop = packet_len
+        else:
+            check.stop = start + udp_len if kind == "udp" else layer.end
+
+        # rule 1, the range cannot be known or summed
+        if layer is not None:
+            ip_end = layer.end
+            if (layer.fragmented or layer.unverifiable or ip_end < start + node.min_len
+                    or (kind == "udp" and (udp_len < UDP_HEADER or start + udp_len > ip_end))):
+                check.result, check.rule = CSUM_UNVERIFIED, 1
+                return check
+
+        # rule 2, no checksum
+        if kind == "udp" and big_endian(window, start + 6, 2) == 0:
+            check.result, check.rule = CSUM_NONE, 2
+            return check
+
+        # rule 3, the packet's own bytes do not give the range
+        stop = check.stop
+        if head.err_end or head.cut or packet_len < stop or not (packet_len == stop or packet_len <= capacity):
+            check.result, check.rule = CSUM_UNVERIFIED, 3
+            return check
+
+        # rule 4
+        pseudo = pseudo_header(window, layer, kind, stop - start) if layer is not None else 0
+        check.pseudo = pseudo
+        if start % 2:
+            pseudo = swap16(pseudo)
+        check.words = ones_sum(head.data, start, stop)
+        check.total = fold(pseudo + check.words)
+        check.result, check.rule = (CSUM_GOOD if check.total == 0xFFFF else CSUM_BAD), 4
+        return check
 
     # a TLV exception ends the walk at the region's node, whatever ended the stage walk
     def tlv_stop(self):
@@ -453,6 +623,8 @@ class Walk:
         for slot, (offset, size) in self.regions.items():
             word |= 1 << (64 + slot)
             word |= (offset | size << 8) << (80 + 20 * slot)
+        for index, check in enumerate(self.ip4):
+            word |= check.result << (320 + 2 * index)
         return word
 
 
@@ -464,7 +636,7 @@ def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, 
     return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.cut,
                   exception=walk.exception, trace=walk.trace, nodes=[step.node_id for step in walk.trace],
                   par=walk.par,
-                  tlv=walk.engines)
+                  tlv=walk.engines, ip4=walk.ip4, l4=walk.l4)
 
 
 def run_empty(data, err=0, seg=0, hold=0, epoch=0, open_end=False):

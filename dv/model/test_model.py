@@ -1,9 +1,15 @@
+import logging
 import sys
 
 sys.dont_write_bytecode = True
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+logging.getLogger("scapy").setLevel(logging.ERROR)
+
+from scapy.all import (Ether, ICMP, ICMPv6EchoRequest, IP, IPv6, IPv6ExtHdrFragment,  # noqa: E402
+                       IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, Raw, TCP, UDP)
+from scapy.layers.vxlan import VXLAN  # noqa: E402
 
 import counters
 import cpl
@@ -38,7 +44,9 @@ def five_tuple():
     assert status >> 17 & 1 == 1
     assert status >> 28 & 0x1FF == 34
     assert status >> 37 & 0x1FF == 64
-    assert status >> 64 == 0
+    assert status >> 64 & ((1 << 256) - 1) == 0
+    # the header's checksum field is zero, so header check 0 is bad
+    assert status >> 320 == rpe_model.CSUM_BAD
 
     frame[23] = 1
     result = rpe_model.run_packet(graph, bytes(frame), port=0, epoch=1)
@@ -121,9 +129,9 @@ def statistics():
     assert stats.exc[rpe_model.NONE] == 1 and stats.exc[rpe_model.LENGTH] == 1 and stats.exc[rpe_model.NO_ROOT] == 1
     assert stats.node[1:4] == [2, 1, 1] and sum(stats.node) == 4
     reads = stats.reads()
-    assert len(reads) == 2 * (2 + 16 + 64)
+    assert len(reads) == 2 * (5 + 16 + 64)
     assert reads[0] == "R 480 3 ffffffff 0" and reads[1] == "R 484 0 ffffffff 0"
-    assert reads[4 + 2 * rpe_model.LENGTH] == "R 520 1 ffffffff 0"
+    assert reads[10 + 2 * rpe_model.LENGTH] == "R 520 1 ffffffff 0"
     assert reads[-2] == "R 7f8 0 ffffffff 0" and reads[-1] == "R 7fc 0 ffffffff 0"
     stats.node[5] = (1 << 48) - 1
     stats.add(rpe_model.run_packet(graph, tcp_frame()))
@@ -194,17 +202,17 @@ def digests():
     loader = Loader()
     assert digest.image(loader.entries, loader.idle) == b""
     root = loader.entries[(1, 0, 2)]
-    root.image = 0x0102 | 1 << 361
+    root.image = 0x0102 | 1 << 365
     root.member[1] = 1
     match = loader.entries[(0, 11, 31)]
-    match.image = 1 << 383
+    match.image = 1 << 387
     match.member[1] = 1
     tlv = loader.entries[(3, 0, 3)]
     tlv.image = 0xAB
     tlv.member[0] = 1
     message = digest.image(loader.entries, 1)
-    assert message[:4] == bytes([0, 11, 31, 0]) and message[4 + 47] == 0x80 and len(message) == 2 * (4 + 48)
-    assert message[52:58] == bytes([1, 0, 2, 0, 2, 1]) and message[52 + 4 + 45] == 0x02
+    assert message[:4] == bytes([0, 11, 31, 0]) and message[4 + 48] == 0x08 and len(message) == 4 + 52 + 4 + 48
+    assert message[56:62] == bytes([1, 0, 2, 0, 2, 1]) and message[56 + 4 + 45] == 0x20
     assert digest.image(loader.entries, 0) == bytes([3, 0, 3, 0, 0xAB]) + bytes(63)
     assert digest.idle_digest(loader) == digest.digest_words(message)
 
@@ -429,6 +437,155 @@ def tlv_window_end():
     assert result.md[48:56] == bytes(range(3, 11))
 
 
+GOOD = rpe_model.CSUM_GOOD
+BAD = rpe_model.CSUM_BAD
+UNVERIFIED = rpe_model.CSUM_UNVERIFIED
+NONE_SUM = rpe_model.CSUM_NONE
+
+# the two worked examples of the specification, as its hex dumps
+EXAMPLE_TCP4 = bytes.fromhex(
+    "02 00 00 00 00 02 02 00 00 00 00 01 08 00 45 00"
+    "00 28 00 01 00 00 40 06 8e 98 c0 00 02 01 c6 33"
+    "64 02 04 d2 00 50 00 00 00 01 00 00 00 00 50 02"
+    "20 00 9e 88 00 00 00 00 00 00 00 00")
+EXAMPLE_UDP6 = bytes.fromhex(
+    "02 00 00 00 00 02 02 00 00 00 00 01 86 dd 60 00"
+    "00 00 00 0c 11 40 20 01 0d b8 00 00 00 00 00 00"
+    "00 00 00 00 00 01 20 01 0d b8 00 00 00 00 00 00"
+    "00 00 00 00 00 02 13 88 00 35 00 0c 8c 9e 01 02"
+    "03 04")
+
+
+def checksum_examples():
+    graph = cpl.case("csum")
+    assert len(EXAMPLE_TCP4) == 60 and len(EXAMPLE_UDP6) == 66
+
+    result = rpe_model.run_packet(graph, EXAMPLE_TCP4)
+    (header,) = result.ip4
+    assert (header.start, header.length, header.total, header.result) == (14, 20, 0xFFFF, GOOD)
+    (check,) = result.l4
+    assert (check.start, check.stop, check.pseudo, check.words, check.total) == (34, 54, 0xEC51, 0x13AE, 0xFFFF)
+    assert check.result == GOOD and result.l4_code == GOOD
+    assert result.status >> 320 == GOOD
+
+    result = rpe_model.run_packet(graph, EXAMPLE_UDP6)
+    (check,) = result.l4
+    assert (check.start, check.stop, check.pseudo, check.words, check.total) == (54, 66, 0x5B92, 0xA46D, 0xFFFF)
+    assert check.result == GOOD and result.ip4 == [] and result.status >> 320 == 0
+
+    # a zero udp checksum is none, and any other change of a word is bad
+    zero = bytearray(EXAMPLE_UDP6)
+    zero[60:62] = bytes(2)
+    assert rpe_model.run_packet(graph, bytes(zero)).l4_code == NONE_SUM
+    wrong = bytearray(EXAMPLE_TCP4)
+    wrong[50] ^= 0x01
+    assert rpe_model.run_packet(graph, bytes(wrong)).l4_code == BAD
+    wrong = bytearray(EXAMPLE_TCP4)
+    wrong[24] ^= 0x10
+    result = rpe_model.run_packet(graph, bytes(wrong))
+    assert result.status >> 320 == BAD and result.ip4_bad and result.l4_code == GOOD
+
+    # sums in packet alignment
+    assert rpe_model.ones_sum(bytes(10), 0, 10) == 0
+    assert rpe_model.ones_sum(b"\xff\xff\x00\x01", 0, 4) == 0x0001
+    assert rpe_model.ones_sum(b"\x00\x12\x34", 1, 3) == 0x3412
+    assert rpe_model.ones_sum(b"\x12\x34\x56", 1, 3) == 0x5634
+
+
+def l4_of(graph, pkt, **kw):
+    return rpe_model.run_packet(graph, bytes(pkt), **kw).l4_code
+
+
+def tcp4(payload=b"", **ip):
+    return Ether() / IP(src="10.1.2.3", dst="10.4.5.6", **ip) / TCP(sport=1234, dport=80) / Raw(payload)
+
+
+def checksum_rules():
+    graph = cpl.case("csum")
+    good = bytes(tcp4(b"abc"))
+    assert l4_of(graph, good) == GOOD
+
+    # rule 1 before rule 2: a fragment or a short udp length with a zero checksum
+    fragment = Ether() / IP(src="1.2.3.4", dst="5.6.7.8", flags="MF") / UDP(sport=1, dport=2, chksum=0)
+    assert l4_of(graph, fragment) == UNVERIFIED
+    offset = Ether() / IP(src="1.2.3.4", dst="5.6.7.8", frag=3) / TCP()
+    assert l4_of(graph, offset) == UNVERIFIED
+    short = bytearray(bytes(Ether() / IP() / UDP(chksum=0) / Raw(b"12345678")))
+    short[38:40] = b"\x00\x07"
+    assert l4_of(graph, short) == UNVERIFIED
+    long_udp = bytearray(bytes(Ether() / IP() / UDP() / Raw(b"12345678")))
+    long_udp[38:40] = b"\x00\x11"
+    assert l4_of(graph, long_udp) == UNVERIFIED
+
+    # rule 2 before rule 3: a zero checksum stays none with a MAC error or a truncation
+    zero = Ether() / IPv6() / UDP(sport=1, dport=2, chksum=0) / Raw(b"x" * 20)
+    assert l4_of(graph, zero) == NONE_SUM and l4_of(graph, zero, err=1) == NONE_SUM
+    assert l4_of(graph, zero / Raw(bytes(300)), seg=1, hold=40) == NONE_SUM
+
+    # rule 3
+    assert l4_of(graph, good, err=1) == UNVERIFIED
+    assert l4_of(graph, good + bytes(300), seg=1, hold=40) == UNVERIFIED
+    assert l4_of(graph, good + bytes(180)) == GOOD
+    assert l4_of(graph, good + bytes(256 - len(good))) == GOOD
+    assert l4_of(graph, good + bytes(257 - len(good))) == UNVERIFIED
+    jumbo = bytes(tcp4(bytes(range(256)) * 30))
+    assert len(jumbo) > 256 and l4_of(graph, jumbo) == GOOD and l4_of(graph, jumbo + b"\x00") == UNVERIFIED
+    broken = bytearray(jumbo)
+    broken[-1] ^= 0x40
+    assert l4_of(graph, broken) == BAD
+    cut = bytearray(good)
+    cut[16:18] = (len(good) - 14 + 1).to_bytes(2, "big")
+    assert l4_of(graph, cut) == UNVERIFIED
+
+    # l4 minimum against the ip end
+    tiny = bytearray(good)
+    tiny[16:18] = (20 + 19).to_bytes(2, "big")
+    assert l4_of(graph, tiny) == UNVERIFIED
+
+    # ipv6 routing and fragment headers
+    routed = Ether() / IPv6(src="2001:db8::1", dst="2001:db8::2") / IPv6ExtHdrRouting(addresses=["2001:db8::9"], segleft=0) / TCP()
+    assert l4_of(graph, routed) == GOOD
+    routed = Ether() / IPv6(src="2001:db8::1", dst="2001:db8::2") / IPv6ExtHdrRouting(addresses=["2001:db8::9"], segleft=1) / TCP()
+    assert l4_of(graph, routed) == UNVERIFIED
+    fragment6 = Ether() / IPv6() / IPv6ExtHdrFragment(m=0, offset=0) / ICMPv6EchoRequest()
+    assert l4_of(graph, fragment6) == UNVERIFIED
+
+    # layers: no ip layer, icmp, the first two checks of a tunnel, the most recent ip layer
+    assert l4_of(graph, bytes(Ether(type=0x88B7) / TCP())) == UNVERIFIED
+    bare = bytearray(bytes(Ether(type=0x88B6) / ICMP() / Raw(b"ping")))
+    assert l4_of(graph, bare) == GOOD
+    assert l4_of(graph, bare + b"\x00\x01") == BAD
+    assert l4_of(graph, Ether() / IP() / ICMP() / Raw(b"abc")) == GOOD
+    assert l4_of(graph, Ether() / IPv6() / ICMPv6EchoRequest(data=b"abc")) == GOOD
+    tunnel = (Ether() / IP(src="10.0.0.1", dst="10.0.0.2") / UDP(sport=4000, dport=4789) / VXLAN(vni=5)
+              / Ether() / IP(src="10.9.0.1", dst="10.9.0.2") / TCP() / Raw(b"inner"))
+    result = rpe_model.run_packet(graph, bytes(tunnel))
+    assert result.l4_code == GOOD | GOOD << 2 and [c.result for c in result.ip4] == [GOOD, GOOD]
+    nested = Ether() / IP(src="1.1.1.1", dst="2.2.2.2") / IPv6(src="::1", dst="::2") / TCP()
+    result = rpe_model.run_packet(graph, bytes(nested))
+    inner_layer = rpe_model.IpLayer(True, 34, 0)
+    assert result.l4_code == GOOD and [c.result for c in result.ip4] == [GOOD]
+    assert result.l4[0].pseudo == rpe_model.pseudo_header(rpe_model.capture(bytes(nested)).window, inner_layer, "tcp", 20)
+
+    # an odd cursor swaps the pseudo-header
+    odd = bytes(Ether(type=0x88B5)) + b"\x00\x00\x00\x08\x00" + bytes(IP(src="9.8.7.6", dst="5.4.3.2") / TCP() / Raw(b"odd"))
+    result = rpe_model.run_packet(graph, odd)
+    assert result.l4[0].start == 39 and result.l4_code == GOOD and result.status >> 320 == GOOD
+
+    # a tlv stop at hbh cuts the l4 node and the inner ipv4 after it
+    options = bytes.fromhex("0505abcd")
+    hbh = IPv6ExtHdrHopByHop(nh=4, options=[])
+    inner = IP(src="3.3.3.3", dst="4.4.4.4") / TCP()
+    clean = bytearray(bytes(Ether() / IPv6(nh=0) / hbh / inner))
+    clean[56:62] = bytes.fromhex("0104") + bytes(4)
+    result = rpe_model.run_packet(graph, bytes(clean))
+    assert result.exception == rpe_model.NONE and result.l4_code == GOOD and result.ip4[0].result == GOOD
+    clean[56:60] = options
+    result = rpe_model.run_packet(graph, bytes(clean))
+    assert result.exception == rpe_model.TLV_LENGTH and result.l4 == [] and result.ip4 == []
+    assert result.status >> 320 == 0 and result.l4_code == NONE_SUM
+
+
 def main():
     try:
         five_tuple()
@@ -442,6 +599,8 @@ def main():
         tlv_walks()
         parity_flag()
         tlv_window_end()
+        checksum_examples()
+        checksum_rules()
     except AssertionError as error:
         print(f"TEST model_selftest FAIL {error!r}")
         return 1
