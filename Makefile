@@ -23,9 +23,11 @@ SIM_SEED ?= 1
 
 TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tcp_options bounds runt exceptions commit random throughput linerate \
-	hold reset commit_offsets drain overflow \
+	hold reset reset_seed2 commit_offsets drain overflow \
 	parity parity_capture digest stats tlv_options tlv_errors \
-	tlv_bounds parity_tlv_stop par_clear epochs exception_lanes features rx_framing
+	tlv_bounds parity_tlv_stop par_clear epochs exception_lanes features rx_framing \
+	tbl_timing \
+	csum_layers csum_jumbo csum_placement csum_errors csum_overflow
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
@@ -176,7 +178,9 @@ REGS_PKG_PAIRS := REG_ID:RPE_REG_ID REG_PARAMS:RPE_REG_PARAMS REG_VERSION:RPE_RE
 	REG_PAR_COUNT:RPE_REG_PAR_COUNT REG_DIGEST_CTRL:RPE_REG_DIGEST_CTRL \
 	REG_DIGEST_STATUS:RPE_REG_DIGEST_STATUS REG_DIGEST0:RPE_REG_DIGEST0 \
 	REG_STATS_CTRL:RPE_REG_STATS_CTRL REG_STATS_PKT_IN:RPE_REG_STATS_PKT_IN \
-	REG_STATS_PKT_OUT:RPE_REG_STATS_PKT_OUT \
+	REG_STATS_PKT_OUT:RPE_REG_STATS_PKT_OUT REG_STATS_IP4_BAD:RPE_REG_STATS_IP4_BAD \
+	REG_STATS_L4_BAD:RPE_REG_STATS_L4_BAD REG_STATS_L4_UNVERIFIED:RPE_REG_STATS_L4_UNVERIFIED \
+	IP4_CHECKS:RPE_IP4_CHECKS L4_CHECKS:RPE_L4_CHECKS \
 	STAGES:RPE_STAGES ENTRIES:RPE_MATCH_ENTRIES ROOTS:RPE_ROOTS \
 	FLAG_PROFILES:RPE_FLAG_PROFILES TLV_PROFILES:RPE_TLV_PROFILES \
 	STAGING_WORDS:RPE_TBL_DATA_WORDS MD_BYTES:RPE_MD_BYTES \
@@ -247,6 +251,11 @@ STIM_OF_commit_offsets := commit
 STIM_OF_drain := commit
 STIM_OF_overflow := random
 
+# runs of a test under another name, here the reset test from the random initial
+# values of a second seed
+TEST_OF_reset_seed2 := reset
+SEED_OF_reset_seed2 := 2
+
 TB_RUN := env TB_BUILD=$(abspath $(BUILD)/top) STIM_DIR=$(abspath $(BUILD)/tests) VERILATOR_JOBS=$(VERILATOR_JOBS) sh dv/tb/run_top.sh
 
 $(BUILD)/top/build.stamp: FORCE
@@ -259,9 +268,9 @@ $(BUILD)/top/build.stamp: FORCE
 $(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log FORCE | $(RESULTS)
 	@$(call record,$*,test "$$(cat $(BUILD)/top/build.stamp)" = ok \
 			|| { tail -40 $(BUILD)/top/build.out; echo "BUILD-ERROR top-level testbench"; false; }; \
-		test -f $(BUILD)/tests/$(or $(STIM_OF_$*),$*).stim \
-			|| { echo "missing stimulus $(BUILD)/tests/$(or $(STIM_OF_$*),$*).stim"; false; }; \
-		timeout $(TOP_TIMEOUT) $(TB_RUN) $* $(SIM_SEED) \
+		test -f $(BUILD)/tests/$(or $(STIM_OF_$*),$(TEST_OF_$*),$*).stim \
+			|| { echo "missing stimulus $(BUILD)/tests/$(or $(STIM_OF_$*),$(TEST_OF_$*),$*).stim"; false; }; \
+		timeout $(TOP_TIMEOUT) $(TB_RUN) $(or $(TEST_OF_$*),$*) $(or $(SEED_OF_$*),$(SIM_SEED)) $* \
 			|| { tail -40 $(BUILD)/top/logs/$*.log; false; })
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
@@ -517,11 +526,12 @@ coverage:
 $(COV_TOP_DATA): $(COV)/data/%.dat: FORCE
 	@rm -f $@
 	@mkdir -p $(COV)/data $(COV)/logs
-	@set +e; timeout $(COV_RUN_TIMEOUT) $(COV)/obj/tb_top +test=$* +stimdir=$(abspath $(COV)/tests) \
-		+seed=$(SIM_SEED) $(SIM_ARGS) +finish +verilator+coverage+file+$@ > $(COV)/logs/$*.log 2>&1; \
+	@set +e; timeout $(COV_RUN_TIMEOUT) $(COV)/obj/tb_top +test=$(or $(TEST_OF_$*),$*) \
+		+stimdir=$(abspath $(COV)/tests) $(call seed_args,$(or $(SEED_OF_$*),$(SIM_SEED))) \
+		+finish +verilator+coverage+file+$@ > $(COV)/logs/$*.log 2>&1; \
 	status=$$?; set -e; \
 	result=$$(grep -E '^TEST ' $(COV)/logs/$*.log | tail -1); \
-	if [ $$status -ne 0 ] || [ "$$result" != "TEST $* PASS" ]; then \
+	if [ $$status -ne 0 ] || [ "$$result" != "TEST $(or $(TEST_OF_$*),$*) PASS" ]; then \
 		tail -20 $(COV)/logs/$*.log; rm -f $@; echo "coverage: $* FAILED, exit $$status"; exit 1; fi; \
 	test -s $@ || { echo "coverage: $* wrote no $@"; exit 1; }; \
 	echo "coverage: $* pass"

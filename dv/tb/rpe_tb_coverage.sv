@@ -43,6 +43,10 @@ module rpe_tb_coverage
   int region_end;
   int offset;
   bit frozen;
+  int l4_first;
+  int l4_second;
+  int ip4_first;
+  int ip4_second;
 
   covergroup cg_framing;
     cp_side: coverpoint side {bins receive = {0}; bins transmit = {1};}
@@ -100,11 +104,21 @@ module rpe_tb_coverage
     x_offset_epoch: cross cp_offset, cp_epoch;
   endgroup
 
+  covergroup cg_checksum;
+    cp_segment: coverpoint segment {bins segment[] = {[0 : 1]};}
+    cp_l4_first: coverpoint l4_first {bins result[] = {[0 : 3]};}
+    cp_l4_second: coverpoint l4_second {bins result[] = {[0 : 3]};}
+    cp_ip4_first: coverpoint ip4_first {bins result[] = {[0 : 2]};}
+    cp_ip4_second: coverpoint ip4_second {bins result[] = {[0 : 2]};}
+    x_l4_segment: cross cp_l4_first, cp_segment;
+  endgroup
+
   cg_framing framing_cover = new;
   cg_packet packet_cover = new;
   cg_gre gre_cover = new;
   cg_tlv tlv_cover = new;
   cg_commit commit_cover = new;
+  cg_checksum checksum_cover = new;
 
   // beats at both ports
   always @(posedge clk) begin
@@ -183,6 +197,16 @@ module rpe_tb_coverage
       frozen = frozen_close;
       commit_cover.sample();
     end
+  endfunction
+
+  // a packet whose end segment the monitor has taken, with its start's status word
+  function automatic void sample_checksum(int s, int l4, logic [STATUS_BITS-1:0] status);
+    segment = s;
+    l4_first = l4 & 3;
+    l4_second = (l4 >> 2) & 3;
+    ip4_first = int'(status[321:320]);
+    ip4_second = int'(status[323:322]);
+    checksum_cover.sample();
   endfunction
 
 endmodule

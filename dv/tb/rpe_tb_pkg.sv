@@ -2,7 +2,7 @@ package rpe_tb_pkg;
 
   localparam int SEG_BYTES = 128;
   localparam int MD_BITS = 1024;
-  localparam int STATUS_BITS = 320;
+  localparam int STATUS_BITS = 384;
 `ifdef RPE_CONFIG_SMALL
   localparam int LATENCY = 21;
 `else
@@ -24,6 +24,9 @@ package rpe_tb_pkg;
   localparam logic [11:0] REG_STATS_CTRL = 12'h400;
   localparam logic [11:0] REG_STATS_PKT_IN = 12'h480;
   localparam logic [11:0] REG_STATS_PKT_OUT = 12'h488;
+  localparam logic [11:0] REG_STATS_IP4_BAD = 12'h490;
+  localparam logic [11:0] REG_STATS_L4_BAD = 12'h498;
+  localparam logic [11:0] REG_STATS_L4_UNVERIFIED = 12'h4a0;
   localparam logic [11:0] REG_STATS_EXC = 12'h500;
   localparam logic [11:0] REG_STATS_NODE = 12'h600;
 
@@ -38,6 +41,26 @@ package rpe_tb_pkg;
   localparam int ST_TRUNC = 22;
   localparam int ST_FULL = 25;
   localparam int ST_WIN_LEN = 37;
+
+  // l4 check results on m_axis_tl4, two bits per check
+  localparam int L4_CHECKS = 2;
+  localparam int L4_BAD = 2;
+  localparam int L4_UNVERIFIED = 3;
+
+  function automatic bit l4_any(int code, int result);
+    for (int k = 0; k < L4_CHECKS; k++) if (((code >> (2 * k)) & 3) == result) return 1;
+    return 0;
+  endfunction
+
+  // a truncated end leaves none and unverified as they are and makes every summed check unverified
+  function automatic int l4_truncated(int code);
+    int out = 0;
+    for (int k = 0; k < L4_CHECKS; k++) begin
+      int result = (code >> (2 * k)) & 3;
+      out |= ((result == 0) ? 0 : L4_UNVERIFIED) << (2 * k);
+    end
+    return out;
+  endfunction
 
   class tb_random;
     bit [63:0] state;
@@ -73,6 +96,8 @@ package rpe_tb_pkg;
   class tb_walk;
     int exc;
     int nodes[$];
+    bit ip4_bad;
+    int l4;
   endclass
 
   class tb_expect;
@@ -80,6 +105,7 @@ package rpe_tb_pkg;
     bit trunc;
     logic [MD_BITS-1:0] md;
     logic [STATUS_BITS-1:0] status;
+    int l4;
     // by cut length, 0 for the packet as sent
     tb_walk walk[int];
   endclass
@@ -164,12 +190,18 @@ package rpe_tb_pkg;
   // statistics the counter block must hold, from the walks of the packets that left
   longint stat_pkt_in = 0;
   longint stat_pkt_out = 0;
+  longint stat_ip4_bad = 0;
+  longint stat_l4_bad = 0;
+  longint stat_l4_unverified = 0;
   longint stat_exc[EXC_COUNTERS];
   longint stat_node[NODE_COUNTERS];
 
   function automatic void stats_clear();
     stat_pkt_in = 0;
     stat_pkt_out = 0;
+    stat_ip4_bad = 0;
+    stat_l4_bad = 0;
+    stat_l4_unverified = 0;
     foreach (stat_exc[i]) stat_exc[i] = 0;
     foreach (stat_node[i]) stat_node[i] = 0;
   endfunction
@@ -178,15 +210,20 @@ package rpe_tb_pkg;
   class tb_stat_record;
     longint admit_cycle;
     longint out_cycle;
+    longint end_cycle;
+    int l4;
     tb_walk walk;
   endclass
 
   bit stat_log_enable = 0;
   tb_stat_record stat_log[$];
 
-  function automatic void stats_add(tb_walk walk);
+  function automatic void stats_add(tb_walk walk, int l4);
     stat_exc[walk.exc]++;
     foreach (walk.nodes[i]) stat_node[walk.nodes[i]]++;
+    if (walk.ip4_bad) stat_ip4_bad++;
+    if (l4_any(l4, L4_BAD)) stat_l4_bad++;
+    if (l4_any(l4, L4_UNVERIFIED)) stat_l4_unverified++;
   endfunction
 
   // results

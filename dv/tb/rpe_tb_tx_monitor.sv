@@ -14,13 +14,14 @@ module rpe_tb_tx_monitor
     input  logic [   7:0] m_axis_tport,
     input  logic [   1:0] m_axis_ttrunc,
     input  logic [2047:0] m_axis_tmeta,
-    input  logic [ 639:0] m_axis_tstatus,
+    input  logic [ 767:0] m_axis_tstatus,
+    input  logic [   7:0] m_axis_tl4,
 
     input logic       advance,
     input logic [1:0] admit
 );
 
-  localparam int BEAT_FIELDS = 2048 + 2 + 2 + 16 + 2 + 8 + 2 + 2048 + 640;
+  localparam int BEAT_FIELDS = 2048 + 2 + 2 + 16 + 2 + 8 + 2 + 2048 + 768 + 8;
 
   class tb_admission;
     longint cycle;
@@ -59,7 +60,8 @@ module rpe_tb_tx_monitor
     m_axis_tport,
     m_axis_ttrunc,
     m_axis_tmeta,
-    m_axis_tstatus
+    m_axis_tstatus,
+    m_axis_tl4
   };
 
   function automatic bit busy();
@@ -193,6 +195,8 @@ module rpe_tb_tx_monitor
     int out_len = got.size();
     bit trunc_seen = m_axis_ttrunc[s];
     int count = int'(m_axis_tcount[8*s+:8]);
+    int l4_seen = int'(m_axis_tl4[4*s+:4]);
+    int l4_expected;
     bit cut;
     int expected_len;
     int end_used;
@@ -238,15 +242,25 @@ module rpe_tb_tx_monitor
       end
     end
 
-    // statistics
+    // l4 checks and statistics
     begin
       int walk_cut = (cut && out_len <= 2 * SEG_BYTES) ? out_len : 0;
       if (variant.walk.exists(walk_cut)) begin
-        stats_add(variant.walk[walk_cut]);
+        // a cut past the window keeps the walk, and its truncated end decides the l4 results
+        if (!cut) l4_expected = variant.l4;
+        else if (walk_cut != 0) l4_expected = variant.walk[walk_cut].l4;
+        else l4_expected = l4_truncated(variant.l4);
+        if (l4_seen != l4_expected)
+          fail($sformatf("packet %0d m_axis_tl4 %h on its end, expected %h", packet.id, l4_seen,
+                         l4_expected));
+        stats_add(variant.walk[walk_cut], l4_expected);
+        tb_top.u_coverage.sample_checksum(s, l4_seen, open_status);
         if (stat_log_enable) begin
           tb_stat_record record = new();
           record.admit_cycle = open_admit_cycle;
           record.out_cycle = open_out_cycle;
+          record.end_cycle = cycle;
+          record.l4 = l4_expected;
           record.walk = variant.walk[walk_cut];
           stat_log.push_back(record);
         end
@@ -280,6 +294,8 @@ module rpe_tb_tx_monitor
         fail($sformatf("metadata or status on segment %0d without a start", s));
       if (m_axis_ttrunc[s] && !m_axis_teop[s])
         fail($sformatf("ttrunc on segment %0d without an end", s));
+      if (!m_axis_teop[s] && m_axis_tl4[4*s+:4] != 0)
+        fail($sformatf("m_axis_tl4 %h on segment %0d without an end", m_axis_tl4[4*s+:4], s));
       if (!m_axis_teop[s] && (m_axis_tcount[8*s+:8] != 0 || m_axis_terr[s]))
         fail($sformatf("count %0d or MAC error %0d on segment %0d without an end",
                        m_axis_tcount[8*s+:8], m_axis_terr[s], s));

@@ -48,13 +48,14 @@ if [ "$1" = build ]; then
 fi
 
 if [ -z "$1" ]; then
-  echo "usage: $0 build | $0 <test> [seed]" >&2
+  echo "usage: $0 build | $0 <test> [seed [log name]]" >&2
   exit 2
 fi
 
 test=$1
+name=${3:-$test}
 mkdir -p "$build/logs"
-log="$build/logs/$test.log"
+log="$build/logs/$name.log"
 status=0
 "$build/obj/tb_top" +test="$test" +stimdir="$stim_dir" +seed="$seed" \
   +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+quiet > "$log" 2>&1 || status=$?

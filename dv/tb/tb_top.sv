@@ -27,7 +27,8 @@ module tb_top;
   logic [   7:0] m_axis_tport;
   logic [   1:0] m_axis_ttrunc;
   logic [2047:0] m_axis_tmeta;
-  logic [ 639:0] m_axis_tstatus;
+  logic [ 767:0] m_axis_tstatus;
+  logic [   7:0] m_axis_tl4;
 
   logic        s_axil_awvalid;
   logic        s_axil_awready;
@@ -74,6 +75,7 @@ module tb_top;
       .m_axis_ttrunc (m_axis_ttrunc),
       .m_axis_tmeta  (m_axis_tmeta),
       .m_axis_tstatus(m_axis_tstatus),
+      .m_axis_tl4    (m_axis_tl4),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr (s_axil_awaddr),
@@ -121,6 +123,7 @@ module tb_top;
       .m_axis_ttrunc (m_axis_ttrunc),
       .m_axis_tmeta  (m_axis_tmeta),
       .m_axis_tstatus(m_axis_tstatus),
+      .m_axis_tl4    (m_axis_tl4),
       .advance       (dut.advance),
       .admit         (dut.admit)
   );
@@ -169,6 +172,28 @@ module tb_top;
   tb_packet packets[$];
 
   longint effect;
+
+  // table command under test, from the X line
+  logic [31:0] tbl_write;
+  logic [31:0] tbl_read;
+  logic [31:0] tbl_tag;
+  logic [31:0] tbl_old[16];
+  logic [31:0] tbl_new[16];
+  bit tbl_given = 0;
+
+  // register port handshakes, for the table command timing
+  bit handshake_log = 0;
+  longint aw_cycles[$];
+  longint w_cycles[$];
+  longint ar_cycles[$];
+
+  always @(posedge clk) begin
+    if (handshake_log) begin
+      if (s_axil_awvalid && s_axil_awready) aw_cycles.push_back(cycle);
+      if (s_axil_wvalid && s_axil_wready) w_cycles.push_back(cycle);
+      if (s_axil_arvalid && s_axil_arready) ar_cycles.push_back(cycle);
+    end
+  end
 
   // reset tracking
   int reset_cycles;
@@ -256,8 +281,8 @@ module tb_top;
     foreach (lines[i]) begin
       split(lines[i], fields);
       if (fields.size() == 0 || fields[0] != "E") continue;
-      if (fields.size() != 6 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
-          (fields[3] != "0" && fields[3] != "1")) begin
+      if (fields.size() != 7 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+          (fields[3] != "0" && fields[3] != "1") || !is_hex(fields[6]) || fields[6].len() != 1) begin
         fail($sformatf("parse error, %s line %0d", stim_path, line_numbers[i]));
         return 0;
       end else begin
@@ -276,6 +301,7 @@ module tb_top;
           return 0;
         end
         item.status = value[STATUS_BITS-1:0];
+        item.l4 = fields[6].atohex();
         expects[id][item.status[ST_EPOCH]] = item;
       end
     end
@@ -290,20 +316,23 @@ module tb_top;
     return 1;
   endfunction
 
-  // N <id> <epoch> <cut> <exception> <node,node,...|->
+  // N <id> <epoch> <cut> <exception> <node,node,...|-> <ip4 bad> <l4>
   function automatic bit parse_walk(string fields[$]);
     tb_walk walk = new();
     int id;
     int epoch;
     string text;
     int start = 0;
-    if (fields.size() != 6 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
-        !is_decimal(fields[3]) || !is_hex(fields[4]))
+    if (fields.size() != 8 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+        !is_decimal(fields[3]) || !is_hex(fields[4]) || (fields[6] != "0" && fields[6] != "1") ||
+        !is_hex(fields[7]) || fields[7].len() != 1)
       return 0;
     id = fields[1].atoi();
     epoch = fields[2].atoi();
     if (epoch > 1 || !expects.exists(id) || expects[id][epoch] == null) return 0;
     walk.exc = fields[4].atohex();
+    walk.ip4_bad = fields[6] == "1";
+    walk.l4 = fields[7].atohex();
     if (walk.exc >= EXC_COUNTERS) return 0;
     text = fields[5];
     if (text != "-") begin
@@ -373,10 +402,13 @@ module tb_top;
     int mismatches = 0;
     longint exc_total = 0;
     foreach (stat_exc[c]) exc_total += stat_exc[c];
-    $display("statistics expected: in %0d out %0d exceptions %0d", stat_pkt_in, stat_pkt_out,
-             exc_total);
+    $display("statistics expected: in %0d out %0d exceptions %0d, ip4 bad %0d l4 bad %0d unverified %0d",
+             stat_pkt_in, stat_pkt_out, exc_total, stat_ip4_bad, stat_l4_bad, stat_l4_unverified);
     check_counter("PKT_IN", REG_STATS_PKT_IN, stat_pkt_in, mismatches);
     check_counter("PKT_OUT", REG_STATS_PKT_OUT, stat_pkt_out, mismatches);
+    check_counter("IP4_BAD", REG_STATS_IP4_BAD, stat_ip4_bad, mismatches);
+    check_counter("L4_BAD", REG_STATS_L4_BAD, stat_l4_bad, mismatches);
+    check_counter("L4_UNVERIFIED", REG_STATS_L4_UNVERIFIED, stat_l4_unverified, mismatches);
     foreach (stat_exc[c])
       check_counter($sformatf("EXC[%0d]", c), REG_STATS_EXC + 12'(8 * c), stat_exc[c],
                     mismatches);
@@ -671,6 +703,26 @@ module tb_top;
                     fields[5], where);
       end
 
+      "X": begin
+        if (fields.size() != 36) begin
+          ok = 0;
+          return;
+        end
+        for (int k = 1; k < 36; k++)
+          if (!is_hex(fields[k])) begin
+            ok = 0;
+            return;
+          end
+        tbl_write = 32'(fields[1].atohex());
+        tbl_read = 32'(fields[2].atohex());
+        tbl_tag = 32'(fields[3].atohex());
+        for (int w = 0; w < 16; w++) begin
+          tbl_old[w] = 32'(fields[4+w].atohex());
+          tbl_new[w] = 32'(fields[20+w].atohex());
+        end
+        tbl_given = 1;
+      end
+
       "E", "N": ;
 
       "V": u_coverage.note_features(fields);
@@ -881,6 +933,168 @@ module tb_top;
       end
   endtask
 
+  // table command timing
+  localparam logic [11:0] TBL_DATA = 12'h040;
+  localparam logic [11:0] DIGEST_CTRL = 12'h0c0;
+  localparam logic [11:0] DIGEST_STATUS = 12'h0c4;
+
+  task automatic tbl_stage(input logic [31:0] image[16]);
+    for (int w = 0; w < 16; w++) reg_write(TBL_DATA + 12'(4 * w), image[w], RESP_OKAY, effect);
+  endtask
+
+  task automatic tbl_digest();
+    logic [31:0] data;
+    reg_write(DIGEST_CTRL, 1, RESP_OKAY, effect);
+    for (int i = 0; i < 5000; i++) begin
+      reg_read(DIGEST_STATUS, data, RESP_OKAY);
+      if (data[1:0] == 2'b10) return;
+    end
+    fail("digest never became valid");
+  endtask
+
+  // one access of the given kind placed in cycle c + offset of a WRITE with cycle c:
+  // 0 a COMMIT, 1 a DIGEST_STATUS read, 2 a READ of the written entry
+  task automatic tbl_round(int kind, int offset, ref tb_packet pool[$], output longint seen);
+    string names[3] = '{"COMMIT", "DIGEST_STATUS read", "READ command"};
+    string where = $sformatf("%s placed at c+%0d", names[kind], offset);
+    longint c = -1;
+    longint taken = -1;
+    longint x = -1;
+    longint expected_x;
+    logic [1:0] first_resp;
+    logic [1:0] second_resp;
+    logic [31:0] data;
+    int old_epoch;
+
+    wait_done();
+    wait_epoch_idle();
+    old_epoch = active_epoch();
+    tbl_stage(tbl_new);
+    if (kind == 1) tbl_digest();
+    if (kind == 0) begin
+      copy_pool(pool, 200, offset * 7);
+      wait_cycles(90);
+    end
+
+    aw_cycles.delete();
+    w_cycles.delete();
+    ar_cycles.delete();
+    handshake_log = 1;
+    u_axil.fast = 1;
+    if (offset == 0) begin
+      fork
+        begin
+          u_axil.write_request(REG_TBL_CMD, tbl_write, c);
+          u_axil.write_response(REG_TBL_CMD, tbl_write, c, first_resp);
+          taken = cycle;
+        end
+        u_axil.read(DIGEST_STATUS, data, second_resp, x);
+      join
+    end else begin
+      u_axil.write_request(REG_TBL_CMD, tbl_write, c);
+      fork
+        begin
+          u_axil.write_response(REG_TBL_CMD, tbl_write, c, first_resp);
+          taken = cycle;
+        end
+        begin
+          repeat (offset - 1) @(posedge clk);
+          case (kind)
+            0: u_axil.write(REG_COMMIT, 1, second_resp, x);
+            1: u_axil.read(DIGEST_STATUS, data, second_resp, x);
+            default: u_axil.write(REG_TBL_CMD, tbl_read, second_resp, x);
+          endcase
+        end
+      join
+    end
+    u_axil.fast = 0;
+    handshake_log = 0;
+    seen = x - c;
+
+    // command response from c+3
+    if (first_resp != RESP_OKAY) fail($sformatf("WRITE responded %0d (%s)", first_resp, where));
+    if (taken != c + 3)
+      fail($sformatf("WRITE response taken in c+%0d, expected c+3 (%s)", taken - c, where));
+
+    // acceptance of the second access
+    if (kind == 1) expected_x = (offset == 0) ? c : (offset <= 2) ? c + 3 : c + offset;
+    else expected_x = (c + offset > taken + 1) ? c + offset : taken + 1;
+    if (x != expected_x)
+      fail($sformatf("%s accepted in c+%0d, expected c+%0d", where, x - c, expected_x - c));
+    if (kind == 1) begin
+      if (ar_cycles.size() != 1 || ar_cycles[0] != expected_x)
+        fail($sformatf("read handshakes %p, expected one in cycle %0d (%s)", ar_cycles, expected_x,
+                       where));
+    end else begin
+      if (aw_cycles.size() != 2 || w_cycles.size() != 2 || aw_cycles[0] > c || w_cycles[0] > c ||
+          aw_cycles[1] != expected_x || w_cycles[1] != expected_x)
+        fail($sformatf("address handshakes %p and data handshakes %p, command in %0d, expected the next in %0d (%s)",
+                       aw_cycles, w_cycles, c, expected_x, where));
+    end
+
+    // responses and values
+    if (second_resp != RESP_OKAY) fail($sformatf("%s responded %0d", where, second_resp));
+    case (kind)
+      0: begin
+        wait_done();
+        wait_epoch_idle();
+        reg_read(REG_EPOCH, data, RESP_OKAY);
+        if (data[0] != !old_epoch[0])
+          fail($sformatf("EPOCH %0h after the commit, expected epoch %0d (%s)", data, !old_epoch[0],
+                         where));
+        if (admit_last_cycle < x + COMMIT_DELAY)
+          fail($sformatf("no packet admitted under the commit (%s)", where));
+        reg_write(REG_COMMIT, 1, RESP_OKAY, effect);
+        wait_epoch_idle();
+      end
+      1: begin
+        if (data[1:0] != ((x == c) ? 2'b10 : 2'b00))
+          fail($sformatf("DIGEST_STATUS %0h accepted in c+%0d (%s)", data, x - c, where));
+      end
+      default: begin
+        for (int w = 0; w < 16; w++) begin
+          reg_read(TBL_DATA + 12'(4 * w), data, RESP_OKAY);
+          if (data != tbl_new[w])
+            fail($sformatf("TBL_DATA%0d %08h after READ, expected %08h (%s)", w, data, tbl_new[w],
+                           where));
+        end
+        reg_read(REG_TBL_TAG, data, RESP_OKAY);
+        if (data[4:0] != tbl_tag[4:0])
+          fail($sformatf("TBL_TAG %0h after READ, expected %0h (%s)", data, tbl_tag, where));
+      end
+    endcase
+
+    // old image back for the next round
+    tbl_stage(tbl_old);
+    reg_write(REG_TBL_CMD, tbl_write, RESP_OKAY, effect);
+  endtask
+
+  task automatic directed_tbl_timing();
+    tb_packet pool[$];
+    if (!tbl_given) begin
+      fail("no table command line in the stimulus");
+      return;
+    end
+    foreach (packets[i]) if (usable(packets[i], 0) && usable(packets[i], 1)) pool.push_back(packets[i]);
+    if (pool.size() == 0) begin
+      fail("no packet of the stimulus has an expectation for both epochs");
+      return;
+    end
+    idle_pct = 0;
+    bp_pct = 0;
+    bp_mode = 0;
+    rate_gbps = 0;
+
+    // a write cannot share cycle c with the command write, so writes start at c+1
+    for (int kind = 0; kind < 3; kind++)
+      for (int offset = (kind == 1) ? 0 : 1; offset <= 5; offset++) begin
+        longint seen;
+        tbl_round(kind, offset, pool, seen);
+        $display("table command round: kind %0d placed at c+%0d, accepted at c+%0d", kind, offset,
+                 seen);
+      end
+  endtask
+
   task automatic directed_overflow();
     tb_packet pool[$];
     logic [31:0] dropped_before;
@@ -955,6 +1169,10 @@ module tb_top;
     int mismatches = 0;
     longint pkt_in = 0;
     longint pkt_out = 0;
+    longint ip4_least = 0;
+    longint ip4_most = 0;
+    longint l4_bad = 0;
+    longint l4_unverified = 0;
     longint exc_least[EXC_COUNTERS];
     longint exc_most[EXC_COUNTERS];
     longint node_least[NODE_COUNTERS];
@@ -987,6 +1205,10 @@ module tb_top;
 
       pkt_in = 0;
       pkt_out = 0;
+      ip4_least = 0;
+      ip4_most = 0;
+      l4_bad = 0;
+      l4_unverified = 0;
       foreach (exc_least[i]) begin
         exc_least[i] = 0;
         exc_most[i] = 0;
@@ -999,11 +1221,15 @@ module tb_top;
         tb_stat_record record = stat_log[i];
         if (record.admit_cycle > c) pkt_in++;
         if (record.out_cycle > c) pkt_out++;
+        if (record.end_cycle > c && l4_any(record.l4, L4_BAD)) l4_bad++;
+        if (record.end_cycle > c && l4_any(record.l4, L4_UNVERIFIED)) l4_unverified++;
         if (record.out_cycle <= c) continue;
         if (record.admit_cycle > c) begin
           exc_least[record.walk.exc]++;
           foreach (record.walk.nodes[j]) node_least[record.walk.nodes[j]]++;
+          if (record.walk.ip4_bad) ip4_least++;
         end
+        if (record.walk.ip4_bad) ip4_most++;
         exc_most[record.walk.exc]++;
         foreach (record.walk.nodes[j]) node_most[record.walk.nodes[j]]++;
       end
@@ -1012,6 +1238,9 @@ module tb_top;
       if (pkt_out == pkt_in) fail("no packet was in flight at the clear");
       check_counter("PKT_IN", REG_STATS_PKT_IN, pkt_in, mismatches);
       check_counter("PKT_OUT", REG_STATS_PKT_OUT, pkt_out, mismatches);
+      check_counter_range("IP4_BAD", REG_STATS_IP4_BAD, ip4_least, ip4_most, mismatches);
+      check_counter("L4_BAD", REG_STATS_L4_BAD, l4_bad, mismatches);
+      check_counter("L4_UNVERIFIED", REG_STATS_L4_UNVERIFIED, l4_unverified, mismatches);
       foreach (exc_least[i])
         check_counter_range($sformatf("EXC[%0d]", i), REG_STATS_EXC + 12'(8 * i), exc_least[i],
                             exc_most[i], mismatches);
@@ -1066,6 +1295,7 @@ module tb_top;
       "commit_offsets": names = '{"commit_offsets", "commit"};
       "drain": names = '{"drain", "commit"};
       "overflow": names = '{"overflow", "random", "five_tuple"};
+      "csum_overflow": names = '{"csum_overflow"};
       default: names = '{test_name};
     endcase
     if (test_name == "") finish("no +test given");
@@ -1080,7 +1310,8 @@ module tb_top;
     case (test_name)
       "commit_offsets": directed_commit_offsets();
       "drain": directed_drain();
-      "overflow": directed_overflow();
+      "tbl_timing": directed_tbl_timing();
+      "overflow", "csum_overflow": directed_overflow();
       "stats": directed_stats_clear();
       default: ;
     endcase
