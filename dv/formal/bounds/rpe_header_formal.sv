@@ -10,11 +10,18 @@ module rpe_header_formal
     input tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof
 );
 
+  // the first stage, or the last one, which ends every walk it takes
+`ifdef RPE_LAST_STAGE
+  localparam int STAGE = STAGES - 1;
+`else
+  localparam int STAGE = 0;
+`endif
+
   slot_t      slot_out;
   match_req_t match_req;
 
   rpe_parse_stage #(
-      .STAGE(0)
+      .STAGE(STAGE)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -1,5 +1,6 @@
 module rpe_header_lemmas
   import rpe_pkg::*;
+  import rpe_formal_pkg::*;
 #(
     parameter int STAGE     = 0,
     parameter int SPAN      = VIEW_BYTES + 3,
@@ -7,12 +8,16 @@ module rpe_header_lemmas
     parameter int SUM_W     = 15
 ) (
     input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  advance,
     input slot_t                                 slot_in,
     input logic        [SPAN-1:0][          7:0] view_c1,
     input logic        [     4:0]                mask_shift_c1,
+    input logic                                  process_1,
     input slot_t                                 slot_1,
     input logic        [SPAN-1:0][          7:0] view_1,
     input logic        [     4:0]                mask_shift_1,
+    input flag_prof_t                            flag_profile_1,
     input logic        [     3:0][PRODUCT_W-1:0] partial_c2,
     input logic                                  saturate_c2,
     input logic        [     1:0][          7:0] flag_total_c2,
@@ -38,25 +43,23 @@ module rpe_header_lemmas
     input logic                                  min_fail_2,
     input logic                                  prof_parity_2,
     input logic                                  prof_config_2,
-    input slot_t                                 slot_c3
+    input slot_t                                 slot_c3,
+    input slot_t                                 slot_out
 );
 
   localparam int WIDE_W = 48;
 
-  // the lemmas hold for every value of the registers, so they are checked in
-  // the first cycle only, where the registers without reset are free
+  // the cycle lemmas hold for every value of the registers, so they are checked in the first
+  // cycle only, where the registers without reset are free. the carry lemma assumes its
+  // invariants there and checks them one clock edge later
   logic lemma_step = 1'b1;
 
   always_ff @(posedge clk) lemma_step <= 1'b0;
 
   // values the solver picks freely, held from cycle to cycle
-  logic [       7:0] probe;
-  logic [WIDE_W-1:0] ghost_length;
+  logic [7:0] probe;
 
-  always_ff @(posedge clk) begin
-    probe        <= probe;
-    ghost_length <= ghost_length;
-  end
+  always_ff @(posedge clk) probe <= probe;
 
   function automatic int unsigned length_bytes(logic [2:0] field_bytes);
     if (field_bytes == 3'd0) return 1;
@@ -69,6 +72,12 @@ module rpe_header_lemmas
     for (int mask_bit = 31; mask_bit >= 0; mask_bit--) begin
       if (mask[mask_bit]) lowest_set = 5'(mask_bit);
     end
+  endfunction
+
+  // header bytes at or past the window end read as zero
+  function automatic logic [7:0] window_byte(logic [WINDOW_W-1:0] window, int index);
+    if (index >= WINDOW_BYTES) return 8'h00;
+    return window[8*index+:8];
   endfunction
 
   // header length by the length function of the interface specification, at full width
@@ -98,6 +107,20 @@ module rpe_header_lemmas
     return WIDE_W'(swapped) * WIDE_W'(desc.len_mult) + WIDE_W'(desc.len_add);
   endfunction
 
+  // sizes of the present flags, from the big-endian flags word at word_off
+  function automatic logic [WIDE_W-1:0] flag_length(desc_t desc, logic [SPAN-1:0][7:0] view,
+                                                    flag_prof_t profile);
+    logic [15:0] word;
+    flag_length = '0;
+    if (!desc.flag_enable) return flag_length;
+    word = {view[int'(profile.word_off)], view[int'(profile.word_off)+1]};
+    for (int i = 0; i < FLAGS; i++) begin
+      if (profile.flag[i].enable && (word & profile.flag[i].mask) == profile.flag[i].value) begin
+        flag_length = flag_length + WIDE_W'(profile.flag[i].size);
+      end
+    end
+  endfunction
+
   // stage cycle 2 registers against the node they hold and its header length.
   // a saturated product stands for any length past the window, and an exact
   // one is below 15 x 511, so the 15-bit sums of the checks never wrap
@@ -111,15 +134,21 @@ module rpe_header_lemmas
     return product <= WIDE_W'(15 * 511) && product + WIDE_W'(desc.len_add) == length;
   endfunction
 
-  function automatic logic terms_held(slot_t slot, logic [1:0][7:0] flag_total,
-                                      logic [SUM_W-1:0] base_add, logic [SUM_W-1:0] start,
-                                      logic [SUM_W-1:0] end_bias, logic [SUM_W-1:0] short_bias,
+  // the carry-save pair of the flag sizes adds up exactly, without a dropped carry
+  function automatic logic flag_held(desc_t desc, logic [1:0][7:0] flag_total,
+                                     logic [WIDE_W-1:0] length);
+    if (!desc.flag_enable) return flag_total == '0 && length == '0;
+    return WIDE_W'(flag_total[0]) + WIDE_W'(flag_total[1]) == length;
+  endfunction
+
+  function automatic logic terms_held(slot_t slot, logic [SUM_W-1:0] base_add,
+                                      logic [SUM_W-1:0] start, logic [SUM_W-1:0] end_bias,
+                                      logic [SUM_W-1:0] short_bias,
                                       logic [SUM_W-1:0] region_bias,
                                       logic [SUM_W-1:0] open_bias, logic min_fail);
     logic [SUM_W-1:0] base;
     base = SUM_W'(slot.desc.len_enable ? slot.desc.len_add : slot.desc.min_len);
-    return (slot.desc.flag_enable || flag_total == '0) && base_add == base &&
-        start == SUM_W'(slot.cursor) + base &&
+    return base_add == base && start == SUM_W'(slot.cursor) + base &&
         end_bias == SUM_W'(slot.cursor) + base - SUM_W'(slot.win_len) - SUM_W'(1) &&
         short_bias == SUM_W'(slot.desc.len_add) - SUM_W'(slot.desc.min_len) &&
         region_bias == base - SUM_W'(slot.desc.tlv_off) &&
@@ -127,18 +156,90 @@ module rpe_header_lemmas
         min_fail == (WIDE_W'(slot.cursor) + WIDE_W'(slot.desc.min_len) > WIDE_W'(slot.win_len));
   endfunction
 
+  // the window byte at the probe, taken with the node into cycle 1, and the node of stage cycle 2
+  // with its header and flag lengths by the specification, taken with it from cycle 1. a value
+  // taken with a node is compared with the node's own register instead of recomputed from it
+  slot_t             node_1;
+  logic [       7:0] window_byte_1;
+  logic [WIDE_W-1:0] base_length_c2;
+  logic [WIDE_W-1:0] flag_length_c2;
+  slot_t             node_2;
+  logic [WIDE_W-1:0] base_length_2;
+  logic [WIDE_W-1:0] flag_length_2;
+
+  assign base_length_c2 = header_length(slot_1.desc, view_1);
+  assign flag_length_c2 = flag_length(slot_1.desc, view_1, flag_profile_1);
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      node_1        <= slot_in;
+      window_byte_1 <= window_byte(slot_in.window, int'(slot_in.cursor) + int'(probe));
+      node_2        <= slot_1;
+      base_length_2 <= base_length_c2;
+      flag_length_2 <= flag_length_c2;
+    end
+  end
+
+  // what each cycle's lemma assumes of the registers in front of it
+  logic input_held;
+  logic cycle_1_slot_held;
+  logic cycle_1_held;
+  logic cycle_2_held;
+  logic output_held;
+
+  assign input_held = !slot_in.valid || slot_held(slot_in);
+
+  assign cycle_1_slot_held = process_1 == (slot_1.valid && slot_1.running) &&
+      (!slot_1.valid || slot_held(slot_1));
+
+  always_comb begin
+    cycle_1_held = cycle_1_slot_held;
+    if (process_1) begin
+      cycle_1_held &= slot_1 == node_1 && mask_shift_1 == lowest_set(slot_1.desc.len_mask);
+      if (int'(probe) < SPAN) cycle_1_held &= view_1[probe] == window_byte_1;
+    end
+  end
+
+  always_comb begin
+    cycle_2_held = process_2 == (slot_2.valid && slot_2.running) &&
+        (!slot_2.valid || slot_held(slot_2));
+    if (process_2) begin
+      cycle_2_held &= slot_2 == node_2 &&
+          length_held(slot_2.desc, partial_2, saturate_2, base_length_2) &&
+          flag_held(slot_2.desc, flag_total_2, flag_length_2) &&
+          terms_held(slot_2, base_add_2, start_2, end_bias_2, short_bias_2, region_bias_2,
+                     open_bias_2, min_fail_2) &&
+          region_offset_2 == 8'(slot_2.cursor + CURSOR_W'(slot_2.desc.tlv_off));
+    end
+  end
+
+  assign output_held = !slot_out.valid || slot_held(slot_out);
+
+  // what each cycle's lemma asserts of the values its registers take next
+  logic view_taken;
+  logic length_taken;
+  logic checks_taken;
+
+  always_comb begin
+    view_taken = mask_shift_c1 == lowest_set(slot_in.desc.len_mask);
+    if (int'(probe) < SPAN) begin
+      view_taken &= view_c1[probe] ==
+          window_byte(slot_in.window, int'(slot_in.cursor) + int'(probe));
+    end
+  end
+
+  assign length_taken = length_held(slot_1.desc, partial_c2, saturate_c2, base_length_c2) &&
+      flag_held(slot_1.desc, flag_total_c2, flag_length_c2) &&
+      terms_held(slot_1, base_add_c2, start_c2, end_bias_c2, short_bias_c2, region_bias_c2,
+                 open_bias_c2, min_fail_c2);
+
+  assign checks_taken = !slot_c3.valid || slot_held(slot_c3);
+
 `ifdef RPE_PROVE_VIEW
   // stage cycle 1, the view holds the window bytes at the cursor, zero at or past the end
   always_comb begin
     if (lemma_step) begin
-      assert (mask_shift_c1 == lowest_set(slot_in.desc.len_mask));
-      if (int'(probe) < SPAN) begin
-        if (int'(slot_in.cursor) + int'(probe) < WINDOW_BYTES) begin
-          assert (view_c1[probe] == slot_in.window[8*(int'(slot_in.cursor)+int'(probe))+:8]);
-        end else begin
-          assert (view_c1[probe] == 8'h00);
-        end
-      end
+      assert (view_taken);
     end
   end
 `endif
@@ -148,10 +249,18 @@ module rpe_header_lemmas
   always_comb begin
     if (lemma_step) begin
       assume (mask_shift_1 == lowest_set(slot_1.desc.len_mask));
-      assert (length_held(slot_1.desc, partial_c2, saturate_c2,
-                          header_length(slot_1.desc, view_1)));
-      assert (terms_held(slot_1, flag_total_c2, base_add_c2, start_c2, end_bias_c2, short_bias_c2,
+      assert (length_held(slot_1.desc, partial_c2, saturate_c2, base_length_c2));
+      assert (terms_held(slot_1, base_add_c2, start_c2, end_bias_c2, short_bias_c2,
                          region_bias_c2, open_bias_c2, min_fail_c2));
+    end
+  end
+`endif
+
+`ifdef RPE_PROVE_FLAGS
+  // stage cycle 2, the flag sizes
+  always_comb begin
+    if (lemma_step) begin
+      assert (flag_held(slot_1.desc, flag_total_c2, flag_length_c2));
     end
   end
 `endif
@@ -166,28 +275,20 @@ module rpe_header_lemmas
   region_t           region;
 
   assign min_end      = WIDE_W'(slot_2.cursor) + WIDE_W'(slot_2.desc.min_len);
-  assign header_end   = WIDE_W'(slot_2.cursor) + ghost_length;
+  assign header_end   = WIDE_W'(slot_2.cursor) + base_length_2 + flag_length_2;
   assign window_end   = WIDE_W'(slot_2.win_len);
-  assign short_length = slot_2.desc.len_enable && ghost_length < WIDE_W'(slot_2.desc.min_len);
+  assign short_length = slot_2.desc.len_enable && base_length_2 < WIDE_W'(slot_2.desc.min_len);
   assign passed       = slot_c3.hdr_count != slot_2.hdr_count;
   assign region       = slot_c3.regions[STAGE];
 
-  // nodes arrive as the stage before leaves them, flag fields are left out
+  // the node and its lengths arrive as cycle 2 leaves them
   always_comb begin
     if (lemma_step) begin
-      assume (length_held(slot_2.desc, partial_2, saturate_2, ghost_length));
-      assume (terms_held(slot_2, flag_total_2, base_add_2, start_2, end_bias_2, short_bias_2,
-                         region_bias_2, open_bias_2, min_fail_2));
-      assume (region_offset_2 == 8'(slot_2.cursor + CURSOR_W'(slot_2.desc.tlv_off)));
-      assume (process_2 == (slot_2.valid && slot_2.running));
-      if (slot_2.valid) begin
-        assume (slot_2.win_len <= WIN_LEN_W'(WINDOW_BYTES));
-        if (slot_2.running) assume (slot_2.cursor <= slot_2.win_len);
-        assume (!slot_2.desc.flag_enable);
-      end
+      assume (cycle_2_held);
     end
   end
 
+`ifdef RPE_CHECKS_BOUND
   // a header past the window ends the walk with truncation once the minimum and the length
   // function have passed, unless a profile check failed first
   always_comb begin
@@ -210,6 +311,9 @@ module rpe_header_lemmas
     end
   end
 
+`endif
+
+`ifdef RPE_CHECKS_REGION
   // a TLV region starts at or after the cursor and ends with the header
   always_comb begin
     if (lemma_step) begin
@@ -221,13 +325,50 @@ module rpe_header_lemmas
     end
   end
 
+`endif
+
+`ifdef RPE_CHECKS_SLOT
   // the slot leaves as the next stage assumes it arrives
   always_comb begin
     if (lemma_step) begin
-      if (slot_c3.valid) begin
-        assert (slot_c3.win_len == slot_2.win_len);
-        assert (!slot_c3.running || slot_c3.cursor <= slot_c3.win_len);
-      end
+      assert (checks_taken);
+      if (slot_c3.valid) assert (slot_c3.win_len == slot_2.win_len);
+    end
+  end
+`endif
+`endif
+
+`ifdef RPE_PROVE_CARRY
+  // the registers of one cycle, after one clock edge with any advance and reset, hold what the
+  // next cycle's lemma assumes, given that they did before and that the combinational outputs
+  // in front of them hold what the lemma of that cycle asserts. the run cuts those outputs
+  // free, so that only the registers are checked
+  always_comb begin
+    if (lemma_step) begin
+`ifdef RPE_CARRY_1
+      assume (input_held);
+      assume (cycle_1_held);
+      assume (view_taken);
+`endif
+`ifdef RPE_CARRY_2
+      assume (cycle_1_slot_held);
+      assume (cycle_2_held);
+      if (process_1) assume (length_taken);
+`endif
+`ifdef RPE_CARRY_OUT
+      assume (output_held);
+      assume (checks_taken);
+`endif
+    end else begin
+`ifdef RPE_CARRY_1
+      assert (cycle_1_held);
+`endif
+`ifdef RPE_CARRY_2
+      assert (cycle_2_held);
+`endif
+`ifdef RPE_CARRY_OUT
+      assert (output_held);
+`endif
     end
   end
 `endif

@@ -4,6 +4,7 @@ module rpe_tlv_formal
     parameter int BYTES = TLV_REGION_BYTES
 ) (
     input logic                clk,
+    input logic                reset_in,
     input logic                advance,
     input logic [WINDOW_W-1:0] window,
     input region_t             region_in,
@@ -31,7 +32,12 @@ module rpe_tlv_formal
       .starts (starts)
   );
 
+  // reset in the first cycle, or free where one clock edge is checked from free registers
+`ifdef RPE_LEMMA_CARRY
+  assign rst_n = !reset_in;
+`else
   assign rst_n = age != 0;
+`endif
 
   // the engine contract covers regions of 1 to BYTES bytes
   always_comb begin

@@ -7,6 +7,7 @@ module rpe_tlv_lemmas
     parameter int SOURCE_END_W = 9
 ) (
     input logic                                     clk,
+    input logic                                     advance,
     input logic      [             WINDOW_W-1:0]    window,
     input region_t                                  region,
     input tlv_prof_t                                prof,
@@ -16,6 +17,7 @@ module rpe_tlv_lemmas
     input logic      [                      2:0]    min_length_c1,
     input logic      [              LIMIT_W-1:0]    limit_c1,
     input logic      [            TLV_TYPES-1:0][SOURCE_END_W-1:0] source_end_c1,
+    input logic                                     valid_1,
     input logic      [         REGION_BYTES-1:0][7:0] bytes_1,
     input logic      [                PTR_W-1:0]    region_end_1,
     input tlv_prof_t                                prof_1,
@@ -24,20 +26,34 @@ module rpe_tlv_lemmas
     input logic      [            TLV_TYPES-1:0][SOURCE_END_W-1:0] source_end_1,
     input logic      [                      7:0]    offset_1,
     input logic      [              DEPTH_W-1:0]    depth_1,
+    input logic      [              LIMIT_W-1:0]    limit_1,
     input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_c2,
     input logic      [         REGION_BYTES-1:0]    error_c2,
     input record_t   [         REGION_BYTES-1:0]    records_c2,
+    input logic                                     valid_2,
     input logic                                     first_2,
     input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_2,
+    input logic      [         REGION_BYTES-1:0]    error_2,
+    input record_t   [         REGION_BYTES-1:0]    records_2,
+    input logic      [              LIMIT_W-1:0]    limit_2,
     input logic      [         REGION_BYTES-1:0]    reached_c3,
     input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_c3,
+    input logic                                     valid_3,
     input logic      [         REGION_BYTES-1:0]    reached_3,
     input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_3,
+    input logic      [         REGION_BYTES-1:0]    error_3,
+    input record_t   [         REGION_BYTES-1:0]    records_3,
+    input logic      [              LIMIT_W-1:0]    limit_3,
     input logic      [         REGION_BYTES-1:0]    reached_c4,
     input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_c4,
+    input logic                                     valid_4,
     input logic      [         REGION_BYTES-1:0]    reached_4,
     input logic      [           REGION_BYTES:0][PTR_W-1:0] jump_4,
+    input logic      [         REGION_BYTES-1:0]    error_4,
+    input record_t   [         REGION_BYTES-1:0]    records_4,
+    input logic      [              LIMIT_W-1:0]    limit_4,
     input logic      [         REGION_BYTES-1:0]    reached_c5,
+    input logic                                     valid_5,
     input logic      [         REGION_BYTES-1:0]    reached_5,
     input logic      [         REGION_BYTES-1:0]    error_5,
     input record_t   [         REGION_BYTES-1:0]    records_5,
@@ -57,11 +73,17 @@ module rpe_tlv_lemmas
   typedef logic [REGION_BYTES:0][PTR_W-1:0] table_t;
   typedef logic [REGION_BYTES-1:0] set_t;
 
-  // the lemmas hold for every value of the registers, so they are checked in
-  // the first cycle only, where the registers without reset are free
+  // the cycle lemmas hold for every value of the registers, so they are checked in the first
+  // cycle only, where the registers without reset are free. the carry lemma assumes its
+  // invariants there and checks them one clock edge later
   logic lemma_step = 1'b1;
 
   always_ff @(posedge clk) lemma_step <= 1'b0;
+
+  // a byte index or output slot the solver picks freely, held from cycle to cycle
+  logic [7:0] probe;
+
+  always_ff @(posedge clk) probe <= probe;
 
   // position table shape
   function automatic logic rising(table_t jump);
@@ -246,28 +268,78 @@ module rpe_tlv_lemmas
     end
   endfunction
 
+  function automatic logic limit_held(logic [LIMIT_W-1:0] limit);
+    return limit >= LIMIT_W'(1) && limit <= LIMIT_W'(TLV_RECORDS);
+  endfunction
+
+  // a failing TLV makes no record
+  function automatic logic records_held(set_t error, record_t [REGION_BYTES-1:0] records);
+    records_held = 1'b1;
+    for (int p = 0; p < REGION_BYTES; p++) begin
+      if (error[p] && records[p].valid) records_held = 1'b0;
+    end
+  endfunction
+
+  // bytes at or past the window end read as zero
+  function automatic logic [7:0] window_byte(logic [WINDOW_W-1:0] bytes, int index);
+    if (index >= WINDOW_BYTES) return 8'h00;
+    return bytes[8*index+:8];
+  endfunction
+
+  // the region and the window byte at the probe, taken with the fetched bytes. a value taken
+  // with a region is compared with the engine's own register instead of recomputed from it
+  logic [7:0] offset_taken_1;
+  logic [8:0] length_1;
+  logic [7:0] window_byte_1;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      offset_taken_1 <= region.offset;
+      length_1       <= region.length;
+      window_byte_1  <= window_byte(window, int'(region.offset) + int'(probe));
+    end
+  end
+
+  // what each cycle's lemma assumes of the registers in front of it
+  logic cycle_1_held;
+  logic cycle_2_held;
+  logic cycle_3_held;
+  logic cycle_4_held;
+  logic cycle_5_held;
+
+  always_comb begin
+    cycle_1_held = fetched(prof_1, header_bytes_1, min_length_1, source_end_1, region_end_1) &&
+        limit_held(limit_1) && region_end_1 == PTR_W'(length_1) && offset_1 == offset_taken_1;
+    if (int'(probe) < REGION_BYTES) cycle_1_held &= bytes_1[probe] == window_byte_1;
+    cycle_1_held |= !valid_1;
+  end
+
+  assign cycle_2_held = !valid_2 ||
+      (rising(jump_2) && limit_held(limit_2) && records_held(error_2, records_2));
+  assign cycle_3_held = !valid_3 ||
+      (rising(jump_3) && limit_held(limit_3) && records_held(error_3, records_3));
+  assign cycle_4_held = !valid_4 ||
+      (rising(jump_4) && limit_held(limit_4) && records_held(error_4, records_4));
+  assign cycle_5_held = !valid_5 || (limit_held(limit_5) && records_held(error_5, records_5));
+
+  // what each cycle's lemma asserts of the values its registers take next
+  logic fetch_taken;
+
+  always_comb begin
+    fetch_taken = fetched(prof, header_bytes_c1, min_length_c1, source_end_c1, region_end_c1) &&
+        region_end_c1 == PTR_W'(region.length) &&
+        limit_c1 == ((prof.count_limit == 5'd0 || int'(prof.count_limit) > TLV_RECORDS) ?
+                     LIMIT_W'(TLV_RECORDS) : LIMIT_W'(prof.count_limit));
+    if (int'(probe) < REGION_BYTES) begin
+      fetch_taken &= bytes_c1[probe] == window_byte(window, int'(region.offset) + int'(probe));
+    end
+  end
+
 `ifdef RPE_LEMMA_FETCH
-  // a byte index the solver picks freely, held from cycle to cycle
-  logic [7:0] probe;
-
-  always_ff @(posedge clk) probe <= probe;
-
   // region bytes, end and resolved profile fields
   always_comb begin
     if (lemma_step) begin
-      if (region.length <= 9'(REGION_BYTES)) begin
-        assert (fetched(prof, header_bytes_c1, min_length_c1, source_end_c1, region_end_c1));
-        assert (region_end_c1 == PTR_W'(region.length));
-        assert (limit_c1 == ((prof.count_limit == 5'd0 || int'(prof.count_limit) > TLV_RECORDS) ?
-                             LIMIT_W'(TLV_RECORDS) : LIMIT_W'(prof.count_limit)));
-          if (int'(probe) < REGION_BYTES) begin
-          if (int'(region.offset) + int'(probe) < WINDOW_BYTES) begin
-            assert (bytes_c1[probe] == window[8*(int'(region.offset)+int'(probe))+:8]);
-          end else begin
-            assert (bytes_c1[probe] == 8'h00);
-          end
-        end
-      end
+      if (region.length <= 9'(REGION_BYTES)) assert (fetch_taken);
     end
   end
 `endif
@@ -289,6 +361,7 @@ module rpe_tlv_lemmas
         if (!want.error) assert (jump_c2[p] == want.next);
         assert (error_c2[p] == want.error);
         assert (records_c2[p].valid == want.record.valid);
+        assert (!error_c2[p] || !records_c2[p].valid);
         if (want.record.valid) assert (records_c2[p] == want.record);
 
         // a record reads its own TLV only, so it stays inside the region
@@ -312,6 +385,7 @@ module rpe_tlv_lemmas
       assume (rising(jump_2));
       assert (jump_c3 == power(jump_2, 4));
       assert (reached_c3 == orbit(jump_2, first_2, 4));
+      assert (rising(jump_c3));
     end
   end
 `endif
@@ -353,10 +427,6 @@ module rpe_tlv_lemmas
 
 `ifdef RPE_LEMMA_RECORDS
   // records in walk order, one output slot picked freely per run
-  logic [7:0] probe;
-
-  always_ff @(posedge clk) probe <= probe;
-
   always_comb begin
     if (lemma_step) begin
       record_t [TLV_RECORDS-1:0] want;
@@ -366,6 +436,31 @@ module rpe_tlv_lemmas
       end
       want = slots(reached_5, error_5, records_5, limit_5);
       if (int'(probe) < TLV_RECORDS) assert (records_c6[probe] == want[probe]);
+    end
+  end
+`endif
+
+`ifdef RPE_LEMMA_CARRY
+  // the registers of each cycle, after one clock edge with any advance and reset, hold what the
+  // next cycle's lemma assumes, given that they did before, that the region keeps to the
+  // engine's contract and that the lemmas above hold
+  always_comb begin
+    if (lemma_step) begin
+      assume (cycle_1_held);
+      assume (cycle_2_held);
+      assume (cycle_3_held);
+      assume (cycle_4_held);
+      assume (cycle_5_held);
+      if (region.length <= 9'(REGION_BYTES)) assume (fetch_taken);
+      if (valid_1) assume (rising(jump_c2) && records_held(error_c2, records_c2));
+      if (valid_2) assume (rising(jump_c3));
+      if (valid_3) assume (rising(jump_c4));
+    end else begin
+      assert (cycle_1_held);
+      assert (cycle_2_held);
+      assert (cycle_3_held);
+      assert (cycle_4_held);
+      assert (cycle_5_held);
     end
   end
 `endif

@@ -9,12 +9,16 @@ step_8 lemma
 step_32 lemma
 collect lemma
 records lemma
+carry carry
+feed lemma
 timing
 cover
 
 [options]
 lemma: mode bmc
 lemma: depth 1
+carry: mode bmc
+carry: depth 2
 timing: mode bmc
 timing: depth 8
 cover: mode cover
@@ -35,11 +39,19 @@ step_8: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_8 -f rtl/rpe.f rpe_tlv_
 step_32: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_STEP_32 -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 collect: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_COLLECT -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
 records: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_RECORDS -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+carry: read_slang -D RPE_CONFIG_SMALL -D RPE_LEMMA_CARRY -f rtl/rpe.f rpe_tlv_lemmas.sv rpe_tlv_formal.sv --top rpe_tlv_formal
+feed: read_slang -D RPE_CONFIG_SMALL -f rtl/rpe.f rpe_formal_pkg.sv rpe_tail_lemmas.sv rpe_tail_formal.sv --top rpe_tail_formal --blackboxed-module rpe_md_extract --blackboxed-module rpe_md_assemble --blackboxed-module rpe_tlv_merge --blackboxed-module rpe_status_build
 timing: read_slang -D RPE_CONFIG_SMALL -D RPE_TLV_TIMING -f rtl/rpe.f rpe_tlv_formal.sv --top rpe_tlv_formal
 cover: read_slang -D RPE_CONFIG_SMALL -D RPE_TLV_TIMING -f rtl/rpe.f rpe_tlv_formal.sv --top rpe_tlv_formal
-prep -flatten -top rpe_tlv_formal
+carry: proc
+carry: cutpoint w:u_tlv.bytes_c1 w:u_tlv.region_end_c1 w:u_tlv.header_bytes_c1 w:u_tlv.min_length_c1 w:u_tlv.limit_c1 w:u_tlv.source_end_c1 w:u_tlv.jump_c2 w:u_tlv.error_c2 w:u_tlv.records_c2 w:u_tlv.jump_c3 w:u_tlv.jump_c4
+~feed: prep -flatten -top rpe_tlv_formal
+feed: prep -flatten -top rpe_tail_formal
 
 [files]
 rtl ../../../rtl
 rpe_tlv_lemmas.sv
 rpe_tlv_formal.sv
+rpe_tail_lemmas.sv
+rpe_tail_formal.sv
+rpe_formal_pkg.sv ../bounds/rpe_formal_pkg.sv
