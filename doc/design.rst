@@ -52,12 +52,14 @@ modules (``rtl/*_checker.sv``).
      - ``rpe_hdr_view``, one ``rpe_tlv_position`` per byte position and
        ``rpe_tlv_collect``
    * - ``rpe_lane_tail``
-     - ``rpe_status_build``, ``rpe_md_extract``, ``rpe_tlv_merge`` and
-       ``rpe_md_assemble`` (with ``rpe_md_merge``)
+     - ``rpe_status_build``, ``rpe_md_extract``, ``rpe_tlv_merge``,
+       ``rpe_md_assemble`` (with ``rpe_md_merge``) and ``rpe_csum_window``
+       (with ``rpe_csum_range`` and ``rpe_csum_compress``)
    * - ``rpe_match_bank``
      - twelve ``rpe_xmatch``, one per stage
    * - ``rpe_egress``
-     - ``rpe_delay_line`` (with ``rpe_ram_1r1w``) and ``rpe_out_buffer``
+     - ``rpe_delay_line`` (with ``rpe_seg_sum`` and two ``rpe_ram_1r1w``),
+       ``rpe_csum_check`` and ``rpe_out_buffer``
    * - ``rpe_cfg``
      - ``rpe_axil_slave``, ``rpe_table_ctrl``, ``rpe_epoch_ctrl``,
        ``rpe_par_capture``, ``rpe_digest`` (with ``rpe_digest_image``,
@@ -146,6 +148,19 @@ bound checks, exception resolution, action read, cursor advance and the
 node's records.
 A slot whose walk has ended passes through unchanged. Stage k writes only
 ``records[k]`` and ``regions[k]``.
+
+Reset clears the valid bits of a stage's three slot registers and leaves
+the window, descriptor and other data unreset. The valid bits are the
+slot's ``valid`` and ``running``, ``node_valid``, and the ``valid`` bit of
+every record, every region and the parity report. A slot that enters a
+stage with ``valid`` low is registered with these bits cleared as well, so
+from the first cycle after reset no slot without a packet carries a set
+valid bit, and no consumer depends on masking them. ``slot_empty`` in
+``rpe_pkg`` clears them field by field, and a field added to ``slot_t``
+with a valid bit of its own is cleared by adding it there. The
+``a_empty_slot_clear`` assertions of ``rpe_parse_stage_checker`` (the
+three slot registers of every stage) and ``rpe_lane_checker`` (every slot
+between stages) check this in every cycle.
 
 A beat on ``beat_if`` reaches ``m_axis`` 51 unstalled cycles later,
 through the payload delay line and the output register. The delay line
@@ -382,6 +397,13 @@ answers reports every region in the status word.
    * - t0 + 11
      - ``lane_out_if`` and ``report_if``
 
+The registers of the tail that carry the walk to the extractor and the
+merge keep the same rule. Reset clears their record, region, node and
+parity report valid bits and the region bits of the status word, and
+leaves the window and every other field unreset. They are loaded from the
+last stage's slot, so a bubble carries no set valid bit, which
+``rpe_lane_checker`` checks against the tail's own valid pipeline.
+
 The rule records are merged in a fixed tree, while the place of a region in
 walk order depends on the packet. Each rule merge tree therefore also
 gathers, per byte and per engine, whether a record of a stage after that
@@ -405,6 +427,231 @@ The tail uses an engine's result only through a register or the
 extractor's first stage, so ``rpe_tlv`` must drive ``result`` from its own
 output register. In cycle t0 the region selection (a 12-input priority pick
 and a region mux) lies ahead of the engine's window fetch.
+
+Checksum window
+---------------
+
+``rpe_csum_window`` forms the window part of every checksum check of the
+slot that enters the tail in cycle t0. It finishes the two IPv4 header
+checks into ``status.ext.ip4`` and the lane part of each L4 check into
+``lane_out.l4``, both in cycle t0 + 11 beside the metadata block, so the
+lane keeps its 11 cycles and the latency stays at 51. The unit holds four
+``rpe_csum_range`` blocks, one per header check and one per L4 check, and
+the decision of each check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - cycle
+     - work
+   * - t0
+     - byte masks, range words, pseudo-header words, the first carry-save
+       levels of each range (down to 12 words for a header check and 16
+       for an L4 check), and the outcome of each L4 check that does not
+       depend on its sum
+   * - t0 + 1
+     - the remaining carry-save levels, down to two words
+   * - t0 + 2
+     - end-around carry add of the two words
+   * - t0 + 3
+     - results, compared with 0xFFFF, registered with each check's stage
+   * - t0 + 8
+     - checks whose stage lies past the TLV stop point (``group_keep_q``,
+       registered by the tail in t0 + 7) are cleared
+   * - t0 + 11
+     - ``ip4`` and ``l4`` beside the assembler's output register
+
+A range sum takes no shifter. Every byte position b of the window has its
+own compare against the range, start <= b < stop, and the masked bytes
+form 128 words in packet alignment. The words are reduced by 3:2
+carry-save levels whose carry out of bit 15 is fed back into bit 0, so
+every level stays 16 bits wide and keeps the ones' complement value of
+the total. The last add also feeds its carry back. Its result is 0x0000
+only when every input word is zero, so it is the folded sum itself and
+needs no further fold.
+
+The L4 range is [a, r) clipped at the window capacity, which is 256 bytes
+and 128 bytes for a head gap packet. An ICMPv4 range to the packet's end
+stops at the window length. The address words of the pseudo-header are a
+second masked range of the same block, [c + 12, c + 20) for an IPv4 layer
+at cursor c and [c + 8, c + 40) for IPv6. Its words are swapped when a
+and c differ in parity. The protocol number and the two halves of r - a
+enter the tree as three more words, swapped when a is odd. Selecting the
+20 address words at a variable cursor would take a 128-way mux per word,
+which is larger than the second range.
+
+The L4 lane part (``l4_part_t``) follows the result rules in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - check
+     - lane part
+   * - not taken, or of a stage past the TLV stop point
+     - none
+   * - unverified at its node (rule 1)
+     - unverified
+   * - UDP with a zero checksum field (rule 2)
+     - none
+   * - to the packet's end, packet held whole
+     - good or bad over [a, window length)
+   * - to the packet's end, packet not held whole
+     - pending with ``to_end`` set
+   * - r at most the capacity, packet held whole and window length at
+       least r
+     - good or bad over [a, r)
+   * - r at most the capacity, otherwise
+     - unverified
+   * - r past the capacity, packet held whole
+     - unverified
+   * - r past the capacity, packet not held whole
+     - pending with ``range_end`` = r
+
+A pending part carries ``result`` 0 and in ``sum`` the folded sum of the
+window bytes of [a, capacity) and the pseudo-header, in packet alignment.
+``range_end`` is zero when ``to_end`` is set. A finished part has
+``sum``, ``range_end`` and ``to_end`` zero. The MAC error and truncation
+rule and the packet length rule are left to ``rpe_egress``, which applies
+them with the packet's end segment.
+
+The plans of the checks and every register after the sums are reset, so
+the outputs are zero from the first cycle after reset and for every empty
+slot. The range registers hold data only. ``rpe_csum_window_checker``
+asserts the result codes, zero outputs for empty slots and for checks
+dropped at the stop point, the rule order, the fields of pending and
+finished parts, that a packet held whole leaves nothing pending, and
+that the outputs hold while ``advance`` is low.
+
+L4 check completion
+===================
+
+An L4 check whose range runs past the window is finished in ``rpe_egress``
+from the ones' complement sums of the packet's later segments. The lane
+hands each check on as an ``l4_part_t`` beside the packet's start segment,
+and the result leaves on ``m_axis_tl4`` with the packet's end segment. No
+cycle is added, so the latency stays at 51.
+
+Segment sums
+------------
+
+``rpe_seg_sum`` forms the 16-bit ones' complement sum of both segments of
+every beat that enters the delay line. A segment is summed as 64 big-endian
+words, and the bytes of an end segment past its count are taken as zero (a
+count of 0 or above 128 keeps all 128 bytes). The sum takes three unstalled
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - work
+   * - 1
+     - byte mask from the count, eight sums of eight words per segment
+       (19 bits each)
+   * - 2
+     - sum of the eight group sums (22 bits)
+   * - 3
+     - end-around carry added twice, giving 16 bits
+
+The sums are held in a second ``rpe_ram_1r1w`` of 64 words of 32 bits
+beside the payload RAM. A sum is written three cycles after its beat, at
+that beat's own address (the write pointer minus 3), so its path through
+the line is three cycles shorter and it still comes out with its beat. The
+sums are kept in a RAM rather than in flip-flops because 64 words would
+take 2,048 flip-flops and a 64-to-1 read mux, more area than one
+``fakeregfile_64x64`` column. They cannot share the payload RAM's words,
+because its one write port is taken by the next beat when the sum is
+ready. The RAM needs no reset, since a sum is only used beside framing
+that the reset flip-flops mark valid.
+
+The delay line reads the framing and the sums of the next beat one entry
+ahead of the output, into registers (``ahead_valid``, ``ahead_sop``,
+``ahead_eop``, ``ahead_count`` and ``ahead_sum``), so every beat is seen
+one unstalled cycle before it leaves the line. The output framing is taken
+from the same register, which leaves the beat's own timing unchanged.
+
+Running sum
+-----------
+
+``rpe_csum_check`` follows the one packet that can be open at the output,
+in two steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - step
+     - cycle
+     - work
+   * - ahead
+     - before the beat leaves the line
+     - segments of the next beat in order: running sum, packet length, lane
+       parts of the packets that start in it
+   * - finish
+     - the beat leaves the line
+     - lane sum added and compared, length rule, MAC error and truncation
+       rule, results into the output buffer with the beat
+
+In the ahead step each segment sees the state that the segment before it
+left, so one beat can end a packet in segment 0 and start, or start and
+end, another in segment 1. A start segment takes its packet's lane parts
+(delivered in this same cycle), clears the running sum and the segment
+count, and marks the packet's next segment as held in the window unless the
+status word's head gap flag is set. Every later segment of the packet adds
+its sum. The running sum is kept as an 18-bit value whose carries are not
+yet folded. It stays at or below 0x30000, so the sums of both segments join
+it in one carry-propagate add per cycle. The packet length at an end
+segment is 128 times the number of segments before it plus its count,
+where a count of 0 or above 128 counts as 128. The segment count saturates
+at 2,047, which is one bit wider than a range end needs, so a saturated
+count never equals a range end.
+
+In the finish step each check of the packet that ends in a segment is
+decided as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - lane part
+     - condition
+     - result
+   * - not pending
+     - 
+     - the lane's result
+   * - pending
+     - ``to_end`` set, or the packet length equals ``range_end``
+     - good when the lane sum plus the running sum folds to 0xFFFF, bad
+       otherwise
+   * - pending
+     - otherwise
+     - unverified
+
+Every result other than none then becomes unverified when the end segment
+carries a MAC error or the truncated flag. A segment without an end carries
+zero. The folded sum is 0xFFFF exactly when the unfolded total of the two
+parts is 0xFFFF or 0x1FFFE, so the finish step needs no end-around add.
+All state is reset and advances only on ``advance``.
+
+``rpe_egress_checker`` asserts the framing that the running sum relies on:
+a start only while no packet is open, an end only inside a packet, a
+pending check held only while its packet is open, lane parts beside the
+start segments of the next beat, a segment count that never wraps, and a
+segment sum that leaves the line beside its own beat. The last property
+recomputes every sum byte by byte as the beat enters. ``dv/unit/csum_check``
+runs ``rpe_egress`` against its own reference from the packet bytes, with
+packets of 1 to 9,216 bytes, starts in either segment, head gap packets,
+two ends in one beat, MAC error and truncated ends, backpressure that
+freezes every step, a reset in mid-packet and packets longer than 2^17
+bytes.
+
+``rpe_stats`` counts ``IP4_BAD`` from the walk reports in their report
+cycle, and ``L4_BAD`` and ``L4_UNVERIFIED`` from the end segments accepted
+on the transmit port, up to two of each per cycle, through the same capture
+and increment registers as ``PKT_OUT``.
 
 Synthesis and timing
 ====================
@@ -479,7 +726,7 @@ Memories
 ``rpe_ram_1r1w`` maps to columns of ``fakeregfile_64x64`` (64 words of 64
 bits, one write and one read port) when ``RPE_ASAP7_MACROS`` is defined.
 The skid FIFO and the payload delay line each hold 64 beats of 2,048 bits
-in 32 macros. The macro gives no read value in a cycle without a read, so
+in 32 macros, and the delay line's segment sums take one more. The macro gives no read value in a cycle without a read, so
 the wrapper holds the last word read. Every other array is at most 4,096
 bits and is built from flip-flops.
 
@@ -576,22 +823,24 @@ and it leaves out the port budgets.
      - skid FIFO ``level`` to the write of the FIFO's error flags
      - the same path
    * - ``rpe_egress``
-     - 62,870
-     - 8,260
-     - 16,435
-     - 1,257.7
-     - 3
-     - ``beat_in`` valid to the delay line macro write enable
-     - 1,356.2, depth 5 (``advance`` to the same enable)
+     - 76,090
+     - 8,684
+     - 17,516
+     - 775.7
+     - 26
+     - ``beat_in`` data to the cycle 1 group sums of ``rpe_seg_sum``,
+       within its 651 ps input budget
+     - 1,205.0, depth 7 (``advance`` to the cycle 1 valid flag of
+       ``rpe_seg_sum``)
    * - ``rpe_cfg``
-     - 111,313
-     - 17,781
-     - 15,184
-     - 916.7
-     - 25
+     - 111,924
+     - 17,204
+     - 15,376
+     - 921.4
+     - 26
      - ``s_axil_araddr`` through the statistics read decode to the high
        half hold register
-     - 1,455.1, depth 24 (SHA-256 round, ``e`` to ``a``)
+     - 1,453.7, depth 23 (SHA-256 message schedule word 40 to word 511)
    * - ``rpe_top``
      - 397,364
      - 44,737
@@ -601,6 +850,10 @@ and it leaves out the port budgets.
      - receive normaliser state to the skid FIFO error flags in
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
+
+The ``rpe_lane_tail`` row was measured before ``rpe_csum_window`` was
+added to the tail. The tail has not been synthesized with it yet, and the
+checksum window has no timing figure of its own.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
@@ -616,18 +869,18 @@ The paths below are named in ``syn/named_paths.tcl`` and reported by
      - start and end
    * - SHA-256 round, one per cycle
      - ``rpe_cfg``
-     - 1,455.1
-     - 24
-     - ``u_core`` working variable ``e`` to ``a``
+     - 1,453.7
+     - 23
+     - ``u_core`` message schedule word 40 to word 511
    * - statistics counters, 48 bits, two packets per cycle
      - ``rpe_cfg``
-     - 1,595.7
-     - 20
-     - low word bit 0 to the registered carry of ``u_pkt_in``
+     - 1,623.5
+     - 18
+     - low word of ``PKT_OUT`` to the registered carry of ``u_pkt_out``
    * - statistics node counters, up to 24 visits per cycle
      - ``rpe_cfg``
-     - 1,519.3
-     - 23
+     - 1,536.6
+     - 22
      - low word bit 0 to bit 31 of a node counter
    * - TLV doubling steps of 1 and 2
      - ``rpe_tlv``

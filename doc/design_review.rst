@@ -5,7 +5,8 @@ Design review
 The plan was reviewed before design work by working concrete cases through
 it, and reviewed again later from the requirements and the plan alone. The
 plan for TLV parsing, parity capture, the digest and the statistics was
-reviewed the same way, and its cases follow as rows 17 to 23. The
+reviewed the same way, and its cases follow as rows 17 to 23. Rows 24
+to 26 come from the review of the checksum validation plan. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. A run that covers only part of a case
@@ -240,6 +241,34 @@ says which part.
      - A match entry of about 400 bits needs 13 image words, not the 12 the
        image order gives.
      - low
-     - No change needed. The match entry image is 384 bits (a 308-bit
-       descriptor), which the entry image tables give.
-     - ``regs_pkg``, ``digest``
+     - No change was needed while the match entry image was 384 bits. With
+       the checksum kind it is 388 bits (a 312-bit descriptor), and the
+       image order gives it 13 words.
+     - ``regs_pkg``, ``digest``, ``unit_digest``
+   * - 24
+     - IPv4 total length 48 and UDP length 20 leave 8 bytes after the
+       datagram inside the IP payload. The checksum is right over the 20
+       bytes and the kernel trims to the UDP length, but a sum over the
+       whole IP payload reported it bad. A UDP length above the IP payload
+       was reported good where the kernel drops the packet as short.
+     - high
+     - The UDP range and its pseudo-header length come from the UDP length
+       field, read by the UDP node's stage. A UDP length below 8 or past the
+       IP end is unverified, and the bytes after the datagram are a trailer.
+     - ``csum_layers`` (UDP shorter than the IP payload, good and bad, UDP
+       length above the payload and below 8), ``dissect_check``
+   * - 25
+     - Ethernet, IPv6, a segment routing header with segments left 1, TCP.
+       The pseudo-header holds the final destination, not the header's
+       destination address, so a correct checksum was reported bad.
+     - medium
+     - An IPv6 routing node with segments left above zero marks the IP layer
+       unverifiable, and its L4 check reports unverified.
+     - ``csum_layers`` (segments left 0 and 1)
+   * - 26
+     - VXLAN over IPv6 from a tunnel endpoint that sends a zero UDP
+       checksum. Reporting zero as bad over IPv6 would count every such
+       packet, while the kernel accepts it at this layer.
+     - medium
+     - A zero UDP checksum reports none over IPv4 and IPv6 alike.
+     - ``csum_layers`` (zero UDP checksums over IPv4 and IPv6)

@@ -96,8 +96,14 @@ Ports
      - bits 1024s+1023:1024s: metadata block of the packet starting in segment s
    * - ``m_axis_tstatus``
      - out
-     - 640
-     - bits 320s+319:320s: status word of the packet starting in segment s
+     - 768
+     - bits 384s+383:384s: status word of the packet starting in segment s
+   * - ``m_axis_tl4``
+     - out
+     - 8
+     - bits 4s+1:4s and 4s+3:4s+2: L4 checks 0 and 1 of the packet ending
+       in segment s (0 none, 1 good, 2 bad, 3 unverified), zero without an
+       end, see `Checksum validation`_
    * - ``s_axil_*``
      - 
      - 
@@ -300,6 +306,15 @@ Status word
    * - 80+20k+19 : 80+20k+17
      - reserved
      - zero
+   * - 321:320
+     - IPv4 check 0
+     - header check 0: 0 none, 1 good, 2 bad, see `Checksum validation`_
+   * - 323:322
+     - IPv4 check 1
+     - header check 1, coded as check 0
+   * - 383:324
+     - reserved
+     - zero
 
 A slot that is not valid is zero. A region slot is valid only for a stage
 below the header count.
@@ -309,7 +324,7 @@ Parse semantics
 
 A walk processes one node per stage, at most twelve. The root node is taken
 from the root table. Each node is described by a node descriptor (see
-`Node descriptor (308 bits)`_), and the descriptor of every next node is
+`Node descriptor (312 bits)`_), and the descriptor of every next node is
 the action of the transition entry that matched. All multi-byte header
 fields used for keys, conditions and flag words are read in network byte
 order. The length function loads its field in the little-endian host order
@@ -582,6 +597,169 @@ a root, or whose root table fails the parity check, has
 an all-zero metadata block, stop node 0, stop cursor 0, header count 0 and
 depth 0.
 
+Checksum validation
+===================
+
+The block checks the IPv4 header checksum and the L4 checksum of TCP, UDP,
+ICMPv4 and ICMPv6, as a receive NIC does for its checksum offload. A
+checksum result never changes the walk, the stop point, the metadata block
+or the latency. The IPv4 header results are reported in the status word
+extension, the L4 results on ``m_axis_tl4`` with the packet's end segment,
+and both are counted (see `Statistics`_).
+
+Layers
+------
+
+Every node descriptor has a checksum kind (``csum_kind``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - kind
+     - name
+     - role
+   * - 0
+     - none
+     - no role
+   * - 1
+     - IPv4
+     - IP layer and IPv4 header check
+   * - 2
+     - IPv6
+     - IP layer
+   * - 3
+     - IPv6 fragment
+     - marks the current IP layer fragmented
+   * - 4
+     - IPv6 routing
+     - marks the current IP layer unverifiable when segments left is not 0
+   * - 5
+     - TCP
+     - L4 check with pseudo-header, protocol 6
+   * - 6
+     - UDP
+     - L4 check with pseudo-header, protocol 17
+   * - 7
+     - ICMPv4
+     - L4 check without pseudo-header
+   * - 8
+     - ICMPv6
+     - L4 check with pseudo-header, protocol 58
+
+Kinds 9 to 15 act as kind 0. Only the nodes that count take part. A node
+counts when it passed all its checks (it is included in the header count)
+and lies at or before the walk's final stop point, so after a TLV exception
+in the region of the node at stage k the nodes of stages above k do not
+count. The counting nodes are taken in walk order, and every field named
+below is read at a fixed offset from the node's cursor c, as a big-endian
+number, and must lie inside the node's ``min_len``.
+
+The walk keeps one current IP layer, which is empty at the root. A counting
+IPv4 node replaces it with an IPv4 layer at cursor c whose IP end is c plus
+the total length (bytes c+2 and c+3). The layer is fragmented when the
+16-bit value at c+6 has any of bits 13:0 set (MF or a fragment offset). A
+counting IPv6 node replaces it with an IPv6 layer at cursor c whose IP end
+is c + 40 plus the payload length (bytes c+4 and c+5). An IPv6 fragment
+node marks a present layer fragmented. An IPv6 routing node marks a present
+layer unverifiable when its segments left byte (c+3) is not 0, because the
+pseudo-header then holds the final destination and not the header's
+destination address. IP ends are 17-bit values and may lie past the
+window.
+
+IPv4 header check
+-----------------
+
+The first two counting IPv4 nodes get header checks 0 and 1. A check covers
+the node's header, from c to c + h with h its header length (see `Node
+processing`_), which lies in the window. Its result is good when the ones'
+complement sum (below) of these bytes is 0xFFFF, and bad otherwise. A check
+that no node takes reads as none.
+
+L4 check
+--------
+
+The first two counting L4 nodes (TCP, UDP, ICMPv4, ICMPv6) get L4 checks 0
+and 1. An L4 node at cursor a pairs with the current IP layer at that point
+of the walk, with IP end e. Its range is [a, r), where r is e, or for UDP
+r = a + u with u the UDP length (bytes a+4 and a+5). An ICMPv4 node without
+an IP layer takes the range from a to the packet's end. The result is the
+first of these rules that applies:
+
+1. Unverified when the IP layer is fragmented or unverifiable, when there
+   is no IP layer and the kind is not ICMPv4, when there is an IP layer and
+   e < a + ``min_len``, or for UDP when u < 8 or a + u > e.
+2. None for UDP when its checksum field (bytes a+6 and a+7) is 0, over IPv4
+   and IPv6 alike.
+3. Unverified when the packet carries a MAC error at its end or was
+   truncated by the block (``m_axis_ttrunc``), when the packet ends before
+   r, or when bytes follow r and not all of them lie in the window. With n
+   the packet's length and a window capacity of 256 bytes (128 for a head
+   gap packet), this rule passes only when n = r, or r <= n <= capacity.
+4. Good when the sum is 0xFFFF, bad otherwise.
+
+A check that no node takes reads as none. A MAC error or truncation does
+not change a result of none.
+
+Sums
+----
+
+All sums are ones' complement sums of 16-bit words. The packet's bytes are
+paired from packet offset 0, so the byte at an even offset is the high byte
+of a word, and bytes outside a range count as zero. The words are added and
+the carries out of bit 15 are folded back into bit 0 until the value fits
+in 16 bits. A range of all-zero bytes therefore sums to 0x0000, which is
+not 0xFFFF.
+
+The L4 sum adds the pseudo-header P to the words over [a, r). P is the sum
+of the 16-bit words of the source and destination addresses of the paired
+IP layer (8 bytes at its cursor + 12 for IPv4, 32 bytes at its cursor + 8
+for IPv6), the protocol number of the kind, and the L4 length r - a taken
+as a 32-bit number split into its two 16-bit halves. ICMPv4 adds no
+pseudo-header. When a is odd the two bytes of P are swapped before it is
+added, because the range is summed in packet alignment. A sum compared with
+0xFFFF gives the same result in either alignment.
+
+The header checks and every L4 check whose range ends in the window are
+summed from the window. An L4 range that runs past the window is completed
+from the packet's later segments as they pass to the transmit port, so the
+result is known with the end segment.
+
+Examples
+--------
+
+TCP over IPv4. A 60-byte frame holds Ethernet (14 bytes), IPv4 from
+192.0.2.1 to 198.51.100.2 with total length 40, a 20-byte TCP SYN and 6
+bytes of Ethernet padding. The IPv4 node at c = 14 has h = 20, and its
+header words sum to 0xFFFF, so header check 0 is good. The TCP node at
+a = 34 pairs with the IPv4 layer (e = 14 + 40 = 54), so r = 54. P is
+0xC000 + 0x0201 + 0xC633 + 0x6402 + 6 + 20, which folds to 0xEC51. The TCP
+words over [34, 54) sum to 0x13AE, and 0xEC51 + 0x13AE = 0xFFFF. The 6
+padding bytes after r lie in the window, so L4 check 0 is good.
+
+.. code-block:: text
+
+   0000  02 00 00 00 00 02 02 00 00 00 00 01 08 00 45 00
+   0010  00 28 00 01 00 00 40 06 8e 98 c0 00 02 01 c6 33
+   0020  64 02 04 d2 00 50 00 00 00 01 00 00 00 00 50 02
+   0030  20 00 9e 88 00 00 00 00 00 00 00 00
+
+UDP over IPv6. A 66-byte frame holds Ethernet, IPv6 from 2001:db8::1 to
+2001:db8::2 with payload length 12, and UDP from port 5000 to port 53 with
+length 12 and 4 bytes of data. The IPv6 node at c = 14 sets e = 14 + 40 +
+12 = 66. The UDP node at a = 54 reads u = 12, so r = 66. P is the sum of
+the 16 address words, 17 and 12, which folds to 0x5B92. The UDP words sum
+to 0xA46D, and 0x5B92 + 0xA46D = 0xFFFF. The packet ends at r, so L4 check
+0 is good. With the checksum field written as 0 the result would be none.
+
+.. code-block:: text
+
+   0000  02 00 00 00 00 02 02 00 00 00 00 01 86 dd 60 00
+   0010  00 00 00 0c 11 40 20 01 0d b8 00 00 00 00 00 00
+   0020  00 00 00 00 00 01 20 01 0d b8 00 00 00 00 00 00
+   0030  00 00 00 00 00 02 13 88 00 35 00 0c 8c 9e 01 02
+   0040  03 04
+
 Tables
 ======
 
@@ -617,7 +795,7 @@ Entries are read and written as bit images through the staging registers.
 Bit 0 of an image is bit 0 of ``TBL_DATA0``. Unused high bits are written as
 zero and read as zero.
 
-Node descriptor (308 bits)
+Node descriptor (312 bits)
 --------------------------
 
 .. list-table::
@@ -627,6 +805,9 @@ Node descriptor (308 bits)
    * - field
      - bits
      - meaning
+   * - ``csum_kind``
+     - 311:308
+     - checksum kind, see `Checksum validation`_
    * - ``node_id``
      - 307:302
      - node id, the transition key's node half
@@ -716,35 +897,35 @@ Other images
    * - table, width
      - bits
      - field
-   * - match, 384
-     - 383:378
+   * - match, 388
+     - 387:382
      - ``node_value``
    * - 
-     - 377:372
+     - 381:376
      - ``node_mask``
    * - 
-     - 371:340
+     - 375:344
      - ``key_value``
    * - 
-     - 339:308
+     - 343:312
      - ``key_mask``
    * - 
-     - 307:0
+     - 311:0
      - action, a node descriptor
-   * - root, 362
-     - 361:346
+   * - root, 366
+     - 365:350
      - ``port_set``, bit p for port p
    * - 
-     - 345:342
+     - 349:346
      - ``header_limit``
    * - 
-     - 341:340
+     - 345:344
      - ``encap_limit``
    * - 
-     - 8j+315 : 8j+308
+     - 8j+319 : 8j+312
      - ``count_limit`` of counter j
    * - 
-     - 307:0
+     - 311:0
      - root node descriptor
    * - flag profile, 310
      - 309:304
@@ -811,7 +992,7 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x008
      - ``VERSION``
      - RO
-     - 31:16 major release, 15:0 minor release, 0x00010000 (release 1.0)
+     - 31:16 major release, 15:0 minor release, 0x00010001 (release 1.1)
    * - 0x010
      - ``EPOCH``
      - RO
@@ -884,6 +1065,18 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``PKT_OUT``
      - RO
      - start segments accepted on the transmit port, low and high word
+   * - 0x490, 0x494
+     - ``IP4_BAD``
+     - RO
+     - packets with a bad IPv4 header check, low and high word
+   * - 0x498, 0x49c
+     - ``L4_BAD``
+     - RO
+     - packets with a bad L4 check, low and high word
+   * - 0x4a0, 0x4a4
+     - ``L4_UNVERIFIED``
+     - RO
+     - packets with an unverified L4 check, low and high word
    * - 0x500 + 8c, +4
      - ``EXC[c]``
      - RO
@@ -902,10 +1095,14 @@ of ``COMMIT``, ``TBL_CMD``, ``DIGEST_CTRL`` and ``STATS_CTRL`` return zero
 with ``OKAY``.
 
 The port takes one read and one write at a time. The address and data of a
-write may arrive in either order or together, and the write takes effect in
-the cycle both have been received (cycle c). A read and a write that are
-accepted in the same cycle are both performed, and the read returns the
-value from before the write.
+write may arrive in either order or together, and the cycle in which both
+have been received is the write's cycle c. A write takes effect in cycle c
+and its response is presented from cycle c+1. The one exception is a table
+command that is not refused in cycle c, which is timed in
+`Table commands`_. Neither the address nor the data of the next write is
+accepted before the cycle after the response has been taken. A read and a
+write that are accepted in the same cycle are both performed, and the read
+returns the value from before the write.
 
 Table commands
 --------------
@@ -938,13 +1135,78 @@ ignored for tables 1 to 3. The idle epoch is the one that is not active.
      - ``CLEAR_IDLE``
      - clears both copies of the entry's idle-epoch membership bit
 
-An entry changes in one cycle, so a walk sees it whole. ``WRITE`` and
-``WRITE_BAD`` leave the staging registers unchanged. A command responds
-with ``SLVERR`` and changes nothing when its code, table, stage or index is
-out of range, when it is ``WRITE`` or ``WRITE_BAD`` on an entry that is a
-member of the active epoch, when it is any command but ``READ`` while the
-drain is busy, or when it is any command at all while the digest is busy.
-The parity bit is the XOR of every bit of the entry's image.
+``WRITE`` and ``WRITE_BAD`` leave the staging registers unchanged. A
+command responds with ``SLVERR`` and changes nothing when its code, table,
+stage or index is out of range, when it is ``WRITE`` or ``WRITE_BAD`` on an
+entry that is a member of the active epoch, when it is any command but
+``READ`` while the drain is busy, or when it is any command at all while the
+digest is busy. The parity bit is the XOR of every bit of the entry's image.
+
+A command is timed from its cycle c, the cycle in which both the address
+and the data of its ``TBL_CMD`` write have been received. The range, drain
+and digest conditions are decided in cycle c, and a command refused by them
+responds from cycle c+1 like any other register write. Every other command
+runs as the table below shows and responds from cycle c+3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - command not refused in cycle c
+   * - c
+     - the code, table, stage and index, the drain and the digest are
+       checked
+   * - c+1
+     - the entry is read, and the port accepts no read
+   * - c+2
+     - ``WRITE`` or ``WRITE_BAD`` on an entry that is a member of the
+       active epoch is refused. Otherwise ``WRITE``, ``WRITE_BAD``,
+       ``SET_IDLE`` and ``CLEAR_IDLE`` store the entry at the end of the
+       cycle, and ``READ`` loads the staging registers and ``TBL_TAG``.
+       The port accepts no read.
+   * - c+3
+     - the response is presented (``s_axil_bvalid`` high), ``SLVERR`` after
+       a refusal in cycle c+2 and ``OKAY`` otherwise. The port accepts
+       reads again.
+
+An entry changes at one clock edge, so a walk sees it whole. A walk, the
+digest and a command use the old contents up to cycle c+2 and the stored
+entry from cycle c+3 on. The stored image is the staging image of cycle c,
+and a refusal in cycle c+2 is judged against the active epoch of cycle c,
+because the next write is accepted no earlier than the cycle after the
+response has been taken, so neither can change while the command runs.
+Requests made while a command runs meet it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - request
+     - outcome
+   * - a register read of any address
+     - A read accepted in cycle c returns the value from before the
+       command. A read presented in cycle c+1 or c+2 is held and accepted
+       from cycle c+3 (later while an earlier read response waits to be
+       taken), and like every read accepted from c+3 on it returns
+       the registers as the command left them (the image and tag loaded by
+       ``READ`` in ``TBL_DATA0`` to ``TBL_DATA15`` and ``TBL_TAG``, and
+       ``DIGEST_STATUS`` valid cleared by a stored entry).
+   * - a second table command, ``READ`` of the same entry included
+     - held until the cycle after the response has been taken, which is
+       cycle c+4 when ``s_axil_bready`` is high in cycle c+3. It is then
+       a command with its own cycle c, so it sees the stored entry, and a
+       ``READ`` returns the stored image and tag with ``OKAY``.
+   * - a ``COMMIT`` write
+     - held likewise, so its cycle c' is c+4 or later. It governs the
+       packets admitted from cycle c'+4 on, and every one of them is parsed
+       with the stored entry. A packet admitted before c'+4 keeps the old
+       epoch.
+   * - a ``DIGEST_CTRL`` start
+     - held likewise, and the digest hashes the stored entry.
+
+The write after a command refused in cycle c is accepted from cycle c+2 on,
+when ``s_axil_bready`` is high in cycle c+1.
 
 Epochs and commit
 -----------------
@@ -963,9 +1225,10 @@ c+1. The drain ends in the first cycle, at c+4 or later, in which no packet
 admitted in the old epoch is still being parsed, which is at most L cycles
 after the last such admission plus any stalled cycles. While the drain is
 busy, a commit and every table command but ``READ`` respond with
-``SLVERR``. A command that takes effect in the cycle the drain ends is
-accepted. A packet is therefore parsed with the tables of one epoch only,
-and no entry that a packet in flight can use is ever changed.
+``SLVERR``. A table command or commit whose cycle c is the cycle in which
+the drain ends is accepted. A packet is therefore parsed with the tables of
+one epoch only, and no entry that a packet in flight can use is ever
+changed.
 
 Parity
 ------
@@ -1068,6 +1331,15 @@ the hold register unchanged.
        and read as 0.
    * - ``NODE[n]``
      - visits of node id n by either lane
+   * - ``IP4_BAD``
+     - packets with at least one bad IPv4 header check, counted once per
+       packet in its report cycle
+   * - ``L4_BAD``
+     - end segments accepted on the transmit port whose packet has at
+       least one bad L4 check
+   * - ``L4_UNVERIFIED``
+     - end segments accepted on the transmit port whose packet has at
+       least one unverified L4 check
 
 A walk visits every node it processed up to and including its stop node.
 The stop node counts even when it failed its checks. After a TLV exception
@@ -1104,7 +1376,7 @@ image, and every other entry adds nothing.
    * - header
      - table code, stage (0 for tables other than match), index, 0
    * - image
-     - the entry image as 32-bit words (12 for match, 12 for root, 10 for a
+     - the entry image as 32-bit words (13 for match, 12 for root, 10 for a
        flag profile, 16 for a TLV profile), each word least significant
        byte first, which are exactly the ``TBL_DATA`` words a driver writes
        when it writes every bit above the entry's width as zero
@@ -1120,8 +1392,9 @@ a 64-byte block 66 cycles, and the scan of the 404 entries overlaps the
 hashing, so a digest of n message words takes about
 66 × ceil((n + 3) / 16) cycles, and never less than the scan. Bit 1
 (valid) is set when the hash is ready. It is cleared by a start, by every
-accepted table command other than ``READ``, by a commit and by reset, and
-``DIGEST0`` to ``DIGEST7`` read zero while it is clear.
+table command that stores its entry (from cycle c+3 of the command), by a
+commit and by reset, and ``DIGEST0`` to ``DIGEST7`` read zero while it is
+clear.
 
 While the digest runs, the image must not change and the digest owns the
 table read port. A commit, every table command including ``READ``, and
@@ -1156,8 +1429,14 @@ Requests that meet
    * - a table command and a walk using the same entry
      - cannot meet, because only entries outside the active epoch are
        written and no command but ``READ`` runs during a drain
-   * - a commit and a table command
-     - cannot meet, because the port takes one write at a time
+   * - a table command and a later commit, table command or digest start
+     - the later write is accepted from the cycle after the command's
+       response has been taken (c+4 at the earliest), so it meets the stored
+       entry, see `Table commands`_
+   * - a table command and a register read
+     - a read accepted in the command's cycle c returns the value from
+       before it, and after a command not refused in cycle c no read is
+       accepted in cycles c+1 and c+2
    * - a commit during the digest
      - ``SLVERR``, the commit has no effect
    * - a table command, ``READ`` included, during the digest

@@ -70,22 +70,26 @@ packet commands is therefore issued while those packets are in flight.
        first beat, for the head gap and missing next beat cases, or
        ``n@b`` for n idle cycles after its beat b. ``bytes`` are the
        packet bytes, byte 0 first.
-   * - ``E <id> <length> <trunc> <md> <status>``
+   * - ``E <id> <length> <trunc> <md> <status> <l4>``
      - Expected output of packet ``id``: its length in bytes on the
        transmit port (decimal), whether its end carries ``m_axis_ttrunc``
        (0 or 1), the metadata block as 256 hex digits and the status word
-       as 80 hex digits, each byte 0 (bits 7:0) first. A packet can have
+       as 96 hex digits, each byte 0 (bits 7:0) first, and its L4 check
+       results as one hex digit (check 0 in bits 1:0, as on
+       ``m_axis_tl4``). A packet can have
        one ``E`` line per epoch, differing in the status epoch bit and in
        content, and the testbench uses the line of the epoch it predicts
        (see `Latency and epochs`_). A packet without an ``E`` line is
        expected to be dropped.
-   * - ``N <id> <epoch> <cut> <exception> <nodes>``
+   * - ``N <id> <epoch> <cut> <exception> <nodes> <ip4> <l4>``
      - The walk behind the ``E`` line of packet ``id`` for that epoch, as
        the statistics counters see it. ``exception`` is the exception code
        and ``nodes`` the ids of the nodes processed up to the stop node,
        comma-separated, or ``-`` for none. ``cut`` is 0 for the packet as
        sent, and 128 or 256 (decimal) for the same packet cut by the skid
-       FIFO after that many bytes.
+       FIFO after that many bytes. ``ip4`` is 1 when an IPv4 header check
+       of the walk is bad, and ``l4`` the L4 results of the packet with
+       that cut, coded as in the ``E`` line.
    * - ``V <id> <epoch> <gre> <region0> <region1>``
      - Features of the same walk that the ports do not show, read only by
        the covergroups. ``gre`` is the C, K and S flags of the first GRE
@@ -125,12 +129,14 @@ test, and ``+test=<name>`` selects ``build/tests/<name>.stim``.
 .. code-block:: sh
 
    dv/tb/run_top.sh build            # once, into build/tb/obj
-   dv/tb/run_top.sh five_tuple [seed]
+   dv/tb/run_top.sh five_tuple [seed [log name]]
 
 The build uses ``--x-assign unique --x-initial unique --assert`` and the
 RTL file lists ``rtl/rpe.f`` and ``rtl/rpe_checkers.f``. A run passes
-``+verilator+rand+reset+2`` and a fixed ``+verilator+seed``, writes
-``build/tb/logs/<name>.log``, and fails unless its last line is
+``+verilator+rand+reset+2`` and ``+verilator+seed`` with the run's seed, so
+every register without a reset starts from random values drawn from that
+seed, writes ``build/tb/logs/<name>.log`` (or the log name given), and
+fails unless its last line is
 ``TEST <name> PASS``. A failing run exits with status 1 and names its first
 error on that line. ``+finish`` ends a passing run through ``$finish``
 instead of a direct exit, which a coverage build needs to write its data.
@@ -161,16 +167,20 @@ independent of ``m_axis_tvalid`` (``bp_mode 0``), or only raises it in a
 cycle in which ``m_axis_tvalid`` is already high (``bp_mode 1``). It
 checks that a refused beat stays valid and unchanged, that every valid
 beat holds a segment of a packet, that segments without a start carry zero
-metadata, status and port, that segments without an end carry a zero count
-and MAC error, that an end count is 1 to 128, and that ``m_axis_ttrunc``
-only appears on an end.
+metadata, status and port, that segments without an end carry a zero count,
+MAC error and ``m_axis_tl4``, that an end count is 1 to 128, and that
+``m_axis_ttrunc`` only appears on an end.
 
 Packets are reassembled from start to end and matched in arrival order
 with the packets sent that have an ``E`` line. For each packet the
 monitor compares the port, the start segment, the length, the data, the
 bytes past the end, ``m_axis_ttrunc`` (its count must then be 128), the
-MAC error on the end, and the metadata block and status word of the ``E``
-line for the predicted epoch.
+MAC error on the end, the metadata block and status word of the ``E``
+line for the predicted epoch, and ``m_axis_tl4`` of the end segment with
+the L4 results of that line. A packet cut by a skid FIFO overflow inside
+its window takes the L4 results of the ``N`` line of its cut length, and
+one cut after its window keeps the results of none and unverified and
+shows unverified for every other check.
 
 Latency and epochs
 ------------------
@@ -213,13 +223,17 @@ Statistics
 The monitor keeps the totals that the statistics counters must hold. Every
 packet that leaves adds one to ``PKT_IN`` and ``PKT_OUT``, and the walk of
 its ``N`` line for the epoch it was matched with adds one to ``EXC`` of its
-exception and to ``NODE`` of every node id in it. A packet cut inside its
-window by a skid FIFO overflow takes the walk of its cut length. Reset
+exception, to ``NODE`` of every node id in it, and to ``IP4_BAD`` when an
+IPv4 header check is bad. Its expected L4 results add one to ``L4_BAD``
+when a check is bad and to ``L4_UNVERIFIED`` when a check is unverified.
+A packet cut inside its window by a skid FIFO overflow takes the walk of
+its cut length. Reset
 clears the totals, and so does a write of 1 to ``STATS_CTRL``, which the
 stimulus only issues on an idle link. At the end of every test, after the
-checks above, the testbench reads ``PKT_IN``, ``PKT_OUT``, ``EXC[0]`` to
-``EXC[15]`` and ``NODE[0]`` to ``NODE[63]``, each low word and then its high
-word, and compares the 48-bit values with the totals.
+checks above, the testbench reads ``PKT_IN``, ``PKT_OUT``, ``IP4_BAD``,
+``L4_BAD``, ``L4_UNVERIFIED``, ``EXC[0]`` to ``EXC[15]`` and ``NODE[0]`` to
+``NODE[63]``, each low word and then its high word, and compares the
+48-bit values with the totals.
 
 Rate tests
 ----------
@@ -234,7 +248,7 @@ nonzero ``RX_DROPPED`` or ``RX_TRUNCATED``.
 Directed tests
 --------------
 
-Four tests run a generator file first and then a timing procedure that
+Five tests run a generator file first and then a timing procedure that
 the stimulus format cannot express. Their traffic consists of copies of
 packets from that file, with their own ``E`` lines.
 
@@ -262,8 +276,9 @@ packets from that file, with their own ``E`` lines.
        ``OKAY`` after that on an idle link. ``EPOCH`` must show the new
        epoch and the drain bit likewise. Under traffic the drain must end
        within 3 + 51 + 12 cycles of c. Offsets c+2 to c+5 must be reached.
-   * - ``overflow``
-     - ``overflow``, else ``random``, else ``five_tuple``
+   * - ``overflow``, ``csum_overflow``
+     - ``overflow``, else ``random``, else ``five_tuple``, and
+       ``csum_overflow`` for the second
      - Back-to-back traffic of at least eight distinct packets while
        ``m_axis_tready`` is held low for 70 to 73 cycles. Packets missing
        from the output are counted as dropped, and a packet ending early
@@ -278,10 +293,12 @@ packets from that file, with their own ``E`` lines.
        ``STATS_CTRL`` in cycle c while packets are in flight, with
        ``m_axis_tready`` low in 10 percent of cycles. ``PKT_IN`` must count
        the packets admitted after c and ``PKT_OUT`` those whose start
-       segment left after c. A packet admitted by c that left after c made
-       its walk report in a cycle the ports do not show, so each ``EXC`` and
-       ``NODE`` counter must lie between the count of the packets admitted
-       after c and that count plus the packets in flight. A clear on an idle
+       segment left after c, and ``L4_BAD`` and ``L4_UNVERIFIED`` those
+       whose end segment left after c. A packet admitted by c that left
+       after c made its walk report in a cycle the ports do not show, so
+       each ``EXC``, ``NODE`` and the ``IP4_BAD`` counter must lie between
+       the count of the packets admitted after c and that count plus the
+       packets in flight. A clear on an idle
        link and more traffic then precede the end-of-test check.
 
 Seeds
@@ -297,7 +314,9 @@ the file's ``M seed`` line, so the testbench's idle beats, backpressure and
 register handshake gaps follow it as well. ``commit_offsets`` and ``drain``
 reuse the ``commit`` stimulus and ``overflow`` reuses ``random``, so they
 change with it too. The other top-level tests are directed and keep their
-fixed stimulus. Every unit testbench takes ``+seed=<n>`` and
+fixed stimulus. ``reset_seed2`` is the ``reset`` test run again on seed 2
+under its own name in ``make test``, so that reset is tested from two sets
+of random initial values. Every unit testbench takes ``+seed=<n>`` and
 ``+verilator+seed+<n>`` from ``SIM_SEED`` and reseeds its random source
 from its own seed plus n minus 1 (``unit_ingress`` keeps the Verilator
 stream on seed 1 and reseeds with n otherwise). ``unit_parse_stage`` and
@@ -352,34 +371,55 @@ target. The proofs build the small configuration (``-DRPE_CONFIG_SMALL``).
 Their properties are written as immediate assertions or as one-expression
 ``assert property``, which is what Yosys reads. The concurrent form of each
 property is in the bound checkers in ``rtl/``, which run in every
-top-level or unit test.
+top-level or unit test. ``a_flag_length``, ``a_slot_in_held`` and
+``a_slot_out_held``, and the flag sizes in ``a_header_past_window`` and
+``a_passed_inside_window``, which the bound checker now takes from the
+window and the node's flag profile, came with the header carry lemmas and
+have not yet been run in a top-level test. ``a_table_rises`` and
+``a_collect_input`` of the TLV checker pass in ``unit_tlv``.
 
 The framing, epoch and minimum-length proofs are bounded checks of a
 harness around whole units. The header and TLV proofs are split into
-lemmas, one per pipeline cycle. A lemma is checked with the registers in
-front of its cycle cut: they are left free and constrained only by the
-assumptions of the lemma, which are exactly what the lemma of the cycle
-before asserts about its combinational outputs. Each lemma is checked in
-the first cycle of a run of depth 1. No register of the design has an
-initial value, so in that cycle every register holds a free value, and the
-check covers every value the registers can hold. A lemma therefore holds in
-every cycle, although ``make formal`` reports it as bounded at depth 1. An
-induction step adds nothing to such a check and made the runs several times
-longer, so it is not run. How the lemmas compose is given below.
+lemmas. A cycle lemma covers one pipeline cycle: the registers in front of
+its cycle are left free, constrained only by the lemma's assumptions, and
+the lemma asserts what the cycle's combinational logic makes of them. It is
+checked in the first cycle of a run of depth 1. No register of the design
+has an initial value, so in that cycle every register holds a free value,
+and the check covers every value the registers can hold. A cycle lemma
+therefore holds in every cycle, although ``make formal`` reports it as
+bounded at depth 1.
+
+A carry lemma closes the gap between two cycle lemmas. It starts from free
+registers that hold what the next cycle's lemma assumes, with the
+combinational outputs in front of those registers cut free (Yosys
+``cutpoint``) and constrained to what the lemma of their own cycle
+asserts, and it checks that after one clock edge, with any ``advance`` and
+any reset, the registers hold the assumption again. A reset clears every
+valid bit, and every assumption either holds for the cleared bits or is
+stated for valid slots only, so each assumption holds after reset and, by
+the carry lemma, in every later cycle. A carry lemma is a run of depth 2. Values that the lemmas compare
+with the specification (the window byte at a probe, the node's header and
+flag lengths) are computed once by the lemma checker and taken with the
+node into its own registers on the same ``advance``, and the carry lemma
+checks that the node's registers still equal the node those values were
+computed for. An induction step adds nothing to these checks and made the
+runs several times longer, so it is not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 44 14 10 14
+   :widths: 14 32 24 10 8 12
 
    * - proof
      - property
-     - depth
+     - assumes
+     - run
      - time
      - concurrent form
    * - ``frame/order``
      - every start segment leaves as the next packet in arrival order, so
        none is lost, repeated or reordered, and nothing leaves that has not
        arrived
+     - harness below, no whole-packet drop
      - bounded, 30 cycles
      - 336 s
      - ``a_start_is_due_packet``, ``a_start_once``,
@@ -388,6 +428,7 @@ longer, so it is not run. How the lemmas compose is given below.
      - the start beat of a freely chosen admission is first presented
        exactly L (21 at this size) unstalled cycles after its window
        close, with ``m_axis_tready`` free
+     - harness below
      - bounded, 28 cycles
      - 662 s
      - ``a_start_at_latency``, ``a_admission_leaves``
@@ -395,6 +436,7 @@ longer, so it is not run. How the lemmas compose is given below.
      - a table store never changes an entry, or its membership or parity,
        for an epoch that has packets in the lanes, admits packets or is the
        register's active epoch, across commits and table commands
+     - harness below
      - bounded, 16 cycles
      - 124 s
      - ``a_epoch_entry_stable``
@@ -402,15 +444,32 @@ longer, so it is not run. How the lemmas compose is given below.
      - a node whose minimum length passes the window of a packet not held
        whole ends the walk with ``TRUNCATED`` and writes nothing, and one
        of a packet held whole gets ``LENGTH``
+     - harness below
      - bounded, 6 cycles
      - 40 s
      - ``a_minimum_past_window``, ``a_whole_minimum_length``
+   * - ``bounds/header``, task ``entry``
+     - the slot that the lane builds from a head holds what stage 0
+       assumes of its input slot: a window length of at most 256, a
+       running cursor inside it, and TLV regions inside the window
+     - the head's window length is at most 256
+     - cycle, depth 1
+     - 5 s
+     - ``a_slot_in_held``
    * - ``bounds/header``, task ``view``
      - stage cycle 1: every view byte is the window byte at the cursor plus
        its index, or zero at and past byte 256, and the mask shift is the
        index of the lowest set bit of ``len_mask``
-     - depth 1, every register value
-     - 27 s
+     - nothing
+     - cycle, depth 1
+     - 55 s
+     - none
+   * - ``bounds/header``, task ``carry_1``
+     - the cycle 1 registers hold the node, a running flag that matches it,
+       its mask shift and the window byte at the probe
+     - slot in as below, ``view`` lemma
+     - carry, depth 2
+     - 506 s
      - none
    * - ``bounds/header``, task ``length``
      - stage cycle 2: the partial products and the saturation flag give the
@@ -418,26 +477,68 @@ longer, so it is not run. How the lemmas compose is given below.
        product stands for a length of at least 512), and the sum terms and
        the minimum check match the node's cursor, minimum, window length
        and ``tlv_off``
-     - depth 1, every register value
-     - 33 s
+     - the mask shift
+     - cycle, depth 1
+     - 372 s
      - none
-   * - ``bounds/header``, task ``checks``
-     - stage cycle 3: a node whose header passes the window of a packet not
-       held whole, after its minimum and length function have passed, ends
-       the walk with ``TRUNCATED`` unless a profile check failed first. A
-       node that passes read nothing past the window, a TLV region runs
-       from at or after the cursor to the header end, and the slot leaves
-       with its window length and a running cursor inside it.
-     - depth 1, every register value
-     - 53 s
-     - ``a_header_past_window``, ``a_passed_inside_window``
+   * - ``bounds/header``, task ``flags``
+     - stage cycle 2: the carry-save pair of flag sizes adds up, without a
+       dropped carry, to the sizes of the flags present in the flags word,
+       and to zero for a node without flag fields
+     - nothing
+     - cycle, depth 1
+     - 174 s
+     - ``a_flag_length``
+   * - ``bounds/header``, task ``carry_2``
+     - the cycle 2 registers hold the node, the terms above and the
+       header and flag lengths of the specification for that node
+     - ``carry_1`` invariant, ``length`` and ``flags`` lemmas
+     - carry, depth 2
+     - 731 s
+     - none
+   * - ``bounds/header``, task ``sums``
+     - stage cycle 3: every carry-save sum of the node checks equals the
+       plain sum of the same terms, modulo 2\ :sup:`15`
+     - nothing
+     - cycle, depth 1
+     - 233 s
+     - none
+   * - ``bounds/header``, tasks ``checks_bound``, ``checks_region`` and
+       ``checks_slot``, and the same three ending in ``_last``
+     - stage cycle 3: a node whose header, flag fields included, passes the
+       window of a packet not held whole, after its minimum and length
+       function have passed, ends the walk with ``TRUNCATED`` unless a
+       profile check failed first, and a node that passes read nothing past
+       the window (``checks_bound``). A TLV region runs from at or after
+       the cursor to the header end (``checks_region``). The slot leaves
+       with its window length, a running cursor and every TLV region inside
+       the window (``checks_slot``).
+     - ``carry_2`` invariant, ``sums`` lemma
+     - cycle, depth 1
+     - 35 s, 24 s, 80 s, and 43 s, 26 s, 496 s
+     - ``a_header_past_window``, ``a_passed_inside_window``,
+       ``a_slot_out_held``
+   * - ``bounds/header``, tasks ``carry_out`` and ``carry_out_last``
+     - the slot register leaving the stage holds what the next stage
+       assumes of the slot it takes in
+     - ``checks_slot`` lemma
+     - carry, depth 2
+     - 12 s, 112 s
+     - ``a_slot_out_held``
+   * - ``tlv/tlv``, task ``feed``
+     - the lane tail hands each engine a region of 1 to 16 bytes
+     - the slot leaves the last stage as ``checks_slot`` gives it
+     - cycle, depth 1
+     - 4 s
+     - ``a_region_size``
    * - ``tlv/tlv``, task ``fetch``
      - cycle 1: the fetched bytes are the window bytes from the region
        offset (zero at and past byte 256), and the region end, header
        size, minimum, count limit and per-entry source ends are those of
        the specification
-     - depth 1, every register value
-     - 11 s
+     - a region of at most 16 bytes
+     - cycle, depth 1
+     - 566 s
      - none
    * - ``tlv/tlv``, tasks ``position_0``, ``position_4``, ``position_8``
        and ``position_12``
@@ -445,66 +546,93 @@ longer, so it is not run. How the lemmas compose is given below.
        next position when it does not fail, are one step of the serial walk
        of the interface specification from that position, and the table
        rises (every pointer moves forward or to the terminal). A record
-       reads only bytes of its own TLV. Each task checks four positions,
-       because the solver takes far longer on all sixteen at once.
-     - depth 1, every register value
-     - 38 s, 36 s, 35 s, 35 s
+       reads only bytes of its own TLV, and a failing TLV makes no record.
+       Each task checks four positions, because the solver takes far
+       longer on all sixteen at once.
+     - the cycle 1 fields as ``fetch`` gives them
+     - cycle, depth 1
+     - 293 s, 352 s, 708 s, 630 s
      - ``a_starts_in_region``, ``a_record_fields``, ``a_record_source``
    * - ``tlv/tlv``, task ``step_2``
-     - cycle 3: the table is four serial steps of the position table, and
-       the reached set holds the positions met in the walk's first four
-       steps
-     - depth 1, every register value
-     - 25 s
-     - none
+     - cycle 3: the table is four serial steps of the position table and
+       rises, and the reached set holds the positions met in the walk's
+       first four steps
+     - a rising table
+     - cycle, depth 1
+     - 51 s
+     - ``a_table_rises``
    * - ``tlv/tlv``, task ``step_8``
-     - cycle 4: the table is four serial steps of the table taken in, and
-       the reached set is the set taken in widened by one step of that
-       table and then by two
-     - depth 1, every register value
-     - 71 s
-     - none
+     - cycle 4: the table is four serial steps of the table taken in and
+       rises, and the reached set is the set taken in widened by one step
+       of that table and then by two
+     - a rising table
+     - cycle, depth 1
+     - 175 s
+     - ``a_table_rises``
    * - ``tlv/tlv``, task ``step_32``
      - cycle 5: the reached set is widened in the same way
-     - depth 1, every register value
-     - 6 s
+     - a rising table
+     - cycle, depth 1
+     - 17 s
      - none
    * - ``tlv/tlv``, task ``collect``
      - cycle 6: starts and exception are those of a walk over the reached
        positions in region order that stops at the first failing TLV or at
        the count limit
-     - depth 1, every register value
-     - 11 s
-     - ``a_exc_code``, ``a_limit``
+     - a count limit of 1 to 16
+     - cycle, depth 1
+     - 27 s
+     - ``a_exc_code``, ``a_limit``, ``a_collect_input``
    * - ``tlv/tlv``, task ``records``
      - cycle 6: the record in an output slot chosen freely by the solver is
        the one that walk gives that slot
-     - depth 1, every register value
-     - 65 s
+     - as ``collect``, and no record at a failing TLV
+     - cycle, depth 1
+     - 120 s
      - ``a_record_rank``
+   * - ``tlv/tlv``, task ``carry``
+     - the registers of cycles 1 to 5 hold what the lemmas of cycles 2 to
+       6 assume: the fetched fields and the window byte at the probe, a
+       rising table, a count limit of 1 to 16 and no record at a failing
+       TLV
+     - a region of 1 to 16 bytes, ``fetch``, ``position``, ``step_2`` and
+       ``step_8`` lemmas
+     - carry, depth 2
+     - 16 s
+     - ``a_region_length``, ``a_table_rises``, ``a_collect_input``
    * - ``tlv/tlv``, task ``timing``
      - no result leaves before the first region taken after reset, and
        that region leaves exactly six advancing cycles after it was taken
+     - a region of 1 to 16 bytes
      - bounded, 8 cycles
-     - 15 s
+     - 37 s
      - ``a_latency``, ``a_idle_zero``
    * - ``tlv/tlv``, task ``cover``
      - a result with each exception code is reached, and one held through
        a stall
+     - a region of 1 to 16 bytes
      - cover, 8 cycles
-     - 29 s
+     - 56 s
      - none
 
 Every run uses smtbmc with yices except ``step_32``, which uses bitwuzla:
 yices did not finish that lemma in 10 minutes, and bitwuzla takes seconds.
-The times were measured with ``make formal`` on the shared machine, with
-other builds running. The 15 header and TLV runs took 491 s together.
-``frame/latency`` took 662 s in the same run. ``epoch/epoch`` and
-``bounds/minimum`` were run earlier under a heavier load (about 45
-processes for 8 cores), at which ``frame/latency`` reached the 900 s limit
-before Yosys had finished reading the design. ``frame/order`` was run
-alone with ``sby`` on the same tree, on a lightly loaded machine, and
-passed in 336 s.
+The header and TLV times above were measured with ``sby`` as ``make
+formal`` runs it, task by task and two at a time, on the shared machine
+under a load average of 30 to 50, so they are several times those of a
+quiet machine. The ``length`` lemma, for example, took 33 s in an earlier
+run and 372 s here, with the flag sizes now in a lemma of their own. The three ``checks``
+lemmas, run as one task with the carry-save sums in place, reached the
+900 s limit, and a first ``carry_1`` run reached it while Yosys was still
+reading the design, with the machine out of free memory. A first ``view``
+run reached the limit at a load average of about 50, and a second passed
+in 55 s. The ``fetch`` run passed after 566 s of wall-clock
+time and 27 s of processor time. The figures of ``frame``, ``epoch`` and
+``bounds/minimum`` are from earlier runs, whose harnesses these changes do
+not touch. ``frame/latency`` took 662 s under a load of about 27 processes
+for 8 cores, and reached the 900 s limit before Yosys had finished reading
+the design at about 45. ``frame/order`` was run alone on a lightly loaded
+machine and passed in 336 s.
 
 The bounded harnesses abstract the design as follows.
 
@@ -547,29 +675,48 @@ Header bound
 
 The header lemmas run one ``rpe_parse_stage`` with every input free,
 including the 256-byte window, any cursor, every length-function
-parameter, the window length, the descriptor and the match response. A
-checker bound into the stage (``dv/formal/bounds/rpe_header_lemmas.sv``)
-states each lemma on the stage's own registers. The header length is
-computed from the length function of the interface specification at 48
-bits.
+parameter, any flags word and flag-field profile, the window length, the
+descriptor and the match response. A checker bound into the stage
+(``dv/formal/bounds/rpe_header_lemmas.sv``) states each lemma on the
+stage's own registers. The header length is the length function of the
+interface specification at 48 bits plus the sizes of the flags present in
+the big-endian flags word at ``word_off`` of the view.
 
-The stage registers of one node load together on every advance, so the
-registers that a lemma assumes hold what the lemma before it asserts. The
-``view`` lemma ties the view register to the window bytes at the cursor,
-the ``length`` lemma ties the cycle 2 registers to the header length of
-that view, and the ``checks`` lemma gives the outcome of the node from
-them. The region offset and the node's running flag are copied into cycle 2
-from cycle 1 without logic and are assumed in that copied form.
+The chain runs as follows. Every slot that enters a stage is valid only
+with a window length of at most 256, a running cursor inside the window,
+and every TLV region of 1 byte or more that ends inside the window. The
+``entry`` lemma shows that the lane's stage 0 slot holds this, given a head
+window length of at most 256. The ``view`` lemma ties the view to the
+window bytes at the cursor, and ``carry_1`` carries the view, the mask shift
+and the node into the cycle 1 registers. The ``length`` lemma gives the
+node's header and flag lengths from those registers, and ``carry_2``
+carries them, with the sum terms and the node, into the cycle 2 registers.
+The ``sums`` lemma replaces the carry-save sums of the node checks with
+plain sums, and the ``checks`` lemmas give the outcome of the node and
+show that the slot leaves as a stage assumes it arrives. ``carry_out``
+carries that into the stage's output register, which is the input slot of
+the next stage (``stage_slot[k+1]`` in ``rpe_lane``). So in every stage and
+every cycle, a node whose header passes the window of a packet not held
+whole ends the walk with ``TRUNCATED``, or with ``PARITY`` or ``CONFIG``
+when a profile check failed first, and a node that passes reads nothing
+past the window.
 
-The ``checks`` lemma assumes of the slot in cycle 2 a window length of at
-most 256, a running cursor inside the window and no flag fields, and it
-asserts that the slot leaves with the same window length and a running
-cursor inside it. The lane starts every walk at cursor 0 with the head's
-window length, so every stage of the lane sees slots that meet these
-assumptions. Flag-field nodes are left out because their field sizes add
-to the header length through their own profile. TLV nodes are included:
-their profile's parity and membership checks come before the header bound,
-and the lemma allows their codes when they fail.
+The ``checks`` lemmas take the sums as the ``sums`` lemma gives them: the
+run cuts the six sums of ``rpe_node_checks`` free and assumes them equal
+to the plain sums. With the carry-save sums in place the bound lemma did
+not finish in 15 minutes. ``carry_1``, ``carry_2`` and ``carry_out`` cut
+the view and mask shift, the cycle 2 terms, and the leaving slot,
+respectively.
+
+The stage lemmas run on stage 0, and the three ``checks`` lemmas and
+``carry_out`` run again on the last stage (the tasks ending in ``_last``),
+where the header limit is always reached. The small configuration has no
+stage between the two. The ``view``, ``length``, ``sums``, ``carry_1`` and
+``carry_2`` lemmas were run on stage 0 only, because nothing they assert
+depends on the stage number. The head window length of at most 256, which
+the ``entry`` lemma takes as given, comes from the ingress capture and is
+not proved here. Simulation checks it with ``a_slot_in_held`` on every
+stage input.
 
 TLV engine
 ----------
@@ -577,7 +724,13 @@ TLV engine
 The TLV lemmas run ``rpe_tlv`` with 16-byte regions and a checker bound
 into it (``dv/formal/tlv/rpe_tlv_lemmas.sv``). The window, the region and
 every profile field, type entries included, are free. Regions are 1 to 16
-bytes long, which is the engine's contract.
+bytes long, which is the engine's contract, and the ``feed`` lemma shows
+that the lane tail hands an engine only such regions when the slot leaves
+the last stage as the header lemmas give it. The ``carry`` lemma carries
+the fetched fields, the window byte at the probe, a rising table, the count
+limit and the rule that a failing TLV makes no record through the
+registers of cycles 1 to 5, so that every assumption of the cycle lemmas
+holds in every cycle.
 
 The lemmas compose as follows. Write J for the position table of cycle 2,
 which the ``position`` lemma ties to the serial walk at every position that
@@ -590,7 +743,9 @@ and the ``step_32`` lemma gives the first 64. A rising table over 16
 positions reaches the terminal in at most 16 steps, so the reached set of
 cycle 5 holds every position of the walk along J, in region order. The
 failure flags, records and count limit pass from cycle 2 to cycle 5
-unchanged.
+unchanged. This argument is not proved: the ``carry`` lemma proves that
+each step takes in a rising table, and the step lemmas are stated against
+the table they take in, not against J.
 
 The serial walk of the specification visits the positions of the walk along
 J up to and including its first failing TLV, because J agrees with it at
@@ -599,10 +754,9 @@ its pointer, so the reached set can hold positions past it. The
 ``collect`` and ``records`` lemmas walk the reached set in region order and
 stop at the first failing TLV or at the count limit, which is where the
 serial walk stops, so the starts, exception code and records are those of
-the serial walk. The ``position`` lemmas add that every record's source bytes lie
-inside its own TLV. With the header bound, which places every TLV region inside
-its header and every passing header inside the window, no TLV record reads
-past the window.
+the serial walk. The ``position`` lemmas add that every record's source
+bytes lie inside its own TLV. With the header bound, which places every
+TLV region inside the window, no TLV record reads past the window.
 
 The ``timing`` task checks the control path that moves a region from one
 cycle to the next: nothing leaves before the first region taken after
@@ -677,8 +831,10 @@ cycles, and end with the statistics check.
        drain, the valid bit, and reset in mid-digest followed by a read or
        a start in the first cycle
    * - ``model_selftest``, ``dissect_check``
-     - the model against hand-computed values, and its header offsets and
-       field values against scapy and tshark
+     - the model against hand-computed values, including the two worked
+       checksum examples of the specification and the order of the L4
+       result rules, its header offsets and field values against scapy and
+       tshark, and its checksum verdicts against tshark's own validation
    * - ``regs_header``, ``regs_pkg``
      - the C register header compiles and agrees with the package
    * - ``five_tuple``
@@ -731,7 +887,49 @@ cycles, and end with the statistics check.
        mid-traffic followed by an access and a packet
    * - ``random``, ``throughput``, ``linerate``
      - random graphs and features with backpressure, 20,000 back-to-back
-       64-byte frames, and a 64- to 9,216-byte mix at 400 Gb/s
+       64-byte frames over graph ``csum`` with IPv4 header, TCP, UDP and
+       ICMP checks (about one in five with a spoiled checksum), and a 64- to
+       9,216-byte mix at 400 Gb/s, half of it with L4 ranges that run to
+       the frame's end
+   * - ``csum_layers``
+     - graph ``csum`` with good and spoiled checksums: TCP and UDP over
+       IPv4 and IPv6, ICMPv4 and ICMPv6, IPv4 header checks of one and two
+       IPv4 headers, IPv4 and IPv6 in IPv4, hop-by-hop, routing headers
+       with segments left 0 and 1, IPv6 fragment headers, IPv4 fragments
+       (MF and an offset), VXLAN over IPv4 (outer UDP and inner TCP) and
+       over IPv6 with a zero outer UDP checksum, two VXLAN layers whose
+       third L4 node is not checked, zero UDP checksums over IPv4 and IPv6,
+       a UDP length below the IP payload, above it and below 8, an IP end
+       below the TCP minimum and past the frame, Ethernet padding to 60 and
+       64 bytes, trailers ending at bytes 256 and 257 and past the window,
+       TCP, UDP and ICMP at an odd offset behind a 5-byte shim, TCP and
+       ICMPv4 without an IP layer, and a TLV stop at hop-by-hop that cuts
+       the TCP or IPv4 node after it. Each frame is sent twice, packed or
+       forced to a segment, with idle beats and 25% backpressure. The
+       generator stops when the model disagrees with the results a frame
+       was built to carry.
+   * - ``csum_jumbo``
+     - every L4 kind, VXLAN with an inner TCP and ICMPv4 without an IP
+       layer, with ranges to the frame's end at 257 to 9,216 bytes
+       (segment boundaries and one byte around them), good, with a
+       spoiled checksum field or IPv4 header, and with one flipped payload
+       byte in a later segment, a UDP length and an IP end one trailer
+       short of the frame, paced at 300 Gb/s with 30 and 40%
+       backpressure
+   * - ``csum_placement``
+     - two packets ending in one beat, a packet starting and ending in
+       segment 1 right after another ends in segment 0, an end and the
+       start of a long packet in one beat, packets starting in segment 1,
+       and random back-to-back sizes, each with checksums good and bad,
+       on an idle link, paced with 30% backpressure and with idle beats
+   * - ``csum_errors``
+     - MAC errors on frames of 60 to 9,216 bytes, a zero UDP checksum and
+       a fragment, runts, head gap packets with good and spoiled IPv4
+       headers, gaps of 10 to 30 cycles after the first, second or third
+       beat, and packets closed by the next start, with backpressure
+   * - ``csum_overflow``
+     - the ``overflow`` procedure on frames of graph ``csum`` with ranges to
+       the frame's end, so that cut packets must show unverified checks
    * - ``epochs``
      - the ``exceptions``, ``random`` and ``tlv`` graphs each loaded
        once into epoch 1 and once into epoch 0 (after a commit of the empty
@@ -794,6 +992,16 @@ cycles, and end with the statistics check.
        30 idle cycles after the second or third beat of a packet from
        either segment, and ``RX_DROPPED``, ``RX_TRUNCATED`` and
        ``RX_STRAY`` at the end
+   * - ``tbl_timing``
+     - a ``WRITE`` table command to an idle-epoch root entry that moves
+       the packets of its ports to another walk, followed in separate
+       rounds by a ``COMMIT`` write at c+1 to c+5, a ``DIGEST_STATUS`` read
+       at c to c+5 after a digest, and a ``READ`` command of the same entry
+       at c+1 to c+5, c being the command's cycle. It checks the cycle in
+       which each handshake is accepted, the response cycle c+3, the
+       responses, the values read, and that packets admitted from the
+       commit cycle + 4 walk the written entry and earlier ones the old
+       table. A digest start as the next write is not placed
    * - ``features``
      - graph ``features``, once on an idle link and once with backpressure:
        length fields of two to four bytes with a shifted mask, a swap and
@@ -928,7 +1136,8 @@ listed were not traced.
    * - digest
      - ``digest``, ``unit_digest``
    * - reset under traffic, access in the first cycle after it
-     - ``reset``, ``stats``, ``digest``, ``unit_cfg``, ``unit_ingress``
+     - ``reset``, ``reset_seed2``, ``stats``, ``digest``, ``unit_cfg``,
+       ``unit_ingress``
 
 Coverage
 ========
@@ -1064,6 +1273,11 @@ because Verilator ignores ``binsof``, and Verilator's
      - admission at c to c+5 of the latest commit, with or without a
        freeze in the three unstalled cycles before it, and the epoch
      - offset by freeze, offset by epoch
+   * - ``cg_checksum``
+     - sampled with the end segment instead: that segment, the two L4
+       results of ``m_axis_tl4`` and the two IPv4 header results of the
+       status word
+     - first L4 result by end segment
 
 Exclusions
 ----------

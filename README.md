@@ -13,14 +13,15 @@ parses as the kernel would.
  s_axis ─► rpe_ingress ──────────────────────────────────────────┐
            normalise, skid FIFO (SRAM), head capture,            │ beats
            epoch stamp, root lookup                              │
-              │ head 0            │ head 1                       ▼
-              ▼                   ▼                        payload delay
-          rpe_lane 0          rpe_lane 1                   line (SRAM)
-          12 x rpe_parse_stage, 2 x rpe_tlv, rpe_lane_tail      │
-              │   ▲                │   ▲                        │
-              │   └── rpe_match_bank (12 x rpe_xmatch) ──┘      │
-              ├──────── metadata, status ─────────────► rpe_egress ─► m_axis
-              └──────── walk reports ──┐
+              │ head 0            │ head 1                rpe_seg_sum
+              ▼                   ▼                              ▼
+          rpe_lane 0          rpe_lane 1                   payload delay
+          12 x rpe_parse_stage, 2 x rpe_tlv,               line (SRAM)
+          rpe_lane_tail (rpe_csum_window)                        │
+              │   ▲                │   ▲                         │
+              │   └── rpe_match_bank (12 x rpe_xmatch) ──┘       ▼
+              ├──────── metadata, status, L4 parts ───► rpe_egress ─► m_axis
+              └──────── walk reports ──┐                (rpe_csum_check)
  s_axil ─► rpe_cfg: registers, table commands, epochs and commit, roots, profiles
                     rpe_par_capture (irq), rpe_digest (SHA-256), rpe_stats
 ```
@@ -64,7 +65,19 @@ parses as the kernel would.
   reproduce, with table commands and commits refused while it runs.
 - 48-bit statistics: a hit counter per node id, a counter per exception
   code, and packets in and out, counted at two packets per clock.
-- `ID` and `VERSION` registers, with `VERSION` reading 1.0 (0x00010000).
+- Checksum validation, as a receive NIC's checksum offload: a checksum
+  kind in every node descriptor, the current IP layer with its IP end and
+  its fragment and routing marks, header checks of the first two IPv4
+  nodes and L4 checks of the first two TCP, UDP, ICMPv4 and ICMPv6 nodes
+  with their pseudo-headers. The header results are in the status word
+  extension, and the L4 results (none, good, bad, unverified) leave on
+  `m_axis_tl4` with the packet's end segment. The window part of every sum
+  is formed in the lane tail, and a range that runs past the window is
+  completed at egress from per-segment sums that travel with the payload.
+  A result never changes the walk, the metadata or the latency. Three
+  counters count packets with a bad IPv4 header, a bad L4 checksum and an
+  unverified L4 checksum.
+- `ID` and `VERSION` registers, with `VERSION` reading 1.1 (0x00010001).
 
 The specification is `doc/interface.rst`, the unit structure and timing
 `doc/design.rst`, the test plan `doc/verification.rst` and the review
@@ -118,33 +131,34 @@ the layout figures are from one unit routed at the small configuration.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, window close to metadata out | fixed, at most 56 cycles | 51 cycles in every packet of every top-level test, maximum minus minimum 0 | `make test` |
-| 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop | `make test` (`throughput`) |
-| 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop | `make test` (`linerate`) |
-| randomized tests over seeds | every seed passes | 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Verilator line points 100.0% (429 of 429), branches 99.3% (408 of 411), every file at 92.9% or more, 1 exclusion, 19 of 19 cover points and 267 of 267 covergroup bins hit, over 31 top-level tests and 10 unit testbenches on seed 1. `exception_lanes` was run with the target's own rule after the full run and merged by its report step | `make coverage` |
+| latency, window close to metadata out | fixed, at most 56 cycles | 51 cycles in every packet of every top-level test, maximum minus minimum 0, with checksum validation on | `make test` |
+| checksum results | every result as the specification gives it | the five `csum_*` tests and every other top-level test compare the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge | `make test` |
+| 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum | `make test` (`throughput`) |
+| 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end | `make test` (`linerate`) |
+| randomized tests over seeds | every seed passes | Release 1.0 only: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.0 only, not measured with the checksum units: Verilator line points 100.0% (429 of 429), branches 99.3% (408 of 411), every file at 92.9% or more, 1 exclusion, 19 of 19 cover points and 267 of 267 covergroup bins hit, over 31 top-level tests and 10 unit testbenches on seed 1. `exception_lanes` was run with the target's own rule after the full run and merged by its report step | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | met in every unit on the present tree (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget), per unit in `doc/design.rst` | `make synth` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget). With the checksum units: `rpe_parse_stage` +194.2 ps (before its slot reset change), `rpe_egress` +775.7 ps, `rpe_cfg` +921.4 ps, and one L4 range block of `rpe_csum_window` alone +900.3 ps. `rpe_csum_window` and `rpe_lane_tail` have no figure (known issues). Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 64,794 cells and 32 macros, clean run) not routed: setup +597.7 ps at WC after detailed placement, then clock tree synthesis failed on hold repair. A second run with the macros in a central array passed clock tree synthesis (setup +778.0 ps at WC, no hold violation at BC) and was still in global routing (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
-| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 73 min 14 s on 2 cores (`taskset -c 0,1`, 144 CPU minutes) with the seed 2 step and 45 tests. With the 48 tests of the present tree, 44 min 57 s on 6 cores (`taskset -c 2-7`, 157 CPU minutes) beside two layout runs. 36 min 49 s on 8 cores before the seed 2 step. Runs in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | Release 1.0 only (known issues): 73 min 14 s on 2 cores (`taskset -c 0,1`, 144 CPU minutes) with the seed 2 step and 45 tests. With the 48 tests of the present tree, 44 min 57 s on 6 cores (`taskset -c 2-7`, 157 CPU minutes) beside two layout runs. 36 min 49 s on 8 cores before the seed 2 step. Runs in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | passes with `fakeregfile_64x64` models | `make macro-test` |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The header and TLV lemmas are reported at depth 1 and hold for every register value, but each covers one pipeline cycle, and their composition is argued in `doc/verification.rst`, not proved. Every proof runs at the small configuration with the abstractions listed there. Flag-field nodes are left out of the header bound, and the TLV lemmas use 16-byte regions. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. With about 45 processes on 8 cores `frame/latency` reached the limit before Yosys had read the design, and `make formal` failed on it, while at about 27 it passed in 662 s. The header and TLV lemmas took 491 s together on the same machine. |
+| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. Two steps are still argued in `doc/verification.rst` and not proved: that the pointer-doubling steps of a TLV engine together reach every position of the walk (each step is proved against the table it takes in, and the carry lemma proves that this table rises), and the head window length of at most 256 that the lane entry takes as given, which only simulation checks. Every proof runs at the small configuration with the abstractions listed there, and the TLV lemmas use 16-byte regions. The epoch proof covers the table side only, and no cover run shows how deep the traffic in the framing proofs reaches. On a loaded machine `frame/order` took 10 minutes and `frame/latency` 19 minutes of wall-clock time, so the 15-minute limit (`FORMAL_TIMEOUT`, in seconds) can cut them off. With about 45 processes on 8 cores `frame/latency` reached the limit before Yosys had read the design, and `make formal` failed on it, while at about 27 it passed in 662 s. The 16 header runs and the 14 TLV runs passed with `sby`, task by task under a load average of 30 to 50, in 2,904 s and 3,052 s together, the longest being `carry_2` at 731 s. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
-| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
+| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A variant at 30 % utilisation and placement density 0.50, started beside it, was stopped in global placement to free the machine. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
-| CI on two cores | The two-core run of `.ci/run` (73 min 14 s) was taken before `exception_lanes`, `features` and `rx_framing` joined the tests, and the present tree was timed on six cores only. No run has been taken on a quiet machine or on the full 8 cores with the seed 2 step. |
+| checksum validation incomplete | The feature is in the RTL, the specification, the model and the top-level tests, but its closure is not done. The new units (`rpe_csum_fields`, `rpe_csum_capture`, `rpe_csum_window`, `rpe_csum_range`, `rpe_csum_compress`, `rpe_seg_sum`, `rpe_csum_check`) have no rows in the mutant table, and `make coverage` was not run on them. `make synth` of `rpe_csum_window` ran out of its one-hour limit inside ABC on a loaded machine, so only one L4 range block was timed alone (+900.3 ps, without the decode in front of its bounds), and `rpe_lane_tail` with the window unit has no figure. `rpe_parse_stage` was timed before the slot reset was merged. The five `csum_*` tests, `tbl_timing` and `reset_seed2` have run on seed 1 only, and `make regress` was not run on the present tree. |
+| mutant rows per unit | The mutant table still has no row in `rpe_xmatch`, `rpe_epoch_ctrl`, `rpe_root_lookup`, `rpe_egress`, `rpe_out_buffer`, `rpe_delay_line`, `rpe_skid_fifo`, `rpe_tlv_collect`, `rpe_status_build`, `rpe_axil_slave`, `rpe_digest_image`, `rpe_sha256_pad` or `rpe_hdr_view`. Rows for them were drawn but could not be run to a verdict, so they are not in the table. |
+| CI time on the present tree | The clean-clone CI time of the present tree has not been measured on a quiet machine on 8 or on 2 cores. A faster flow for the mutant stage (one switched copy per test) was written but has not completed a run, so it is not in the tree. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
-| parse slot record bits after reset | Only the `valid` and `running` bits of a parse stage's slot registers are reset. The per-record, per-region and parity-report valid bits and `node_valid` hold random values until the first empty slots have passed through the lane, about 47 cycles after reset. Every consumer masks them with the slot or block valid, so nothing reaches a port, but they toggle enable logic in those cycles. |
-| table command timing in the specification | `doc/interface.rst` says a `TBL_CMD` write takes effect in the cycle both of its handshakes have completed, while `rpe_table_ctrl` stores the command two cycles later and `rpe_cfg` holds the response until then. No difference has been found at the ports, but the specification does not state the exception. |
