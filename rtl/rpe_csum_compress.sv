@@ -46,16 +46,24 @@ module rpe_csum_compress
   always_comb begin
     logic [INPUTS-1:0][CSUM_W-1:0] level_words;
     logic [INPUTS-1:0][CSUM_W-1:0] next_words;
+    logic [CSUM_W-1:0] first;
+    logic [CSUM_W-1:0] second;
+    logic [CSUM_W-1:0] third;
     logic [CSUM_W-1:0] majority;
     level_words = in_words;
     next_words  = '0;
+    first       = '0;
+    second      = '0;
+    third       = '0;
     majority    = '0;
     for (int l = 0; l < LEVELS; l++) begin
       next_words = '0;
       for (int g = 0; g < words_at(l) / 3; g++) begin
-        majority = (level_words[3*g] & level_words[3*g+1]) |
-            (level_words[3*g] & level_words[3*g+2]) | (level_words[3*g+1] & level_words[3*g+2]);
-        next_words[2*g] = level_words[3*g] ^ level_words[3*g+1] ^ level_words[3*g+2];
+        first = level_words[3*g];
+        second = level_words[3*g+1];
+        third = level_words[3*g+2];
+        majority = (first & second) | (first & third) | (second & third);
+        next_words[2*g] = first ^ second ^ third;
         next_words[2*g+1] = {majority[CSUM_W-2:0], majority[CSUM_W-1]};
       end
       for (int r = 0; r < words_at(l) % 3; r++) begin
