@@ -803,8 +803,10 @@ cycles, and end with the statistics check.
    * - ``unit_cfg``
      - every register and response, table command round trips for the
        four image widths, commit timing at c+3 and c+4, the drain with and
-       without traffic, a read and a write in one cycle, and an access in
-       the first cycle after reset
+       without traffic, a read and a write in one cycle, an access in
+       the first cycle after reset, and ``PKT_IN`` read as a low and a high
+       word across the carry into bit 32 with the address left on the bus
+       between the two reads
    * - ``unit_egress``
      - delay, order and pairing of metadata under random and
        ``tvalid``-waiting receivers, and reset in mid-traffic

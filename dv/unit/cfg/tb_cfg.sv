@@ -15,6 +15,7 @@ module tb_cfg;
   localparam logic [11:0] A_RX_DROPPED = 12'h0a0;
   localparam logic [11:0] A_RX_TRUNCATED = 12'h0a4;
   localparam logic [11:0] A_RX_STRAY = 12'h0a8;
+  localparam logic [11:0] A_PKT_IN = 12'h480;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
   localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0001;
@@ -164,6 +165,8 @@ module tb_cfg;
   longint drain_commit = 0;
   logic   drain_old = 1'b0;
   int     model_inflight     [2] = '{0, 0};
+  longint admit_sum = 0;
+  longint admit_log          [longint];
   logic   stamp_log          [longint];
 
   typedef struct {
@@ -230,6 +233,8 @@ module tb_cfg;
       stamp_log[cycle] = epoch_if.active;
       prev_admit_epoch = epoch_if.active;
       prev_admits = int'(epoch_if.admit[0]) + int'(epoch_if.admit[1]);
+      admit_sum += prev_admits;
+      admit_log[cycle] = admit_sum;
       for (int s = 0; s < 2; s++) begin
         if (epoch_if.admit[s]) begin
           departures[s].push_back('{due: cycle + flight, epoch: epoch_if.active});
@@ -1052,6 +1057,74 @@ module tb_cfg;
     check_entry(T_ROOT, 0, 1);
   endtask
 
+  // admissions offered up to and including cycle t
+  function automatic longint admits_until(longint t);
+    longint last = -1;
+    if (admit_log.exists(t)) return admit_log[t];
+    if (admit_log.last(last) && last < t) return admit_log[last];
+    return 0;
+  endfunction
+
+  // forced value, static because a force takes its value continuously
+  logic [31:0] preset_low;
+
+  // PKT_IN read as low then high word across the carry into bit 32, with the
+  // address left on the bus between the two reads
+  task automatic test_stats_pair(int count);
+    logic [1:0] resp;
+    logic [31:0] low_word;
+    logic [31:0] high_word;
+    longint preset;
+    longint base;
+    longint value;
+    longint lowest;
+    longint highest;
+    longint low_at;
+    int straddles = 0;
+    traffic = 1'b0;
+    for (int n = 0; n < count; n++) begin
+      r_delay = $urandom_range(0, 3);
+      repeat (6) tick();
+      preset = 64'hffff_ffff - longint'($urandom_range(0, 40));
+
+      // the checker's add property sees the jump, so it is off for this edge
+      $assertoff;
+      preset_low = preset[31:0];
+      force u_dut.u_stats.u_pkt_in.low = preset_low;
+      force u_dut.u_stats.u_pkt_in.high = 16'h0000;
+      tick();
+      release u_dut.u_stats.u_pkt_in.low;
+      release u_dut.u_stats.u_pkt_in.high;
+      base = admit_sum;
+      traffic = 1'b1;
+      tick();
+      $asserton;
+
+      read_reg(A_PKT_IN, low_word, resp);
+      low_at = last_read_cycle;
+      if (resp !== OKAY) fail("PKT_IN low read refused");
+      repeat ($urandom_range(0, 16)) tick();
+      read_reg(A_PKT_IN + 12'h4, high_word, resp);
+      if (resp !== OKAY) fail("PKT_IN high read refused");
+      traffic = 1'b0;
+
+      // the low word counts the admissions of at least three cycles before its read
+      value = longint'({high_word[15:0], low_word});
+      lowest = preset + admits_until(low_at - 6) - base;
+      highest = preset + admits_until(low_at) - base;
+      if (lowest < preset) lowest = preset;
+      if (high_word[31:16] !== 16'h0 || value < lowest || value > highest) begin
+        fail($sformatf("PKT_IN read 0x%012h, expected 0x%012h to 0x%012h", value, lowest, highest));
+      end
+      if (value < 64'h1_0000_0000 && preset + admits_until(last_read_cycle - 3) - base >= 64'h1_0000_0000) begin
+        straddles++;
+      end
+    end
+    r_delay = 0;
+    $display("[%0d] %0d PKT_IN pairs read across the carry", cycle, straddles);
+    if (straddles == 0) fail("no PKT_IN pair was read across the carry");
+  endtask
+
   initial begin
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -1081,6 +1154,8 @@ module tb_cfg;
     test_random(400);
     $display("[%0d] reset_midway", cycle);
     test_reset_midway();
+    $display("[%0d] stats_pair", cycle);
+    test_stats_pair(40);
     tick();
     if (errors == 0) begin
       $display("TEST tb_cfg PASS");
