@@ -51,7 +51,9 @@ export VERILATOR_SPLIT VERILATOR_JOBS
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
 	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT)
 seed_args = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+quiet +seed=$(1)
-SIM_ARGS := $(call seed_args,$(SIM_SEED))
+# extra simulator arguments, empty unless set in the environment
+SIM_PLUSARGS ?=
+SIM_ARGS := $(call seed_args,$(SIM_SEED)) $(SIM_PLUSARGS)
 
 # fail when a tool or file is missing
 need = for tool in $(1); do command -v $$tool > /dev/null || { echo "error: $$tool not found"; exit 1; }; done

@@ -58,7 +58,7 @@ mkdir -p "$build/logs"
 log="$build/logs/$name.log"
 status=0
 "$build/obj/tb_top" +test="$test" +stimdir="$stim_dir" +seed="$seed" \
-  +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+quiet > "$log" 2>&1 || status=$?
+  +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+quiet $SIM_PLUSARGS > "$log" 2>&1 || status=$?
 last=$(tail -n 1 "$log")
 echo "$last"
 if [ "$status" -ne 0 ] || [ "$last" != "TEST $test PASS" ]; then

@@ -21,7 +21,7 @@ build:
 sim:
 	cd $(ROOT) && python3 dv/unit/digest/digest_vectors.py --seed $(SIM_SEED) --out $(VECTORS)
 	cd $(ROOT) && $(BUILD)/obj/Vtb_digest +vectors=$(VECTORS) \
-	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
+	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED) $(SIM_PLUSARGS)
 
 clean:
 	rm -rf $(BUILD)

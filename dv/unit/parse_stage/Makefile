@@ -19,7 +19,7 @@ build:
 sim:
 	cd $(ROOT) && python3 dv/unit/parse_stage/stage_model.py --seed $(SIM_SEED) --out $(VECTORS)
 	cd $(ROOT) && $(BUILD)/obj/Vtb_parse_stage +vectors=$(VECTORS) \
-	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
+	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED) $(SIM_PLUSARGS)
 
 lint:
 	cd $(ROOT) && verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module rpe_parse_stage \

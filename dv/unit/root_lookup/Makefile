@@ -17,7 +17,7 @@ build:
 	  -Mdir $(BUILD)/obj -f dv/unit/root_lookup/files.f
 
 sim:
-	cd $(ROOT) && $(BUILD)/obj/Vtb_root_lookup +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
+	cd $(ROOT) && $(BUILD)/obj/Vtb_root_lookup +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED) $(SIM_PLUSARGS)
 
 clean:
 	rm -rf $(BUILD)

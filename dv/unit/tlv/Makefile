@@ -17,7 +17,7 @@ build:
 	  --top-module tb_tlv -Mdir $(BUILD)/obj -f $(RTL_F) rtl/rpe_tlv_checker.sv dv/unit/tlv/tb_tlv.sv
 
 sim:
-	cd $(ROOT) && $(BUILD)/obj/Vtb_tlv +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
+	cd $(ROOT) && $(BUILD)/obj/Vtb_tlv +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED) $(SIM_PLUSARGS)
 
 lint:
 	cd $(ROOT) && verilator --lint-only -Wall --timing --top-module tb_tlv -f $(RTL_F) rtl/rpe_tlv_checker.sv dv/unit/tlv/tb_tlv.sv

@@ -17,7 +17,7 @@ build:
 	  -Mdir $(BUILD)/obj -f dv/unit/xmatch/files.f
 
 sim:
-	cd $(ROOT) && $(BUILD)/obj/Vtb_xmatch +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED)
+	cd $(ROOT) && $(BUILD)/obj/Vtb_xmatch +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED) $(SIM_PLUSARGS)
 
 clean:
 	rm -rf $(BUILD)
