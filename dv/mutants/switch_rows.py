@@ -301,7 +301,7 @@ def check_each(tree, rows):
             path.write_text("\n".join(lines))
             ok, log = slang(scratch)
             if not ok:
-                errors = [line for line in log.split("\n") if "error" in line]
+                errors = [line for line in log.split("\n") if ": error:" in line]
                 failed.append(f"{row['id']}: does not elaborate when switched: {errors[:2]}")
             path.write_text(saved)
     return failed
