@@ -447,7 +447,7 @@ macro-test:
 	@timeout $(TOP_TIMEOUT) $(MACRO_RUN) $(MACRO_TEST) $(SIM_SEED) \
 		|| { tail -40 $(BUILD)/macro/logs/$(MACRO_TEST).log; echo "macro-test: $(MACRO_TEST) FAILED"; exit 1; }
 
-# mutants, each applied to a copy under build/mutants
+# mutants, all switched into one copy under build/mutants/tree
 
 mutants:
 	bash dv/mutants/run_mutants.sh

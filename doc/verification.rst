@@ -1021,9 +1021,10 @@ cycles, and end with the statistics check.
        exercises.
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
-``make mutants`` plants each one in a copy of the tree and runs the test
-named in its row, and a mutant counts as caught only when that test fails
-or its cycle watchdog fires.
+``make mutants`` plants all of them behind a run-time switch in one copy of
+the tree and runs the test named in each row with that row selected, and a
+mutant counts as caught only when that test fails or its cycle watchdog
+fires.
 
 Specification cross-reference
 =============================
@@ -1375,7 +1376,7 @@ Compiler cache
 --------------
 
 Every Verilator build compiles through one ccache in ``build/ccache``
-(``OBJCACHE=ccache``), and so do the baseline and the mutant copies under
+(``OBJCACHE=ccache``), and so does the switched copy under
 ``build/mutants``. Paths are hashed relative to the tree
 (``CCACHE_BASEDIR``), so a copy finds the entries of the unchanged tree.
 The unit testbenches turn Verilator's file grouping off and split its
@@ -1432,20 +1433,43 @@ it in ``check``.
 Mutant run
 ----------
 
-``make mutants`` first runs every test that the table names on an
-unchanged copy of the tree, all in parallel, and each must pass. Each row
-is then planted in its own copy, and rows with a top-level test start
-first. The changed design is elaborated whole with slang, which takes about
-a second where a Verilator lint of it takes over a minute, and a row that
-does not elaborate is a build error. The row's test is then built and run.
+``make mutants`` plants every row of the table in one copy of the tree,
+``build/mutants/tree``, behind a switch that exists only in that copy. The
+part of the line that differs is widened until the old and the new part are
+both whole expressions (whole tokens, a parenthesized group, the condition
+of an ``if``, ``case`` or ``?:``, or the right-hand side of an assignment),
+and the line then selects between them by the row number. Row m016, for
+example, becomes ``p2_end[((rpe_mutant_pkg::row == 32'd16) ? (1) : (0))]``.
+A line that is one whole procedural statement with a changed target is
+switched as ``if (rpe_mutant_pkg::row == 32'd<N>) <new> else <old>``
+instead. The package ``rpe_mutant_pkg`` (``dv/mutants/rpe_mutant_pkg.sv``)
+reads the row once from the plusarg ``+rpe_mutant=<N>`` and holds 0 without
+it. It is written into the copy only, first in ``rtl/rpe.f`` and in every
+unit ``files.f`` that lists RTL sources itself. ``dv/mutants/switch_rows.py``
+plants the rows and elaborates the switched copy with slang. A row that
+cannot be switched, two rows on one line of a file, a short or unreadable
+row and a switched copy that does not elaborate each stop the run, and the
+row is named so that it can be rewritten. ``--apply-only`` stops after this
+check.
 
-The run ends with the line ``N caught, N waived, N survived``. A row is
-caught when its test fails or its cycle watchdog fires. A surviving row
-listed in ``dv/mutants/waivers.txt`` (at most two, each with its reason) is
-waived. Every other row counts as survived, including a build error, a
-wall-clock time-out and a line that is no longer found, and ``make
-mutants`` fails unless that count is zero. ``.ci/run`` fails when the line
-is missing.
+Every test that a row names must have passed in the test stage, whose logs
+are read from ``build/results`` (or from the folder in
+``MUTANTS_BASELINE``). A test without a log there is run on the tree first.
+Each of these tests is then built once in the copy and run with no row
+selected, and it must pass, which checks the switches themselves. Every row
+is then a single run of the testbench already built, with ``+rpe_mutant=<N>``
+added through the ``SIM_PLUSARGS`` variable that the Makefile, the unit
+Makefiles and ``dv/tb/run_top.sh`` append to the simulator's arguments.
+``MUTANTS_JOBS`` rows run side by side, and no row builds anything.
+
+The run ends with a table of the rows (test, result and seconds) and the
+line ``N caught, N waived, N survived``. A row is caught when its test
+reports a failure, an assertion fails or the cycle watchdog fires. A
+surviving row listed in ``dv/mutants/waivers.txt`` (at most two, each with
+its reason) is waived. Every other row counts as survived, including a
+wall-clock time-out, a run that leaves no log and a log whose result cannot
+be read, and ``make mutants`` fails unless that count is zero. ``.ci/run``
+fails when the line is missing.
 
 Run time
 --------

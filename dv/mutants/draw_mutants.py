@@ -8,6 +8,9 @@ import subprocess
 import sys
 import tempfile
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import switch_rows  # noqa: E402
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEADER = (
     "# Deliberate test bugs. run_mutants.sh plants each one in a copy under build/mutants "
@@ -127,7 +130,16 @@ def faults(code):
             else:
                 text = replacement
             found.append((name, code[: match.start()] + text + code[match.end():]))
-    return found
+    return [fault for fault in found if switches(code, fault[1])]
+
+
+# only faults that the mutant run can plant behind its row switch
+def switches(code, mutated):
+    try:
+        switch_rows.switch(1, code.strip(), mutated.strip())
+    except switch_rows.RowError:
+        return False
+    return True
 
 
 def excluded_files():
