@@ -207,8 +207,8 @@ def read_table(path, tree, ids):
         if row["number"] in seen:
             raise RowError(f"{where}: {row['id']} is a second row of number {row['number']}")
         seen.add(row["number"])
-        if not ids or row["id"] in ids:
-            rows.append(row)
+        row["selected"] = not ids or row["id"] in ids
+        rows.append(row)
     missing = set(ids) - {row["id"] for row in rows}
     if missing:
         raise RowError(f"no rows {' '.join(sorted(missing))}")
@@ -311,7 +311,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("table", type=pathlib.Path)
     parser.add_argument("tree", type=pathlib.Path, help="copy of the tree to plant into")
-    parser.add_argument("ids", nargs="*")
+    parser.add_argument("ids", nargs="*", help="rows to list in --jobs, every row is planted")
     parser.add_argument("--jobs", type=pathlib.Path, help="write id, number, test, file and line here")
     parser.add_argument("--default-test", default="random")
     parser.add_argument("--each", action="store_true", help="also check every row alone with slang")
@@ -348,7 +348,7 @@ def main():
     if args.jobs:
         args.jobs.write_text("".join(
             f"{row['id']}\t{row['number']}\t{test_of(tree, row, args.default_test)}\t{row['file']}\t{row['where']}\n"
-            for row in rows))
+            for row in rows if row["selected"]))
     print(f"{len(rows)} rows switched, slang clean")
     return 0
 
