@@ -245,7 +245,7 @@ def test_of(tree, row, default):
 
 
 def plant(tree, rows):
-    by_file = {}
+    errors, by_file = [], {}
     for row in rows:
         by_file.setdefault(row["file"], []).append(row)
     for file, group in by_file.items():
@@ -253,21 +253,28 @@ def plant(tree, rows):
         lines = path.read_text().split("\n")
         taken = {}
         for row in group:
-            index = locate(lines, row)
+            try:
+                index = locate(lines, row)
+            except RowError as error:
+                errors.append(str(error))
+                continue
             if index in taken:
-                raise RowError(f"{row['id']} and {taken[index]['id']} are on line {index + 1} of {file}")
+                errors.append(f"{row['id']} and {taken[index]['id']} are on line {index + 1} of {file}")
             taken[index] = row
         for index, row in taken.items():
             code = strip(lines[index])
             try:
                 switched = switch(row["number"], code, row["new"])
             except RowError as error:
-                raise RowError(f"{row['id']}: {error}") from None
+                errors.append(f"{row['id']}: {error}")
+                continue
             indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
             lines[index] = indent + switched
             row["where"] = index + 1
             row["switched"] = switched
         path.write_text("\n".join(lines))
+    if errors:
+        raise RowError("\nerror: ".join(errors))
 
 
 # the package goes first in every file list that names rtl sources itself
