@@ -51,7 +51,9 @@ export VERILATOR_SPLIT VERILATOR_JOBS
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
 	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT)
 seed_args = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+quiet +seed=$(1)
-SIM_ARGS := $(call seed_args,$(SIM_SEED))
+# extra simulator arguments, empty unless set in the environment
+SIM_PLUSARGS ?=
+SIM_ARGS := $(call seed_args,$(SIM_SEED)) $(SIM_PLUSARGS)
 
 # fail when a tool or file is missing
 need = for tool in $(1); do command -v $$tool > /dev/null || { echo "error: $$tool not found"; exit 1; }; done
@@ -445,7 +447,7 @@ macro-test:
 	@timeout $(TOP_TIMEOUT) $(MACRO_RUN) $(MACRO_TEST) $(SIM_SEED) \
 		|| { tail -40 $(BUILD)/macro/logs/$(MACRO_TEST).log; echo "macro-test: $(MACRO_TEST) FAILED"; exit 1; }
 
-# mutants, each applied to a copy under build/mutants
+# mutants, all switched into one copy under build/mutants/tree
 
 mutants:
 	bash dv/mutants/run_mutants.sh
