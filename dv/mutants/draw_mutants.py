@@ -243,10 +243,14 @@ def main():
                 if reset_depth < 0:
                     reset_depth = 0
                     continue
-                reset_depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
-                if reset_depth <= 0:
+                # an else that closes the reset branch opens the branch that runs out of reset
+                if reset_depth == 1 and re.match(r"\s*end\s+else\b", code):
                     reset_depth = 0
-                continue
+                else:
+                    reset_depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+                    if reset_depth <= 0:
+                        reset_depth = 0
+                    continue
 
             if "\t" in text or (relative, str(number)) in taken:
                 continue
