@@ -46,6 +46,9 @@ OPERATORS = [
     ("lor_to_land", re.compile(r"\|\|"), "&&"),
     ("and_to_or", re.compile(r"(?<=\s)&(?=\s)"), "|"),
     ("or_to_and", re.compile(r"(?<=\s)\|(?=\s)"), "&"),
+    ("xor_to_or", re.compile(r"(?<=\s)\^(?=\s)"), "|"),
+    ("shift_right_to_left", re.compile(r"(?<![>])>>(?![>=])"), "<<"),
+    ("shift_left_to_right", re.compile(r"(?<![<])<<(?![<=])"), ">>"),
     ("one_to_zero", re.compile(r"1'b1|'1\b|(?<![\w'.])1(?![\w'.])"), None),
     ("zero_to_one", re.compile(r"1'b0|'0\b"), None),
     ("index_off_by_one", re.compile(r"(?<=\w)\[(\d+)\]"), None),
@@ -74,7 +77,7 @@ def expression_span(code):
     nonblocking = re.match(r"\s*[\w.\[\]:+\-]+\s*<=", code)
     if nonblocking and code.rstrip().endswith(";"):
         return nonblocking.end(), len(code)
-    blocking = re.match(r"\s*[\w.\[\]:+\-]+\s*(?<![=!<>])=(?!=)", code)
+    blocking = re.match(r"\s*[\w.\[\]:+\-*]+\s*(?<![=!<>])=(?!=)", code)
     if blocking and code.rstrip().endswith(";"):
         return blocking.end(), len(code)
     if re.match(r"\s*(&&|\|\||&|\||\?|:)\s", code):
