@@ -63,6 +63,7 @@ module rpe_frame_formal
   logic [            SEGMENTS-1:0] m_axis_ttrunc;
   logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta;
   logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus;
+  logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] m_axis_tl4;
   logic                            s_axil_awready;
   logic                            s_axil_wready;
   logic                            s_axil_bvalid;
@@ -98,6 +99,7 @@ module rpe_frame_formal
       .m_axis_ttrunc (m_axis_ttrunc),
       .m_axis_tmeta  (m_axis_tmeta),
       .m_axis_tstatus(m_axis_tstatus),
+      .m_axis_tl4    (m_axis_tl4),
       .s_axil_awvalid(1'b0),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr ('0),
