@@ -35,6 +35,8 @@ module rpe_tlv_formal
   // reset in the first cycle, or free where one clock edge is checked from free registers
 `ifdef RPE_LEMMA_CARRY
   assign rst_n = !reset_in;
+`elsif RPE_LEMMA_WALK
+  assign rst_n = !reset_in;
 `else
   assign rst_n = age != 0;
 `endif

@@ -465,6 +465,67 @@ module rpe_tlv_lemmas
   end
 `endif
 
+`ifdef RPE_LEMMA_WALK
+  // the table and start each reached set was made from, carried beside it
+  table_t table_3;
+  table_t table_4;
+  table_t table_5;
+  logic   first_3;
+  logic   first_4;
+  logic   first_5;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      table_3 <= jump_2;
+      table_4 <= table_3;
+      table_5 <= table_4;
+      first_3 <= first_2;
+      first_4 <= first_3;
+      first_5 <= first_4;
+    end
+  end
+
+  // after the steps of 1 and 2 the set holds the first 4 positions of the walk and the table
+  // moves 4 steps, after the steps of 4 and 8 it holds 16 and moves 16, and after the steps of
+  // 16 and 32 it holds the whole walk, which has at most REGION_BYTES positions on a rising
+  // table
+  logic walk_3_held;
+  logic walk_4_held;
+  logic walk_5_held;
+
+  assign walk_3_held = !valid_3 || (rising(table_3) && jump_3 == power(table_3, 4) &&
+                                    reached_3 == orbit(table_3, first_3, 4));
+  assign walk_4_held = !valid_4 || (rising(table_4) && jump_4 == power(table_4, 16) &&
+                                    reached_4 == orbit(table_4, first_4, 16));
+  assign walk_5_held = !valid_5 ||
+      (rising(table_5) && reached_5 == orbit(table_5, first_5, REGION_BYTES));
+
+  // the step lemmas and the carry lemma are taken as proved, and the steps are cut out
+  always_comb begin
+    if (lemma_step) begin
+      assume (walk_3_held);
+      assume (walk_4_held);
+      assume (walk_5_held);
+      assume (cycle_2_held);
+      assume (cycle_3_held);
+      assume (cycle_4_held);
+      if (valid_2) begin
+        assume (jump_c3 == power(jump_2, 4));
+        assume (reached_c3 == orbit(jump_2, first_2, 4));
+      end
+      if (valid_3) begin
+        assume (jump_c4 == power(jump_3, 4));
+        assume (reached_c4 == image(image(reached_3, jump_3), power(jump_3, 2)));
+      end
+      if (valid_4) assume (reached_c5 == image(image(reached_4, jump_4), power(jump_4, 2)));
+    end else begin
+      assert (walk_3_held);
+      assert (walk_4_held);
+      assert (walk_5_held);
+    end
+  end
+`endif
+
 endmodule
 
 bind rpe_tlv rpe_tlv_lemmas #(
