@@ -367,7 +367,8 @@ a file as its own run. It prints one line per run with its result, its
 depth or ``unbounded``, and its wall-clock time, and at the end the time of
 the whole target. A failed or undecided run, a missing tool and a run past
 ``FORMAL_TIMEOUT`` (900 s) or ``FORMAL_MEMORY_KB`` (6 GB) all fail the
-target. The proofs build the small configuration (``-DRPE_CONFIG_SMALL``).
+target. The proofs build the small configuration (``-DRPE_CONFIG_SMALL``),
+except ``bounds/window``, which builds the ingress at its full size.
 Their properties are written as immediate assertions or as one-expression
 ``assert property``, which is what Yosys reads. The concurrent form of each
 property is in the bound checkers in ``rtl/``, which run in every
@@ -379,9 +380,11 @@ have not yet been run in a top-level test. ``a_table_rises`` and
 ``a_collect_input`` of the TLV checker pass in ``unit_tlv``.
 
 The framing, epoch and minimum-length proofs are bounded checks of a
-harness around whole units. The header and TLV proofs are split into
-lemmas. A cycle lemma covers one pipeline cycle: the registers in front of
-its cycle are left free, constrained only by the lemma's assumptions, and
+harness around whole units. The window proof is an unbounded proof by
+induction of depth 2 (SymbiYosys ``mode prove``) of the whole ingress,
+with its inductive invariants written out as assertions. The header and
+TLV proofs are split into lemmas. A cycle lemma covers one pipeline cycle:
+the registers in front of its cycle are left free, constrained only by the lemma's assumptions, and
 the lemma asserts what the cycle's combinational logic makes of them. It is
 checked in the first cycle of a run of depth 1. No register of the design
 has an initial value, so in that cycle every register holds a free value,
@@ -421,7 +424,7 @@ runs several times longer, so it is not run.
        arrived
      - harness below, no whole-packet drop
      - bounded, 30 cycles
-     - 336 s
+     - 2,861 s
      - ``a_start_is_due_packet``, ``a_start_once``,
        ``a_admission_leaves``
    * - ``frame/latency``
@@ -438,7 +441,7 @@ runs several times longer, so it is not run.
        register's active epoch, across commits and table commands
      - harness below
      - bounded, 16 cycles
-     - 124 s
+     - 73 s
      - ``a_epoch_entry_stable``
    * - ``bounds/minimum``
      - a node whose minimum length passes the window of a packet not held
@@ -448,11 +451,20 @@ runs several times longer, so it is not run.
      - bounded, 6 cycles
      - 40 s
      - ``a_minimum_past_window``, ``a_whole_minimum_length``
+   * - ``bounds/window``
+     - every valid head that leaves the ingress has a window length of at
+       most 256, and every segment count held in the skid FIFO is at most
+       128
+     - free inputs, see `Header bound`_
+     - unbounded, induction depth 2
+     - 21 s
+     - none
    * - ``bounds/header``, task ``entry``
      - the slot that the lane builds from a head holds what stage 0
        assumes of its input slot: a window length of at most 256, a
        running cursor inside it, and TLV regions inside the window
-     - the head's window length is at most 256
+     - the head's window length is at most 256, as ``bounds/window``
+       proves
      - cycle, depth 1
      - 5 s
      - ``a_slot_in_held``
@@ -529,7 +541,7 @@ runs several times longer, so it is not run.
      - the lane tail hands each engine a region of 1 to 16 bytes
      - the slot leaves the last stage as ``checks_slot`` gives it
      - cycle, depth 1
-     - 4 s
+     - 12 s
      - ``a_region_size``
    * - ``tlv/tlv``, task ``fetch``
      - cycle 1: the fetched bytes are the window bytes from the region
@@ -538,7 +550,7 @@ runs several times longer, so it is not run.
        the specification
      - a region of at most 16 bytes
      - cycle, depth 1
-     - 566 s
+     - 9 s
      - none
    * - ``tlv/tlv``, tasks ``position_0``, ``position_4``, ``position_8``
        and ``position_12``
@@ -551,7 +563,7 @@ runs several times longer, so it is not run.
        longer on all sixteen at once.
      - the cycle 1 fields as ``fetch`` gives them
      - cycle, depth 1
-     - 293 s, 352 s, 708 s, 630 s
+     - 44 s, 46 s, 37 s, 35 s
      - ``a_starts_in_region``, ``a_record_fields``, ``a_record_source``
    * - ``tlv/tlv``, task ``step_2``
      - cycle 3: the table is four serial steps of the position table and
@@ -559,7 +571,7 @@ runs several times longer, so it is not run.
        first four steps
      - a rising table
      - cycle, depth 1
-     - 51 s
+     - 25 s
      - ``a_table_rises``
    * - ``tlv/tlv``, task ``step_8``
      - cycle 4: the table is four serial steps of the table taken in and
@@ -567,13 +579,13 @@ runs several times longer, so it is not run.
        of that table and then by two
      - a rising table
      - cycle, depth 1
-     - 175 s
+     - 350 s
      - ``a_table_rises``
    * - ``tlv/tlv``, task ``step_32``
      - cycle 5: the reached set is widened in the same way
      - a rising table
      - cycle, depth 1
-     - 17 s
+     - 8 s
      - none
    * - ``tlv/tlv``, task ``collect``
      - cycle 6: starts and exception are those of a walk over the reached
@@ -581,14 +593,14 @@ runs several times longer, so it is not run.
        the count limit
      - a count limit of 1 to 16
      - cycle, depth 1
-     - 27 s
+     - 17 s
      - ``a_exc_code``, ``a_limit``, ``a_collect_input``
    * - ``tlv/tlv``, task ``records``
      - cycle 6: the record in an output slot chosen freely by the solver is
        the one that walk gives that slot
      - as ``collect``, and no record at a failing TLV
      - cycle, depth 1
-     - 120 s
+     - 795 s
      - ``a_record_rank``
    * - ``tlv/tlv``, task ``carry``
      - the registers of cycles 1 to 5 hold what the lemmas of cycles 2 to
@@ -598,41 +610,67 @@ runs several times longer, so it is not run.
      - a region of 1 to 16 bytes, ``fetch``, ``position``, ``step_2`` and
        ``step_8`` lemmas
      - carry, depth 2
-     - 16 s
+     - 6 s
      - ``a_region_length``, ``a_table_rises``, ``a_collect_input``
+   * - ``tlv/tlv``, task ``walk``
+     - the reached set of cycle 5 holds exactly the positions of the walk
+       along the position table that cycle 2 held for the same region, and
+       the registers of cycles 3 and 4 hold that table moved 4 and 16 steps
+       with the first 4 and 16 positions of its walk
+     - ``carry`` invariants, ``step_2``, ``step_8`` and ``step_32``
+       lemmas
+     - carry, depth 2
+     - 251 s
+     - none
    * - ``tlv/tlv``, task ``timing``
      - no result leaves before the first region taken after reset, and
        that region leaves exactly six advancing cycles after it was taken
      - a region of 1 to 16 bytes
      - bounded, 8 cycles
-     - 37 s
+     - 25 s
      - ``a_latency``, ``a_idle_zero``
    * - ``tlv/tlv``, task ``cover``
      - a result with each exception code is reached, and one held through
        a stall
      - a region of 1 to 16 bytes
      - cover, 8 cycles
-     - 56 s
+     - 50 s
      - none
 
-Every run uses smtbmc with yices except ``step_32``, which uses bitwuzla:
-yices did not finish that lemma in 10 minutes, and bitwuzla takes seconds.
-The header and TLV times above were measured with ``sby`` as ``make
-formal`` runs it, task by task and two at a time, on the shared machine
-under a load average of 30 to 50, so they are several times those of a
-quiet machine. The ``length`` lemma, for example, took 33 s in an earlier
+Every run uses smtbmc with yices except ``step_32`` and ``walk``, which
+use bitwuzla. Yices did not finish ``step_32`` in 10 minutes, and bitwuzla
+takes seconds. A ``walk`` run with yices was stopped undecided after
+636 s, and bitwuzla passed it in 251 s of wall-clock time and 136 s of
+processor time.
+The header times above were measured with ``sby`` as ``make formal``
+runs it, task by task and two at a time, on the shared machine under a
+load average of 30 to 50, so they are several times those of a quiet
+machine. The TLV times are from a later run of all 15 tasks in the same
+way, under a load average of 15 to 36, and they vary as widely: the
+``fetch`` lemma passed in 9 s there and in 566 s in an earlier run, and
+``records`` took 795 s there and 120 s before. The ``length`` lemma, for example, took 33 s in an earlier
 run and 372 s here, with the flag sizes now in a lemma of their own. The three ``checks``
 lemmas, run as one task with the carry-save sums in place, reached the
 900 s limit, and a first ``carry_1`` run reached it while Yosys was still
 reading the design, with the machine out of free memory. A first ``view``
 run reached the limit at a load average of about 50, and a second passed
-in 55 s. The ``fetch`` run passed after 566 s of wall-clock
-time and 27 s of processor time. The figures of ``frame``, ``epoch`` and
-``bounds/minimum`` are from earlier runs, whose harnesses these changes do
-not touch. ``frame/latency`` took 662 s under a load of about 27 processes
-for 8 cores, and reached the 900 s limit before Yosys had finished reading
-the design at about 45. ``frame/order`` was run alone on a lightly loaded
-machine and passed in 336 s.
+in 55 s.
+
+The ``frame``, ``epoch`` and ``bounds/window`` figures are from runs on the
+present design, with ``m_axis_tl4`` connected in the frame harness, made
+with ``sby`` two at a time under a load average of 15 to 36 and with the
+machine's memory full. ``frame/order`` passed after 2,861 s of wall-clock
+time and 1,354 s of processor time. Its solver took 94 s, and the rest went
+to Yosys reading and preparing the design, so ``make formal`` would have
+stopped it at the 900 s limit on that machine. A ``frame/latency`` run
+was still in Yosys after 28 minutes when these figures were written.
+``epoch/epoch`` passed in 73 s and ``bounds/window`` in 21 s. The
+``bounds/minimum`` figure is from an earlier run, whose harness these
+changes do not touch. Two copies made for the purpose fail where they
+should, so neither new proof holds vacuously: a design whose normalisation
+keeps counts above 128 fails ``bounds/window`` (a bounded run of 8 cycles
+stores such a count in the FIFO), and a ``walk`` lemma that asks for one
+position fewer than the whole walk fails in 97 s.
 
 The bounded harnesses abstract the design as follows.
 
@@ -643,8 +681,8 @@ The bounded harnesses abstract the design as follows.
   they do not steer framing. The data is zero except the first byte of
   each start segment, which carries the packet's arrival number, and the
   register port is idle. Yosys removes the logic that reaches only the
-  metadata and status outputs, so the lanes and the register block are
-  cut out. The order proof leaves out traces in which normalisation rule
+  metadata, status and L4 result outputs, so the lanes and the register
+  block are cut out. The order proof leaves out traces in which normalisation rule
   3 drops a packet whole (``RX_DROPPED`` stays zero), because such a drop
   is specified. Truncation by rules 2 to 4 remains.
 - ``epoch``: ``rpe_cfg`` and ``rpe_match_bank`` at the small sizes. The
@@ -713,10 +751,22 @@ The stage lemmas run on stage 0, and the three ``checks`` lemmas and
 where the header limit is always reached. The small configuration has no
 stage between the two. The ``view``, ``length``, ``sums``, ``carry_1`` and
 ``carry_2`` lemmas were run on stage 0 only, because nothing they assert
-depends on the stage number. The head window length of at most 256, which
-the ``entry`` lemma takes as given, comes from the ingress capture and is
-not proved here. Simulation checks it with ``a_slot_in_held`` on every
-stage input.
+depends on the stage number.
+
+The head window length of at most 256, which the ``entry`` lemma takes as
+given, is proved by ``bounds/window`` on ``rpe_ingress``. A head window is
+either the full 256 bytes, the count of its end segment, or 128 bytes plus
+that count, so the bound holds when every segment count is at most 128.
+Normalisation writes only such counts into the skid FIFO (a count of zero
+or above 128 becomes 128), and the capture reads them from there. The
+harness leaves the receive stream, ``advance``, the root table and the
+active epoch free, resets in the first cycle and frees the reset after
+that, and cuts out the FIFO's data RAM, whose output only carries packet
+bytes. It asserts that every count held in the FIFO is at most 128, that
+the capture's read registers hold such counts once they have been loaded
+after reset, that a valid start in the capture's lookup registers has a
+window length of at most 256, and that so has every valid head leaving
+the ingress. The heads of ``rpe_ingress`` go to the lanes unchanged.
 
 TLV engine
 ----------
@@ -743,9 +793,20 @@ and the ``step_32`` lemma gives the first 64. A rising table over 16
 positions reaches the terminal in at most 16 steps, so the reached set of
 cycle 5 holds every position of the walk along J, in region order. The
 failure flags, records and count limit pass from cycle 2 to cycle 5
-unchanged. This argument is not proved: the ``carry`` lemma proves that
-each step takes in a rising table, and the step lemmas are stated against
-the table they take in, not against J.
+unchanged.
+
+The ``walk`` lemma proves this composition. Its checker keeps a copy of
+J and of the first-position flag beside the region in cycles 3 to 5, taken
+on the same ``advance`` as the engine's own registers. In the form of a
+carry lemma it checks that, after one clock edge with any ``advance`` and
+any reset, the registers of cycle 3 hold J^4 and the first 4 positions of
+the walk along their copy of J, those of cycle 4 hold J^16 and the first 16
+positions, and the reached set of cycle 5 holds exactly the positions of
+the walk along its copy of J. It assumes the same of the registers before
+the edge, the ``carry`` invariants, and the outputs of cycles 3 to 5 as
+the step lemmas give them, with those outputs cut free. That the failure
+flags, records and count limit reach cycle 5 unchanged is read from the
+engine, where each cycle copies them, and is not a lemma.
 
 The serial walk of the specification visits the positions of the walk along
 J up to and including its first failing TLV, because J agrees with it at
