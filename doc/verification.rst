@@ -433,7 +433,7 @@ runs several times longer, so it is not run.
        close, with ``m_axis_tready`` free
      - harness below
      - bounded, 28 cycles
-     - 662 s
+     - 2,328 s
      - ``a_start_at_latency``, ``a_admission_leaves``
    * - ``epoch/epoch``
      - a table store never changes an entry, or its membership or parity,
@@ -660,10 +660,12 @@ The ``frame``, ``epoch`` and ``bounds/window`` figures are from runs on the
 present design, with ``m_axis_tl4`` connected in the frame harness, made
 with ``sby`` two at a time under a load average of 15 to 36 and with the
 machine's memory full. ``frame/order`` passed after 2,861 s of wall-clock
-time and 1,354 s of processor time. Its solver took 94 s, and the rest went
-to Yosys reading and preparing the design, so ``make formal`` would have
-stopped it at the 900 s limit on that machine. A ``frame/latency`` run
-was still in Yosys after 28 minutes when these figures were written.
+time and 1,354 s of processor time, and ``frame/latency`` after 2,328 s
+and 1,380 s. Their solvers took 94 s and 251 s. The rest went to Yosys,
+which spent about 700 s of each run in the two ``splitcells`` passes and
+300 s to 460 s in ``read_slang``, so ``make formal`` would have stopped
+both at the 900 s limit on that machine. A first ``frame/latency`` run was
+stopped by hand while still in Yosys, to free a slot for other runs.
 ``epoch/epoch`` passed in 73 s and ``bounds/window`` in 21 s. The
 ``bounds/minimum`` figure is from an earlier run, whose harness these
 changes do not touch. Two copies made for the purpose fail where they
