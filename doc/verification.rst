@@ -449,7 +449,7 @@ runs several times longer, so it is not run.
        of a packet held whole gets ``LENGTH``
      - harness below
      - bounded, 6 cycles
-     - 40 s
+     - 23 s
      - ``a_minimum_past_window``, ``a_whole_minimum_length``
    * - ``bounds/window``
      - every valid head that leaves the ingress has a window length of at
@@ -656,9 +656,9 @@ reading the design, with the machine out of free memory. A first ``view``
 run reached the limit at a load average of about 50, and a second passed
 in 55 s.
 
-The ``frame``, ``epoch`` and ``bounds/window`` figures are from runs on the
-present design, with ``m_axis_tl4`` connected in the frame harness, made
-with ``sby`` two at a time under a load average of 15 to 36 and with the
+The ``frame``, ``epoch``, ``bounds/minimum`` and ``bounds/window``
+figures are from runs on the present design, with ``m_axis_tl4``
+connected in the frame harness, made with ``sby`` two at a time under a load average of 15 to 36 and with the
 machine's memory full. ``frame/order`` passed after 2,861 s of wall-clock
 time and 1,354 s of processor time, and ``frame/latency`` after 2,328 s
 and 1,380 s. Their solvers took 94 s and 251 s. The rest went to Yosys,
@@ -666,9 +666,8 @@ which spent about 700 s of each run in the two ``splitcells`` passes and
 300 s to 460 s in ``read_slang``, so ``make formal`` would have stopped
 both at the 900 s limit on that machine. A first ``frame/latency`` run was
 stopped by hand while still in Yosys, to free a slot for other runs.
-``epoch/epoch`` passed in 73 s and ``bounds/window`` in 21 s. The
-``bounds/minimum`` figure is from an earlier run, whose harness these
-changes do not touch. Two copies made for the purpose fail where they
+``epoch/epoch`` passed in 73 s, ``bounds/minimum`` in 23 s and
+``bounds/window`` in 21 s. Two copies made for the purpose fail where they
 should, so neither new proof holds vacuously: a design whose normalisation
 keeps counts above 128 fails ``bounds/window`` (a bounded run of 8 cycles
 stores such a count in the FIFO), and a ``walk`` lemma that asks for one
