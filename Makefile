@@ -15,6 +15,11 @@ PYTHON ?= python3
 CC ?= cc
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS ?= 4
+TOP_VERILATOR_JOBS ?= $(VERILATOR_JOBS)
+# command prefix for the work beside the top-level testbench build (lint, elab and
+# the unit testbenches), for example "nice -n 10", so that the build that gates the
+# top-level tests gets the cores first
+SIDE_PRIORITY ?=
 # wall-clock limits, with room for the builds on two busy cores
 UNIT_TIMEOUT ?= 1800
 TOP_TIMEOUT ?= 1200
@@ -74,13 +79,13 @@ lint: lint-lists
 	run() { name=$$1; shift; \
 		if "$$@" > $(BUILD)/lint/$$name.log 2>&1; then echo "lint: $$name clean"; \
 		else cat $(BUILD)/lint/$$name.log; echo "lint: $$name FAILED"; status=1; fi; }; \
-	run verilator verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F); \
-	run verilator_checkers verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F) -f $(CHECKERS_F); \
-	run slang slang --top $(TOP) -Werror -f $(RTL_F); \
-	run slang_checkers slang --top $(TOP) -Werror -f $(RTL_F) -f $(CHECKERS_F); \
-	run verilator_small verilator --lint-only -Wall +define+RPE_CONFIG_SMALL --top-module $(TOP) $(VLT) \
+	run verilator $(SIDE_PRIORITY) verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F); \
+	run verilator_checkers $(SIDE_PRIORITY) verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F) -f $(CHECKERS_F); \
+	run slang $(SIDE_PRIORITY) slang --top $(TOP) -Werror -f $(RTL_F); \
+	run slang_checkers $(SIDE_PRIORITY) slang --top $(TOP) -Werror -f $(RTL_F) -f $(CHECKERS_F); \
+	run verilator_small $(SIDE_PRIORITY) verilator --lint-only -Wall +define+RPE_CONFIG_SMALL --top-module $(TOP) $(VLT) \
 		-f $(RTL_F) -f $(CHECKERS_F); \
-	run slang_small slang --top $(TOP) -Werror -DRPE_CONFIG_SMALL -f $(RTL_F) -f $(CHECKERS_F); \
+	run slang_small $(SIDE_PRIORITY) slang --top $(TOP) -Werror -DRPE_CONFIG_SMALL -f $(RTL_F) -f $(CHECKERS_F); \
 	exit $$status
 
 # every rtl source is listed once, and every listed file exists
@@ -113,7 +118,7 @@ elab:
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	@start=$$(date +%s); pids=; \
-	$(foreach job,$(ELAB_JOBS),TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$(job).log \
+	$(foreach job,$(ELAB_JOBS),TMPDIR=/tmp $(SIDE_PRIORITY) yosys -q -l $(BUILD)/elab/$(job).log \
 		-p "read_slang -f $(RTL_F) $(ELAB_$(job)); \
 			hierarchy -check -top $(word 2,$(ELAB_$(job))); script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; ) \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
@@ -224,10 +229,11 @@ $(RESULTS)/unit_%.log: FORCE | $(RESULTS)
 	@rm -f $(BUILD)/unit/$*/obj/Vtb_$*
 	@if test -f dv/unit/$*/Makefile; then \
 		$(call record,unit_$*,$(call need,verilator); \
-			timeout $(UNIT_TIMEOUT) $(MAKE) --no-print-directory -C dv/unit/$* run BUILD=$(abspath $(BUILD)/unit/$*)); \
+			timeout $(UNIT_TIMEOUT) $(SIDE_PRIORITY) $(MAKE) --no-print-directory -C dv/unit/$* run \
+				BUILD=$(abspath $(BUILD)/unit/$*)); \
 	else \
 		$(call record,unit_$*,$(call unit_build,$*); \
-			timeout $(UNIT_TIMEOUT) $(BUILD)/unit/$*/obj/Vtb_$* $(SIM_ARGS)); \
+			timeout $(UNIT_TIMEOUT) $(SIDE_PRIORITY) $(BUILD)/unit/$*/obj/Vtb_$* $(SIM_ARGS)); \
 	fi
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
@@ -240,7 +246,7 @@ unit_build = dir=dv/unit/$(1); log=$(or $(2),$(BUILD)/unit/$(1)/build.log); \
 	list="-F $$dir/files.f"; test -f "$$first" && list="-f $$dir/files.f"; \
 	extra=$$dir/tb_$(1).sv; grep -q "tb_$(1)\.sv" $$dir/files.f && extra=; \
 	$(call need,verilator); \
-	$(VERILATOR_SIM) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
+	$(SIDE_PRIORITY) $(VERILATOR_SIM) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
 		> $$log 2>&1 \
 		|| { tail -30 $$log; echo "BUILD-ERROR unit $(1)"; false; }
 
@@ -256,7 +262,8 @@ STIM_OF_overflow := random
 TEST_OF_reset_seed2 := reset
 SEED_OF_reset_seed2 := 2
 
-TB_RUN := env TB_BUILD=$(abspath $(BUILD)/top) STIM_DIR=$(abspath $(BUILD)/tests) VERILATOR_JOBS=$(VERILATOR_JOBS) sh dv/tb/run_top.sh
+TB_RUN := env TB_BUILD=$(abspath $(BUILD)/top) STIM_DIR=$(abspath $(BUILD)/tests) VERILATOR_JOBS=$(TOP_VERILATOR_JOBS) \
+	sh dv/tb/run_top.sh
 
 $(BUILD)/top/build.stamp: FORCE
 	@mkdir -p $(BUILD)/top
