@@ -34,7 +34,7 @@ if [ "$1" = build ]; then
   mkdir -p "$build"
   rtl_list > "$build/rtl.f"
   sed -e "s|^dv/|$root/dv/|" "$root/dv/tb/tb.f" > "$build/tb.f"
-  # The slow code (construction, initial and settle) runs once per test, so it
+  # The slow code (construction and settle) runs once per test, so it
   # is compiled without optimization. An -O level in -CFLAGS would override
   # these make variables on every compiler line.
   verilator --binary -j "$jobs" --top-module tb_top $defines \
