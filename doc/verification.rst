@@ -1450,38 +1450,160 @@ is missing.
 Run time
 --------
 
-Before these changes, ``.ci/run`` took 90 minutes on a clean clone on 8
-cores, with 413 minutes of CPU time. Lint and the tests took 21 minutes
-with the 16 minutes of ``make elab`` beside them, and the 42 mutant rows
-took about 65 minutes, because every row built its testbench from scratch.
-The steps below were measured alone, in CPU seconds, with the commands that
-``make elab`` and ``make mutants`` run.
+``.ci/run`` must finish within 45 minutes on 8 cores and within 100 minutes
+on 2 cores (``taskset -c 0,1``), so the whole run must stay well under 200
+minutes of CPU time. Release 1.0 took 59 min 53 s and 322 minutes of CPU
+time on a clean clone on 8 cores. Every figure below was taken on the shared
+build machine at a load average of 17 to 35, so CPU time (user plus system)
+is the figure to compare. Wall-clock times on that machine are given only
+where they are stated as such.
+
+Top-level testbench build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator writes about 270 MB of C++ for ``tb_top`` in 231 files: 156 MB of
+evaluation code and 115 MB of construction and settle code, which Verilator
+calls slow code and which runs once per test. It concatenates the
+files into one group of each kind per build job. Verilator itself took 195 s
+of CPU time on this tree (read from the process table), and almost all of the rest of the build is the
+C++ compile of the groups. ``dv/tb/run_top.sh`` compiles the slow groups
+without optimization (``OPT_SLOW=-O0``) and keeps ``-O1`` for the evaluation
+code and the Verilator runtime (``OPT_FAST`` and ``OPT_GLOBAL``). ``-CFLAGS
+-O1`` is no longer given, because it came after these variables on every
+compiler line and overrode them.
+
+The table gives the CPU seconds (user plus system) of each compiler run of
+one build at four jobs. The figures marked (a) were read from the process
+table every 15 s while ``make test`` built the same tree, so they can be low
+by up to 15 s. The others are compiler runs of the same generated files,
+each timed with ``/usr/bin/time`` and the compiler line of
+``verilated.mk``. The runs marked (b) went on while the machine was short
+of memory and spent about 90 s each in the kernel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - compiler run
+     - C++
+     - ``-O1``
+     - ``-O0``
+   * - slow group 0
+     - 29.1 MB
+     - 280 (a)
+     - 60
+   * - slow group 1
+     - 28.5 MB
+     - 346 (a)
+     - 126
+   * - slow group 2
+     - 29.0 MB
+     - over 245 (b)
+     - 129
+   * - slow group 3
+     - 27.8 MB
+     - over 216 (b)
+     - 57
+   * - four slow files alone (``root`` 0 and 1, ``rpe_lane`` 19 and 27)
+     - 12.1 MB
+     - 78
+     - 34
+   * - evaluation group 0
+     - 38.9 MB
+     - 367 (a)
+     - not built
+   * - precompiled header, each of two
+     - 97 MB
+     - 7
+     - 7
+
+The three other evaluation groups (38.3 to 39.6 MB) were not timed to the
+end, because those runs were stopped. Taking them at the 367 s of group 0,
+a build at four jobs spends at least 2,760 s of CPU time with the slow
+groups at ``-O1`` and about 2,050 s with them at ``-O0``, Verilator's
+own 195 s included. The same saving applies to every top-level build that
+``make mutants`` makes in a copy of the tree.
+
+Only the construction, static, initial, settle and final steps and the
+trigger dumps of ``VL_DEBUG`` are slow code. Every timed process and every
+function that the evaluation loop calls lives in the evaluation files, and
+the one slow function that each evaluation step calls is a trigger dump
+whose body is compiled out without ``VL_DEBUG``. The simulation time of the
+longest tests (``linerate``, ``throughput``, ``random`` and
+``csum_jumbo``) with the slow groups at ``-O0`` was not measured, because
+the runs that were to link both binaries were stopped before the
+evaluation groups were compiled.
+
+Each compile of one file carries about 1 s of fixed cost, most of it in
+loading the 97 MB precompiled header. The 84 largest slow files compiled
+one by one at ``-O0`` took 366 s together, where the four groups that hold
+them and 35 more files took 372 s. The top-level build therefore keeps
+Verilator's grouping (``--output-groups`` at its default, one group per
+job) and its default split. No build with ``--output-split`` or
+``--output-split-cfuncs`` below the default of 20,000 statements was
+measured, and no build with ``OPT_FAST`` other than ``-O1``. The largest
+single files are two slow ``rpe_lane`` files of 8.5 MB, each 48 s at
+``-O0``.
+
+Job counts
+~~~~~~~~~~
+
+The top-level build gates every top-level test, so ``.ci/run`` gives it
+every core (``TOP_VERILATOR_JOBS``, one group per job) and runs lint, elab
+and the unit testbenches beside it under ``nice -n 10``
+(``SIDE_PRIORITY``). The seed 2 step passes the same job counts, because
+Verilator rebuilds a testbench whose command line has changed. The effect
+of these two changes on wall-clock time has not been measured.
+
+Other steps
+~~~~~~~~~~~
+
+Each step below was run alone with ``/usr/bin/time``, with the command that
+``make test`` runs for it. The unit testbench was built without the cache
+at two jobs.
 
 .. list-table::
    :header-rows: 1
    :widths: 52 24 24
 
    * - step
-     - before
-     - after
-   * - ``make elab``, ``rpe_md_assemble``
-     - 366, one flat job
-     - 168, three jobs
-   * - ``make elab``, ``rpe_top`` without ``rpe_md_assemble``
-     - 231
-     - 231
-   * - ``make mutants``, whole-design check of one row
-     - 100, Verilator lint
-     - 0.7, slang
-   * - ``make mutants``, ``unit_stats`` build in a row's copy
-     - 37
-     - 8, from the cache
-   * - ``make mutants``, baseline tests
-     - one after another
-     - all in parallel
+     - CPU s
+     - wall-clock
+   * - ``gen_tests`` (stimulus of every top-level test)
+     - 78
+     - 1 min 30 s
+   * - ``dissect_check`` (tshark)
+     - 10
+     - 13 s
+   * - ``model_selftest``
+     - 2.5
+     - 5 s
+   * - ``unit_cfg`` build, files split as in ``make test``
+     - 238
+     - 6 min 26 s
+   * - ``unit_cfg`` run
+     - 0.3
+     - 0.4 s
+
+Unit testbenches turn grouping off and split files at 4,000 statements, so
+that a planted fault recompiles only the files that hold its module.
+A build of ``unit_cfg`` with Verilator's default grouping was stopped before it finished. No other unit testbench was timed.
+
+In the ``make test`` run of the same tree, the ``make elab`` jobs
+``md_merge_part`` and ``md_merge_region`` took 166 s and 132 s of CPU time
+(from their Yosys logs), and ``md_assemble`` 2 s. The ``top`` job of that
+run did not finish, so its time was not measured. Lint was not timed.
+
+The seed 2 step was last timed before checksum validation was added, at
+195 to 238 s of CPU time for ``make regress SEEDS=2`` on testbenches that
+``make test`` had built. It has not been timed on the present tree, and
+neither has the hit rate of the compiler cache.
+
+Clean-clone runs
+~~~~~~~~~~~~~~~~
 
 The clean-clone figures are taken with the commands below, the second
-pinned to two cores.
+pinned to two cores. The CPU time is that of the run and its children.
 
 .. code-block:: sh
 
@@ -1490,98 +1612,31 @@ pinned to two cores.
    env HOME=/tmp/ci_home8 CI=true /usr/bin/time -v bash .ci/run
    env HOME=/tmp/ci_home2 CI=true /usr/bin/time -v taskset -c 0,1 bash .ci/run
 
-Every run below was a clean clone with an empty ``HOME``, on the shared
-build machine with other work on the cores that the run did not use. The
-CPU time is that of the run and its children.
+No clean-clone run of the present tree has been taken yet. The table is
+filled in from those runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 10 14 10 12 10
+   :widths: 14 14 14 16 14 14 14
 
-   * - tree
-     - cores
+   * - cores
      - wall-clock
      - CPU time
      - lint, elab and tests
      - seed 2
-     - mutant rows
+     - mutants
      - tests
-   * - before the seed 2 step
-     - 8
-     - 36 min 49 s
-     - 156 min
-     - 1,032 s
-     - not run
-     - 1,169 s
-     - 45
-   * - before the seed 2 step
-     - 2
-     - 72 min 7 s
-     - 139 min
-     - 1,637 s
-     - not run
-     - 2,685 s
-     - 45
-   * - with the seed 2 step
-     - 2
-     - 73 min 14 s
-     - 144 min
-     - 1,656 s
-     - 126 s
-     - 2,606 s
-     - 45
-   * - with ``exception_lanes``, ``features`` and ``rx_framing``
-     - 6
-     - 44 min 57 s
-     - 157 min
-     - 808 s
-     - 58 s
-     - 1,824 s
-     - 48
-
-The 8-core run had a layout run on four of its cores (load average 8 to
-25). The two-core runs were pinned with ``taskset -c 0,1`` while other
-builds used the six remaining cores, and the six-core run was pinned with
-``taskset -c 2-7`` (``nproc`` then reports 6) beside two layout runs and
-the second two-core run. No two-core run has been taken with the three
-top-level tests added last. Between 54 % and 55 % of the compiler runs
-were served from the cache in every run.
-
-The seed 2 step came after that run and was timed on its own, once the
-rules of ``make test`` had built every testbench, with the command below.
-Verilator finds every build unchanged and compiles nothing, so the time goes
-into drawing the seed 2 stimulus (18 s) and the 17 runs, of which
-``linerate`` is the longest at about 70 s. These two set the wall-clock time
-on a quiet machine, so six cores gain little over two.
-
-.. code-block:: sh
-
-   /usr/bin/time -v taskset -c 2,3 make regress SEEDS=2 JOBS=2 VERILATOR_JOBS=2
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24 24
-
-   * - cores
-     - load average
-     - wall-clock
-     - CPU time
-   * - 2 (``JOBS=2``)
-     - 19
-     - 5 min 26 s
-     - 200 s
-   * - 2 (``JOBS=2``)
-     - 8
-     - 1 min 45 s
-     - 195 s
-   * - 6 (``JOBS=6``)
-     - 9
-     - 1 min 43 s
-     - 238 s
-   * - 6 (``JOBS=6``)
-     - 5
-     - 1 min 30 s
-     - 207 s
-
-In the clean-clone runs above the seed 2 step took 58 s on six cores and
-126 s on two.
+   * - 8
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
+   * - 2
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
+     - not yet run
