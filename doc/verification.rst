@@ -1463,14 +1463,14 @@ Top-level testbench build
 
 Verilator writes about 270 MB of C++ for ``tb_top`` in 231 files: 156 MB of
 evaluation code and 115 MB of construction and settle code, which Verilator
-calls slow code and which runs once per test. It concatenates the
-files into one group of each kind per build job. Verilator itself took 195 s
-of CPU time on this tree (read from the process table), and almost all of the rest of the build is the
-C++ compile of the groups. ``dv/tb/run_top.sh`` compiles the slow groups
-without optimization (``OPT_SLOW=-O0``) and keeps ``-O1`` for the evaluation
-code and the Verilator runtime (``OPT_FAST`` and ``OPT_GLOBAL``). ``-CFLAGS
--O1`` is no longer given, because it came after these variables on every
-compiler line and overrode them.
+calls slow code and which runs once per test. It concatenates the files
+into one group of each kind per build job. Verilator itself took 195 s of
+CPU time on this tree (read from the process table), and almost all of the
+rest of the build is the C++ compile of the groups. ``dv/tb/run_top.sh``
+compiles the slow groups without optimization (``OPT_SLOW=-O0``) and keeps
+``-O1`` for the evaluation code and the Verilator runtime (``OPT_FAST`` and
+``OPT_GLOBAL``). ``-CFLAGS -O1`` is no longer given, because it came after
+these variables on every compiler line and overrode them.
 
 The table gives the CPU seconds (user plus system) of each compiler run of
 one build at four jobs. The figures marked (a) were read from the process
@@ -1587,7 +1587,8 @@ at two jobs.
 
 Unit testbenches turn grouping off and split files at 4,000 statements, so
 that a planted fault recompiles only the files that hold its module.
-A build of ``unit_cfg`` with Verilator's default grouping was stopped before it finished. No other unit testbench was timed.
+A build of ``unit_cfg`` with Verilator's default grouping was stopped before
+it finished. No other unit testbench was timed.
 
 In the ``make test`` run of the same tree, the ``make elab`` jobs
 ``md_merge_part`` and ``md_merge_region`` took 166 s and 132 s of CPU time
