@@ -1581,14 +1581,20 @@ at two jobs.
    * - ``unit_cfg`` build, files split as in ``make test``
      - 238
      - 6 min 26 s
+   * - ``unit_cfg`` build, Verilator's default grouping
+     - 214 user
+     - 24 min 37 s
    * - ``unit_cfg`` run
      - 0.3
      - 0.4 s
 
 Unit testbenches turn grouping off and split files at 4,000 statements, so
 that a planted fault recompiles only the files that hold its module.
-A build of ``unit_cfg`` with Verilator's default grouping was stopped before
-it finished. No other unit testbench was timed.
+Built with Verilator's default grouping instead (two groups of each kind),
+``unit_cfg`` took 214 s of user time where the split build took 224 s. That
+build ran while the machine was short of memory, and its 231 s of system
+time are left out. The split stays, because it costs little here and serves
+the planted faults. No other unit testbench was timed.
 
 In the ``make test`` run of the same tree, the ``make elab`` jobs
 ``md_merge_part`` and ``md_merge_region`` took 166 s and 132 s of CPU time
