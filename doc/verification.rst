@@ -1498,11 +1498,11 @@ of memory and spent about 90 s each in the kernel.
      - 126
    * - slow group 2
      - 29.0 MB
-     - over 245 (b)
+     - 313 (b)
      - 129
    * - slow group 3
      - 27.8 MB
-     - over 216 (b)
+     - 250 (b)
      - 57
    * - four slow files alone (``root`` 0 and 1, ``rpe_lane`` 19 and 27)
      - 12.1 MB
@@ -1519,9 +1519,10 @@ of memory and spent about 90 s each in the kernel.
 
 The three other evaluation groups (38.3 to 39.6 MB) were not timed to the
 end, because those runs were stopped. Taking them at the 367 s of group 0,
-a build at four jobs spends at least 2,760 s of CPU time with the slow
-groups at ``-O1`` and about 2,050 s with them at ``-O0``, Verilator's
-own 195 s included. The same saving applies to every top-level build that
+and the runs marked (b) at their user time (222 s and 154 s), a build at
+four jobs spends about 2,680 s of CPU time with the slow groups at
+``-O1`` and about 2,050 s with them at ``-O0``, Verilator's own 195 s
+included. The same saving applies to every top-level build that
 ``make mutants`` makes in a copy of the tree.
 
 Only the construction, static, initial, settle and final steps and the
