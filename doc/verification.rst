@@ -1525,7 +1525,7 @@ four jobs spends about 2,680 s of CPU time with the slow groups at
 included. The same saving applies to every top-level build that
 ``make mutants`` makes in a copy of the tree.
 
-Only the construction, static, initial, settle and final steps and the
+Only the construction, static, settle and final steps and the
 trigger dumps of ``VL_DEBUG`` are slow code. Every timed process and every
 function that the evaluation loop calls lives in the evaluation files, and
 the one slow function that each evaluation step calls is a trigger dump
