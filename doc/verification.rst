@@ -1517,12 +1517,13 @@ of memory and spent about 90 s each in the kernel.
      - 7
      - 7
 
-The three other evaluation groups (38.3 to 39.6 MB) were not timed to the
-end, because those runs were stopped. Taking them at the 367 s of group 0,
-and the runs marked (b) at their user time (222 s and 154 s), a build at
-four jobs spends about 2,680 s of CPU time with the slow groups at
-``-O1`` and about 2,050 s with them at ``-O0``, Verilator's own 195 s
-included. The same saving applies to every top-level build that
+The three other evaluation groups (38.3 to 39.6 MB) were not timed as
+groups, because those runs were stopped. Their 79 files, compiled one by
+one at ``-O1``, took about 1,020 s together. Taking each group at the
+367 s of group 0, and the runs marked (b) at their user time (222 s and
+154 s), a build at four jobs spends about 2,680 s of CPU time with the
+slow groups at ``-O1`` and about 2,050 s with them at ``-O0``,
+Verilator's own 195 s included. The same saving applies to every top-level build that
 ``make mutants`` makes in a copy of the tree.
 
 Only the construction, static, settle and final steps and the
