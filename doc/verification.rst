@@ -1523,14 +1523,14 @@ one at ``-O1``, took about 1,020 s together. Taking each group at the
 367 s of group 0, and the runs marked (b) at their user time (222 s and
 154 s), a build at four jobs spends about 2,680 s of CPU time with the
 slow groups at ``-O1`` and about 2,050 s with them at ``-O0``,
-Verilator's own 195 s included. The same saving applies to every top-level build that
-``make mutants`` makes in a copy of the tree.
+Verilator's own 195 s included. The same saving applies to every top-level
+build that ``make mutants`` makes in a copy of the tree.
 
-Only the construction, static, settle and final steps and the
-trigger dumps of ``VL_DEBUG`` are slow code. Every timed process and every
-function that the evaluation loop calls lives in the evaluation files, and
-the one slow function that each evaluation step calls is a trigger dump
-whose body is compiled out without ``VL_DEBUG``. The simulation time of the
+Only the construction, static, settle and final steps and the trigger
+dumps of ``VL_DEBUG`` are slow code. Every timed process and every function
+that the evaluation loop calls lives in the evaluation files, and the one
+slow function that each evaluation step calls is a trigger dump whose body
+is compiled out without ``VL_DEBUG``. The simulation time of the
 longest tests (``linerate``, ``throughput``, ``random`` and
 ``csum_jumbo``) with the slow groups at ``-O0`` was not measured, because
 the runs that were to link both binaries were stopped before the
