@@ -1555,7 +1555,11 @@ every core (``TOP_VERILATOR_JOBS``, one group per job) and runs lint, elab
 and the unit testbenches beside it under ``nice -n 10``
 (``SIDE_PRIORITY``). The seed 2 step passes the same job counts, because
 Verilator rebuilds a testbench whose command line has changed. The effect
-of these two changes on wall-clock time has not been measured.
+of these two changes on wall-clock time has not been measured. At four
+jobs one compiler run of a 39 MB evaluation group at ``-O1`` took up to
+3.2 GB, and one of a 29 MB slow group at ``-O0`` up to 2.1 GB. Eight jobs
+halve the groups, and the memory of eight such runs at once has not been
+measured either.
 
 Other steps
 ~~~~~~~~~~~
