@@ -1454,7 +1454,7 @@ Run time
 on 2 cores (``taskset -c 0,1``), so the whole run must stay well under 200
 minutes of CPU time. Release 1.0 took 59 min 53 s and 322 minutes of CPU
 time on a clean clone on 8 cores. Every figure below was taken on the shared
-build machine at a load average of 17 to 35, so CPU time (user plus system)
+build machine at a load average of 11 to 35, so CPU time (user plus system)
 is the figure to compare. Wall-clock times on that machine are given only
 where they are stated as such.
 
@@ -1591,7 +1591,7 @@ measured either.
 Other steps
 ~~~~~~~~~~~
 
-Each step below was run alone with ``/usr/bin/time``, with the command that
+Each step below was timed with ``/usr/bin/time``, with the command that
 ``make test`` runs for it. The unit testbench was built without the cache
 at two jobs.
 
