@@ -146,7 +146,7 @@ def switches(code, mutated):
 
 
 def excluded_files():
-    names = {"rpe_pkg.sv", "rpe_ram_1r1w.sv"}
+    names = {"rpe_pkg.sv"}
     checkers = ROOT / "rtl" / "rpe_checkers.f"
     if checkers.exists():
         for line in checkers.read_text().splitlines():
