@@ -104,8 +104,12 @@ record `doc/design_review.rst`. Software sees the block through
 The test command is `make test`. `.ci/run` installs the tools it needs,
 runs `make lint elab test`, then `make regress SEEDS=2`, which repeats the
 randomized tests on a second seed, and then `make mutants`, which must catch every
-row of the table. An equivalent row is replaced rather than waived, and the
-rows replaced so far are listed in `dv/mutants/equivalent.rst`. `make formal`,
+row of the table. The rows are drawn by `dv/mutants/draw_mutants.py`, at
+least two in every RTL module, and all of them are planted in one copy of the
+tree, each behind a run-time row select that exists only in that copy, so
+each test is built once and each row costs one simulation. An equivalent row
+is replaced rather than waived, and the rows replaced so far are listed in
+`dv/mutants/equivalent.rst`. `make formal`,
 `make test-small`, `make coverage`, `make synth`, `make pnr` and `make regress`
 on other seeds run outside CI. A proof that fails, is undecided or runs
 out of time fails `make formal`.
@@ -159,6 +163,5 @@ the layout figures are from one unit routed at the small configuration.
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | checksum validation incomplete | The feature is in the RTL, the specification, the model and the top-level tests, but its closure is not done. The new units (`rpe_csum_fields`, `rpe_csum_capture`, `rpe_csum_window`, `rpe_csum_range`, `rpe_csum_compress`, `rpe_seg_sum`, `rpe_csum_check`) have no rows in the mutant table, and `make coverage` was not run on them. `make synth` of `rpe_csum_window` ran out of its one-hour limit inside ABC on a loaded machine, so only one L4 range block was timed alone (+900.3 ps, without the decode in front of its bounds), and `rpe_lane_tail` with the window unit has no figure. `rpe_parse_stage` was timed before the slot reset was merged. The five `csum_*` tests, `tbl_timing` and `reset_seed2` have run on seed 1 only, and `make regress` was not run on the present tree. |
-| mutant rows per unit | The mutant table still has no row in `rpe_xmatch`, `rpe_epoch_ctrl`, `rpe_root_lookup`, `rpe_egress`, `rpe_out_buffer`, `rpe_delay_line`, `rpe_skid_fifo`, `rpe_tlv_collect`, `rpe_status_build`, `rpe_axil_slave`, `rpe_digest_image`, `rpe_sha256_pad` or `rpe_hdr_view`. Rows for them were drawn but could not be run to a verdict, so they are not in the table. |
 | CI time on the present tree | The clean-clone CI time of the present tree has not been measured on a quiet machine on 8 or on 2 cores. A faster flow for the mutant stage (one switched copy per test) was written but has not completed a run, so it is not in the tree. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
