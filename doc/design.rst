@@ -742,7 +742,7 @@ cannot come to rely on either.
 Results
 -------
 
-Figures from ``make synth`` on the present tree, one unit at a time. Cells
+Figures from ``make synth``, one unit at a time. Cells
 include the buffers that ABC inserts. Slack is the worst setup slack of
 the unit at 2,604 ps, and depth counts the cells on that path after the
 launching register, buffers included. Register to
@@ -762,14 +762,13 @@ and it leaves out the port budgets.
      - worst path
      - register to register (ps)
    * - ``rpe_parse_stage``
-     - 101,699
-     - 10,798
-     - 14,501
-     - 210.9
-     - 13
-     - ``slot_1`` (next-protocol offset) to the key on ``match_req``,
-       within its 900 ps budget
-     - 1,361.9, depth 24 (``flag_profile_1`` to ``flag_offset_2``)
+     - 103,594
+     - 10,868
+     - 15,057
+     - 238.4
+     - 14
+     - ``slot_1`` to the key on ``match_req``, within its 900 ps budget
+     - 1,326.8, depth 24 (``flag_profile_1`` to ``flag_offset_2``)
    * - ``rpe_xmatch``
      - 133,239
      - 13,993
@@ -789,15 +788,26 @@ and it leaves out the port budgets.
        pointer registers
      - 1,212.9, depth 26 (cycle 1 profile to the cycle 2 records)
    * - ``rpe_lane_tail``
-     - 80,208
-     - 5,902
-     - 24,457
-     - 711.8
-     - 14
+     - 154,457
+     - 12,227
+     - 26,423
+     - 296.8
+     - 27
      - ``slot`` through the region pick and mux to ``engine_region``, port
-       to port, with ``rpe_md_extract`` and ``rpe_md_assemble`` as black
-       boxes
-     - 1,977.8, depth 11 (engine exception to the status register)
+       to port, with ``rpe_csum_window`` inside and ``rpe_md_extract`` and
+       ``rpe_md_assemble`` as black boxes
+     - 1,465.1, depth 23 (end-around carry add of an L4 range in
+       ``rpe_csum_window``)
+   * - ``rpe_csum_window``
+     - 72,011
+     - 3,353
+     - 1,966
+     - 730.1
+     - 24
+     - ``range_end`` of an L4 check through the capacity compare, the stop
+       select and a byte mask into the cycle 1 carry-save registers, within
+       its 651 ps input budget
+     - 1,437.5, depth 23 (end-around carry add of an L4 range)
    * - ``rpe_md_extract``
      - 498,288
      - 80,189
@@ -851,9 +861,45 @@ and it leaves out the port budgets.
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
 
-The ``rpe_lane_tail`` row was measured before ``rpe_csum_window`` was
-added to the tail. The tail has not been synthesized with it yet, and the
-checksum window has no timing figure of its own.
+The rows of ``rpe_parse_stage``, ``rpe_lane_tail`` and ``rpe_csum_window``
+were measured on the present tree with ``make synth SYNTH_UNITS=<unit>``,
+and those of ``rpe_egress`` and ``rpe_cfg`` with the checksum units in
+place. The other rows are from release 1.0 and were not run again. The
+window is timed alone and inside the tail, and ``make synth`` without
+``SYNTH_UNITS`` reaches it only through the tail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 20 20 15
+
+   * - unit
+     - cell area (um\ :sup:`2`)
+     - whole run (s)
+     - Yosys (s)
+     - ABC pass (s)
+   * - ``rpe_parse_stage``
+     - 13,559.7
+     - 1,541
+     - 294
+     - 89
+   * - ``rpe_lane_tail``
+     - 23,184.7
+     - 2,208
+     - 2,134
+     - 430
+   * - ``rpe_csum_window``
+     - 9,288.2
+     - 2,121
+     - 2,080
+     - 514
+
+The times are wall-clock, with the ABC pass as Yosys reports it. The
+runs shared the 8 cores with other builds at a load average of 12 to 30,
+and for several minutes the machine had no free memory, which is where
+most of the time went (the window run used 162 s of processor time in
+Yosys itself). An earlier run of the window that reached the one-hour
+limit inside ABC is put down to such a load, because this run of the same
+script finished in 35 minutes.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
