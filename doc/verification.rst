@@ -1295,10 +1295,13 @@ Verilator point kind (``block``, ``if``, ``else``, ``elsif``, ``case``,
 The target fails when an exclusion names no point, because the line has
 moved, and when an excluded point is hit.
 
-The file holds one exclusion. The ``else`` arm of the part bound in
+The file holds three exclusions. The ``else`` arm of the part bound in
 ``rpe_md_assemble`` (line 68) is taken only when the rule records do not
 divide evenly into the parts, and the 48 records of 12 stages of 4 rules
-fill the 4 parts of 12 records each.
+fill the 4 parts of 12 records each. The other two are the body and the
+loop body of ``level_count`` in ``rpe_csum_compress`` (lines 16 and 21).
+The function only sets the ``LEVELS`` parameter, so it is evaluated at
+elaboration and no simulation calls it.
 
 Results
 -------
