@@ -1329,7 +1329,7 @@ When any figure of the table above is not reached, it ends with
        ``rpe_skid_fifo`` at 13 of 14 (92.9%)
    * - exclusions
      - each with a reason
-     - 1
+     - 1 in this run, 3 in ``dv/coverage/exclusions.txt`` since
    * - modules with procedural code
      - every one elaborated
      - every one
