@@ -10,7 +10,7 @@ SUMMARY_LINE = re.compile(r"^\s+(line|branch|user)\s*:\s*[0-9.]+%\s*\(\s*(\d+)/\
 LABEL = re.compile(r"^\s*(\w+)\s*:\s*(?:cover\b.*)?$")
 COVER_TEXT = re.compile(r"cover\s+property\s*\((.*?)\)\s*;")
 MODULE = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
-PROCEDURAL = re.compile(r"\balways(_ff|_comb|_latch)?\b|\?")
+PROCEDURAL = re.compile(r"\balways(_ff|_comb|_latch)?\b")
 COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
 DISABLE = re.compile(r"^@\(\s*posedge\s+\w+\s*\)\s*(?:disable\s+iff\s*\([^)]*\)\s*)?")
 
