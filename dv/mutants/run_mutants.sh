@@ -80,7 +80,7 @@ make_tests() {
   local dir=$1 log=$2
   shift 2
   make -C "$dir" --no-print-directory -k -j "$jobs" UNIT_TIMEOUT="$build_limit" TOP_TIMEOUT="$limit" \
-    VERILATOR_JOBS="$build_jobs" $(printf 'build/results/%s.log ' "$@") > "$log" 2>&1 || true
+    VERILATOR_JOBS="$build_jobs" TOP_VERILATOR_JOBS="$jobs" $(printf 'build/results/%s.log ' "$@") > "$log" 2>&1 || true
 }
 
 # every test must pass on the product, from the test stage's logs where present
