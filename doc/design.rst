@@ -1165,6 +1165,17 @@ written, so the attempt has no routed figure and it is not known whether
 the unit routes without DRC violations. Both runs laid out the tree before
 the macro read flag of ``rpe_ram_1r1w`` gained its reset.
 
+A later clean run of the present tree keeps the central array and lowers
+the core utilisation to 30 % and the placement density to 0.50
+(``syn/pnr/rpe_ingress/config.mk``), run with ``PNR_CORES=4`` at
+``nice -n 15`` beside other builds. Synthesis gave 50,281 cells and the 32
+macros. Global placement took 37 min and converged to an overflow of 0.10,
+and setup slack at WC was +714.6 ps after detailed placement. Clock tree
+synthesis took 11 min: its hold repair found 1,374 endpoints short at BC
+and inserted 2,729 hold buffers, and after the stage setup slack was
++687.0 ps at WC with no hold violation at BC. The run was in global routing
+when this section was written, so it has no routed figure either.
+
 Two earlier runs of the same unit stopped sooner. The first stopped at pin
 placement, because its 12,072 ports need more positions than the die edge
 gives at the default spacing of two tracks, and the second, with pins on

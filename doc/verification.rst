@@ -1743,8 +1743,22 @@ pinned to two cores. The CPU time is that of the run and its children.
    env HOME=/tmp/ci_home8 CI=true /usr/bin/time -v bash .ci/run
    env HOME=/tmp/ci_home2 CI=true /usr/bin/time -v taskset -c 0,1 bash .ci/run
 
-No clean-clone run of the present tree has been taken yet. The table is
-filled in from those runs.
+The 8-core run below was taken on the tree with 107 mutant rows, before
+two changes to the mutant stage: the row in ``rpe_match_bank`` that named
+``digest`` now names ``exceptions``, and the top-level build in the mutant
+copy now gets one compiler job per core. In that run the copy's top-level
+build at four jobs took about 21 minutes, its run of ``digest`` with no row
+selected about 13 minutes and the ``digest`` row about 11 minutes, the
+rows in all 780 s. The run shared the machine with a coverage build and
+its tests for its first 23 minutes, with a layout run at ``nice -n 15`` on
+four threads throughout, and with the 2-core run below for its last 50
+minutes. No 8-core run has been taken since those two changes, and no run
+on a quiet machine.
+
+The 2-core run was pinned with ``taskset -c 0,1`` and started 31 minutes
+after the 8-core run, on the same tree with the two RAM wrapper rows added.
+It was stopped after 65 minutes, still in its test stage, with 29 of the
+57 tests passed and none failed, so its figures are lower bounds.
 
 .. list-table::
    :header-rows: 1
@@ -1758,16 +1772,22 @@ filled in from those runs.
      - mutants
      - tests
    * - 8
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
+     - 77 min 23 s
+     - 267 min
+     - 1,672 s
+     - 136 s
+     - 2,827 s, 107 caught
+     - 57
    * - 2
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
-     - not yet run
+     - over 65 min, stopped
+     - not measured
+     - over 65 min, not finished
+     - not run
+     - not run
+     - 29 of 57 passed, none failed
+
+Both runs miss their targets of 45 and 100 minutes. The CPU time of the
+8-core run alone, 267 minutes, is more than two cores can give in 100
+minutes. The compiler cache served 4.6 % of the compiler runs of the
+8-core run, because a clean clone starts with an empty cache and the mutant
+copy differs from the product in every module that holds a row.

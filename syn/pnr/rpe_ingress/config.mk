@@ -5,8 +5,8 @@ export VERILOG_FILES += $(PNR_ROOT)/syn/pnr/rpe_ingress/rpe_ingress_flat.sv
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
 
 # 12,072 ports need pins on every track of the die edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -143,10 +143,11 @@ the layout figures are from one unit routed at the small configuration.
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Partial, `make coverage` of the present tree did not finish: on the data of the first 24 top-level tests of 40 and 11 unit testbenches of 12 (all but `unit_md_assemble`), line points 100.0% (557 of 557) and branches 99.4% (520 of 523), every file at 92.9% or more, 3 exclusions. The checksum files are at 100% of lines and branches: `rpe_csum_window` 40 and 30, `rpe_csum_range` 8 and 12, `rpe_csum_compress` 8 lines (2 excluded, no branch), `rpe_csum_capture` 6 and 14, `rpe_seg_sum` 27 and 14, `rpe_csum_check` 21 and 30. `rpe_csum_fields` has no point (continuous assignments only). 19 of 19 cover points hit, and 29 covergroup bins not yet hit in that partial data, one of them in `cg_checksum`. Release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) over 31 top-level tests and 10 unit testbenches | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget). With the checksum units, on the present tree: `rpe_parse_stage` +238.4 ps (103,594 cells), `rpe_lane_tail` with `rpe_csum_window` inside +296.8 ps (154,457 cells, `slot` to `engine_region` port to port), `rpe_csum_window` alone +730.1 ps (72,011 cells, an L4 `range_end` into its first carry-save registers), `rpe_egress` +775.7 ps and `rpe_cfg` +921.4 ps. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 64,794 cells and 32 macros, clean run) not routed: setup +597.7 ps at WC after detailed placement, then clock tree synthesis failed on hold repair. A second run with the macros in a central array passed clock tree synthesis (setup +778.0 ps at WC, no hold violation at BC) and was still in global routing (known issues) | `make pnr` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was in global routing when the figures were taken (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
-| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | Release 1.0 only (known issues): 73 min 14 s on 2 cores (`taskset -c 0,1`, 144 CPU minutes) with the seed 2 step and 45 tests. With the 48 tests of the present tree, 44 min 57 s on 6 cores (`taskset -c 2-7`, 157 CPU minutes) beside two layout runs. 36 min 49 s on 8 cores before the seed 2 step. Runs in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | missed. 8 cores: 77 min 23 s and 267 CPU minutes (1,672 s for lint, elab and the 57 tests, 136 s for seed 2, 2,827 s for the 107 mutant rows), on a machine shared with a coverage build, a layout run and the 2-core run, and before two changes that take about 24 minutes of simulation out of the mutant stage. 2 cores (`taskset -c 0,1`): stopped after 65 minutes, still in the test stage with 29 of 57 tests passed. Runs in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.0 only: passes with `fakeregfile_64x64` models. Not run on the present tree, whose segment sums take one more macro | `make macro-test` |
+| planted faults | every row caught, at most two waived | 107 of 107 caught, none waived, at least two rows in every RTL module with logic (the two RAM wrapper rows were run on their own: 2 of 2 caught) | `make mutants` |
 
 ## Known issues
 
@@ -156,12 +157,12 @@ the layout figures are from one unit routed at the small configuration.
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
-| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A variant at 30 % utilisation and placement density 0.50, started beside it, was stopped in global placement to free the machine. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
+| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A fourth clean run of the present tree at 30 % utilisation and placement density 0.50 (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=4`, at `nice -n 15` beside other builds) took 37 min in global placement, which converged to an overflow of 0.10, reached +714.6 ps of setup slack at WC after detailed placement, and passed clock tree synthesis in 11 min with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC. It was in global routing when the work was submitted, so no unit with SRAM macros has a routed figure yet. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | checksum validation closure | Every checksum unit has caught mutant rows and meets timing in `make synth`, but its coverage figure is partial. `make coverage` of the present tree was stopped after 24 of its 40 top-level tests and 11 of its 12 unit testbenches (`unit_md_assemble` not run), so its closing verdict is not known. `rpe_csum_fields` holds continuous assignments only and gets no Verilator coverage point, so it has no figure of its own. `make macro-test` was not run on the present tree. The five `csum_*` tests, `tbl_timing` and `reset_seed2` run on seed 1 only, and `make regress` on seeds other than 1 and 2 was not run on the present tree. |
-| CI time on the present tree | The clean-clone CI time of the present tree has not been measured on a quiet machine on 8 or on 2 cores. A faster flow for the mutant stage (one switched copy per test) was written but has not completed a run, so it is not in the tree. |
+| CI time | `.ci/run` misses both of its targets (see the results). The mutant stage builds every testbench again in the switched copy, so the run needs about twice the compiler time of the test stage, and 267 CPU minutes in all, which two cores cannot give in 100 minutes. The copy's builds do not depend on the test results and could run beside the test stage, and the `digest` test alone takes about 11 minutes. No run has been taken on a quiet machine or after the last two changes to the mutant stage. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
