@@ -215,10 +215,10 @@ is frozen the receive port keeps accepting beats into the skid FIFO.
 Latency
 -------
 
-The latency L is 51 unstalled cycles. For every packet, exactly L unstalled
+The latency L is 52 unstalled cycles. For every packet, exactly L unstalled
 cycles pass after its window close cycle w, up to and including the cycle in
 which its start beat is first presented with ``m_axis_tvalid``. With
-``m_axis_tready`` held high this is cycle w + 51. L does not depend on the
+``m_axis_tready`` held high this is cycle w + 52. L does not depend on the
 packet, its length, the graph, the epoch or the exception.
 
 Metadata block
@@ -312,9 +312,18 @@ Status word
    * - 323:322
      - IPv4 check 1
      - header check 1, coded as check 0
-   * - 383:324
+   * - 347:324
      - reserved
      - zero
+   * - 348
+     - hash valid
+     - the packet has a steering hash, see `Steering hash`_
+   * - 351:349
+     - hash profile
+     - index of the packet's hash profile, 0 without a hash
+   * - 383:352
+     - hash
+     - the steering hash, 0 without a hash
 
 A slot that is not valid is zero. A region slot is valid only for a stage
 below the header count.
@@ -324,7 +333,7 @@ Parse semantics
 
 A walk processes one node per stage, at most twelve. The root node is taken
 from the root table. Each node is described by a node descriptor (see
-`Node descriptor (312 bits)`_), and the descriptor of every next node is
+`Node descriptor (316 bits)`_), and the descriptor of every next node is
 the action of the transition entry that matched. All multi-byte header
 fields used for keys, conditions and flag words are read in network byte
 order. The length function loads its field in the little-endian host order
@@ -342,8 +351,8 @@ packet is held whole and ``TRUNCATED`` otherwise.
 
 1. Parity: a parity error in the descriptor, or in a profile it names, gives
    ``PARITY``.
-2. Configuration: a flag-field or TLV profile named by the descriptor that
-   is not a member of the packet's epoch gives ``CONFIG``.
+2. Configuration: a flag-field, TLV or hash profile named by the
+   descriptor that is not a member of the packet's epoch gives ``CONFIG``.
 3. Minimum bound: c + ``min_len``.
 4. Length function, when ``len_enable`` is set. A result below ``min_len``
    gives ``LENGTH`` whatever the window. The base length is the result, or
@@ -760,6 +769,73 @@ to 0xA46D, and 0x5B92 + 0xA46D = 0xFFFF. The packet ends at r, so L4 check
    0030  00 00 00 00 00 02 13 88 00 35 00 0c 8c 9e 01 02
    0040  03 04
 
+Steering hash
+=============
+
+The block computes a 32-bit Toeplitz hash over fields of the packet's final
+metadata block, as receive-side scaling does, so that a driver can steer
+flows to queues. The hash is reported in the status word extension. It
+never changes the walk, the metadata block or the latency.
+
+Profile choice
+--------------
+
+A node names a hash profile when its descriptor has ``hash_enable`` set, and
+``hash_prof`` is the profile index. The profile is checked with the other
+profiles of the node (see `Node processing`_ and `Parity`_), so a named
+profile that fails its parity check ends the walk with ``PARITY``, and one
+that is not a member of the packet's epoch ends it with ``CONFIG``.
+
+The packet's profile is the one named by the last node that passed all its
+checks and lies at or before the final stop point, TLV stops included (the
+nodes at stages 0 to k after a TLV exception in the region of the node at
+stage k). The choosing node's depth d is the encapsulation depth at which it
+writes its frame records, after its own raise when it is an encapsulation
+node. A packet in which no such node names a profile has no hash, and its
+hash valid bit, hash profile and hash are zero.
+
+Hash input
+----------
+
+A profile holds a 40-byte key and four fields. Each enabled field takes
+``len_m1`` + 1 bytes (1 to 16) from the final metadata block, starting at
+``offset`` in its area:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - area
+     - name
+     - bytes of the metadata block
+   * - 0
+     - base
+     - ``offset`` to ``offset`` + ``len_m1``
+   * - 1, 2, 3
+     - frame 0, 1, 2
+     - 32(f+1) + ``offset`` onward, for frame f
+   * - 4
+     - current frame
+     - as frame d, the choosing node's depth
+
+The input is the bytes of the enabled fields, field 0 first, each in
+metadata byte order, so an input is at most 36 bytes (an IPv6 five-tuple).
+A field must lie inside its 32-byte area. The table command refuses a
+profile that breaks a limit (see `Table commands`_), so every stored
+profile keeps to them.
+
+The input is read as a bit string whose bit i is bit 7 - (i mod 8) of input
+byte i / 8, and the key likewise from key byte 0. The hash starts at zero,
+and for every input bit i that is set it is XORed with the 32 key bits i to
+i + 31, key bit i going to hash bit 31. This is the hash of receive-side
+scaling, so with the key
+``6d5a56da 255b0ec2 4167253d 43a38fb0 d0ca2bcb ae7b30b4 77cb2da3 8030f20c
+6a42b73b beac01fa`` an input of the source address 66.9.149.187, the
+destination address 161.142.100.80, source port 2794 and destination port
+1766, each in network byte order, hashes to 0x51ccc178, and the two
+addresses alone to 0x323e8fc2. A profile without an enabled field hashes to
+zero with the valid bit set.
+
 Tables
 ======
 
@@ -795,7 +871,7 @@ Entries are read and written as bit images through the staging registers.
 Bit 0 of an image is bit 0 of ``TBL_DATA0``. Unused high bits are written as
 zero and read as zero.
 
-Node descriptor (312 bits)
+Node descriptor (316 bits)
 --------------------------
 
 .. list-table::
@@ -805,6 +881,12 @@ Node descriptor (312 bits)
    * - field
      - bits
      - meaning
+   * - ``hash_enable``
+     - 315
+     - the node names a hash profile, see `Steering hash`_
+   * - ``hash_prof``
+     - 314:312
+     - hash profile
    * - ``csum_kind``
      - 311:308
      - checksum kind, see `Checksum validation`_
@@ -897,35 +979,35 @@ Other images
    * - table, width
      - bits
      - field
-   * - match, 388
-     - 387:382
+   * - match, 392
+     - 391:386
      - ``node_value``
    * - 
-     - 381:376
+     - 385:380
      - ``node_mask``
    * - 
-     - 375:344
+     - 379:348
      - ``key_value``
    * - 
-     - 343:312
+     - 347:316
      - ``key_mask``
    * - 
-     - 311:0
+     - 315:0
      - action, a node descriptor
-   * - root, 366
-     - 365:350
+   * - root, 370
+     - 369:354
      - ``port_set``, bit p for port p
    * - 
-     - 349:346
+     - 353:350
      - ``header_limit``
    * - 
-     - 345:344
+     - 349:348
      - ``encap_limit``
    * - 
-     - 8j+319 : 8j+312
+     - 8j+323 : 8j+316
      - ``count_limit`` of counter j
    * - 
-     - 311:0
+     - 315:0
      - root node descriptor
    * - flag profile, 310
      - 309:304
@@ -965,6 +1047,13 @@ Other images
      - type entry t (0 to 15): ``enable`` (1), ``tlv_type`` (8), ``frame``
        (1), ``md_off`` (5), ``len_m1`` (4), ``src_off`` (8), from the top
        bit down
+   * - hash profile, 372
+     - 371-8b : 364-8b
+     - key byte b (0 to 39), so key byte 0 is bits 371:364
+   * - 
+     - 13f+12 : 13f
+     - field f (0 to 3): ``enable`` (1), ``area`` (3), ``offset`` (5),
+       ``len_m1`` (4), from the top bit down
 
 Registers
 =========
@@ -992,7 +1081,7 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x008
      - ``VERSION``
      - RO
-     - 31:16 major release, 15:0 minor release, 0x00010001 (release 1.1)
+     - 31:16 major release, 15:0 minor release, 0x00010002 (release 1.2)
    * - 0x010
      - ``EPOCH``
      - RO
@@ -1108,8 +1197,8 @@ Table commands
 --------------
 
 Tables are 0 match (stage 0 to 11, index 0 to 31), 1 root (index 0 to 7),
-2 flag profile (0 to 7) and 3 TLV profile (0 to 3). The stage field is
-ignored for tables 1 to 3. The idle epoch is the one that is not active.
+2 flag profile (0 to 7), 3 TLV profile (0 to 3) and 4 hash profile (0 to
+7). The stage field is ignored for tables 1 to 4. The idle epoch is the one that is not active.
 
 .. list-table::
    :header-rows: 1
@@ -1135,16 +1224,22 @@ ignored for tables 1 to 3. The idle epoch is the one that is not active.
      - ``CLEAR_IDLE``
      - clears both copies of the entry's idle-epoch membership bit
 
-``WRITE`` and ``WRITE_BAD`` leave the staging registers unchanged. A
+``WRITE`` and ``WRITE_BAD`` leave the staging registers unchanged. A hash
+profile image in the staging registers breaks a profile limit when the
+lengths of its enabled fields add up to more than 36 bytes, or when an
+enabled field has an area code above 4 or ends past its area
+(``offset`` + ``len_m1`` + 1 > 32). Fields that are not enabled are not
+checked. A
 command responds with ``SLVERR`` and changes nothing when its code, table,
-stage or index is out of range, when it is ``WRITE`` or ``WRITE_BAD`` on an
-entry that is a member of the active epoch, when it is any command but
+stage or index is out of range, when it is ``WRITE`` or ``WRITE_BAD`` of a
+hash profile that breaks a profile limit, when it is ``WRITE`` or
+``WRITE_BAD`` on an entry that is a member of the active epoch, when it is any command but
 ``READ`` while the drain is busy, or when it is any command at all while the
 digest is busy. The parity bit is the XOR of every bit of the entry's image.
 
 A command is timed from its cycle c, the cycle in which both the address
-and the data of its ``TBL_CMD`` write have been received. The range, drain
-and digest conditions are decided in cycle c, and a command refused by them
+and the data of its ``TBL_CMD`` write have been received. The range, hash
+profile limit, drain and digest conditions are decided in cycle c, and a command refused by them
 responds from cycle c+1 like any other register write. Every other command
 runs as the table below shows and responds from cycle c+3.
 
@@ -1155,8 +1250,8 @@ runs as the table below shows and responds from cycle c+3.
    * - cycle
      - command not refused in cycle c
    * - c
-     - the code, table, stage and index, the drain and the digest are
-       checked
+     - the code, table, stage and index, the hash profile limits, the drain
+       and the digest are checked
    * - c+1
      - the entry is read, and the port accepts no read
    * - c+2
@@ -1270,10 +1365,17 @@ reports it to ``PAR_STATUS`` as a table, stage and index:
      - 3
      - k
      - the profile index
+   * - hash profile
+     - 4
+     - k
+     - the profile index
 
-Here k is the stage of the node that met the error. The flag-field profile
-is checked before the TLV profile, so a node whose two profiles both fail
-reports the flag-field profile. A report is made even when a TLV exception
+Here k is the stage of the node that met the error. The profiles are
+checked in the order flag-field, TLV, hash, so a node whose profiles fail
+reports the first failing one. A hash profile fails when its parity or the
+agreement of its membership copies fails in a central check of the stored
+entry, which the stages read as one bit per profile, and the check of a
+cycle uses the entry stored in that cycle. A report is made even when a TLV exception
 at an earlier node later takes the walk's outcome, because the entry was
 read. The status word of a packet carries the parity flag exactly when its
 walk made a report, so after such a TLV exception it holds the TLV
@@ -1363,7 +1465,7 @@ so that the driver can compare the result with the hash of the tables it
 meant to load before it commits. Writing 1 in bit 0 of ``DIGEST_CTRL``
 starts a digest. The digest reads every entry in table order, which is
 match stage 0 to 11 (each with index 0 to 31), then root 0 to 7, flag
-profile 0 to 7 and TLV profile 0 to 3. Every entry whose ``member`` bit of
+profile 0 to 7, TLV profile 0 to 3 and hash profile 0 to 7. Every entry whose ``member`` bit of
 the idle epoch is set adds to the message a 4-byte header followed by its
 image, and every other entry adds nothing.
 
@@ -1377,7 +1479,7 @@ image, and every other entry adds nothing.
      - table code, stage (0 for tables other than match), index, 0
    * - image
      - the entry image as 32-bit words (13 for match, 12 for root, 10 for a
-       flag profile, 16 for a TLV profile), each word least significant
+       flag profile, 16 for a TLV profile, 12 for a hash profile), each word least significant
        byte first, which are exactly the ``TBL_DATA`` words a driver writes
        when it writes every bit above the entry's width as zero
 
@@ -1388,7 +1490,7 @@ of the hash, and ``DIGEST7`` holds H7.
 
 ``DIGEST_STATUS`` bit 0 (busy) and ``EPOCH`` bit 2 are set from the cycle
 after the start write until the hash is ready. A round takes one cycle and
-a 64-byte block 66 cycles, and the scan of the 404 entries overlaps the
+a 64-byte block 66 cycles, and the scan of the 412 entries overlaps the
 hashing, so a digest of n message words takes about
 66 × ceil((n + 3) / 16) cycles, and never less than the scan. Bit 1
 (valid) is set when the hash is ready. It is cleared by a start, by every

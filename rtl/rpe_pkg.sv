@@ -66,6 +66,13 @@ package rpe_pkg;
   localparam int TLV_REGION_BYTES = CONFIG_TLV_REGION_BYTES;
   localparam int TLV_RECORDS = CONFIG_TLV_RECORDS;
   localparam int TLV_ENGINES = 2;
+  localparam int HASH_PROFILES = 8;
+  localparam int HASH_PROF_W = 3;
+  localparam int HASH_FIELDS = 4;
+  localparam int HASH_FIELD_BYTES = 16;
+  localparam int HASH_KEY_BYTES = 40;
+  localparam int HASH_INPUT_BYTES = 36;
+  localparam int HASH_W = 32;
 
   // widest index of any table
   localparam int TABLE_IDX_W = (ENTRY_IDX_W > ROOT_IDX_W) ? ENTRY_IDX_W : ROOT_IDX_W;
@@ -87,7 +94,8 @@ package rpe_pkg;
   localparam int LAT_TLV_ENGINE = 6;
   localparam int LAT_TLV_EXTRACT = LAT_TLV - LAT_TLV_ENGINE;
   localparam int LAT_ASSEMBLE = 3;
-  localparam int LAT_LANE = LAT_WALK + LAT_TLV + LAT_ASSEMBLE;
+  localparam int LAT_HASH = 1;
+  localparam int LAT_LANE = LAT_WALK + LAT_TLV + LAT_ASSEMBLE + LAT_HASH;
   localparam int LAT_EGRESS = 2;
   localparam int LATENCY = LAT_HEAD + LAT_LANE + LAT_EGRESS;
 
@@ -167,7 +175,8 @@ package rpe_pkg;
     TBL_MATCH = 4'd0,
     TBL_ROOT  = 4'd1,
     TBL_FLAG  = 4'd2,
-    TBL_TLV   = 4'd3
+    TBL_TLV   = 4'd3,
+    TBL_HASH  = 4'd4
   } table_e;
 
   typedef enum logic [3:0] {
@@ -202,6 +211,8 @@ package rpe_pkg;
   } rule_t;
 
   typedef struct packed {
+    logic                   hash_enable;
+    logic [HASH_PROF_W-1:0] hash_prof;
     csum_kind_e             csum_kind;
     logic [NODE_W-1:0]      node_id;
     logic                   leaf;
@@ -284,6 +295,28 @@ package rpe_pkg;
     tlv_type_t [TLV_TYPES-1:0] types;
   } tlv_prof_t;
 
+  // steering hash profile
+  typedef enum logic [2:0] {
+    AREA_BASE    = 3'd0,
+    AREA_FRAME0  = 3'd1,
+    AREA_FRAME1  = 3'd2,
+    AREA_FRAME2  = 3'd3,
+    AREA_CURRENT = 3'd4
+  } hash_area_e;
+
+  typedef struct packed {
+    logic                enable;
+    hash_area_e          area;
+    logic [MD_OFF_W-1:0] offset;
+    logic [MD_LEN_W-1:0] len_m1;
+  } hash_field_t;
+
+  // key byte 0 in the top byte, so key bit j of the hash is bit HASH_KEY_BYTES*8-1-j
+  typedef struct packed {
+    logic [HASH_KEY_BYTES*8-1:0]   key;
+    hash_field_t [HASH_FIELDS-1:0] field;
+  } hash_prof_t;
+
   // every stored entry carries its membership twice and a parity bit
   typedef struct packed {
     logic [EPOCHS-1:0] member;
@@ -310,6 +343,11 @@ package rpe_pkg;
     entry_tag_t tag;
     tlv_prof_t  entry;
   } tlv_store_t;
+
+  typedef struct packed {
+    entry_tag_t tag;
+    hash_prof_t entry;
+  } hash_store_t;
 
   // stream beat
   typedef struct packed {
@@ -424,6 +462,13 @@ package rpe_pkg;
     logic [IP_END_W-1:0] range_end;
   } l4_part_t;
 
+  // hash profile named by a node that passed, with the depth of its frame records
+  typedef struct packed {
+    logic                   valid;
+    logic [HASH_PROF_W-1:0] prof;
+    logic [DEPTH_W-1:0]     depth;
+  } hash_choice_t;
+
   // walk state carried from stage to stage
   typedef struct packed {
     logic                               valid;
@@ -456,6 +501,7 @@ package rpe_pkg;
     logic [STAGES-1:0][NODE_W-1:0]      node_trail;
     par_report_t                        par;
     csum_state_t                        csum;
+    hash_choice_t [STAGES-1:0]          hash_trail;
   } slot_t;
 
   // status word beside every start segment
@@ -469,10 +515,9 @@ package rpe_pkg;
     logic [7:0] offset;
   } region_slot_t;
 
-  // the steering hash fields are reserved, zero in this release
   typedef struct packed {
-    logic [31:0]                    hash;
-    logic [2:0]                     hash_prof;
+    logic [HASH_W-1:0]              hash;
+    logic [HASH_PROF_W-1:0]         hash_prof;
     logic                           hash_valid;
     logic [23:0]                    reserved;
     ip4_result_e [IP4_CHECKS-1:0]   ip4;
@@ -553,6 +598,9 @@ package rpe_pkg;
       result.regions[k].valid = 1'b0;
     end
     result.node_valid = '0;
+    for (int k = 0; k < STAGES; k++) begin
+      result.hash_trail[k].valid = 1'b0;
+    end
     result.par.valid  = 1'b0;
     result.csum       = csum_empty(slot.csum);
     return result;
@@ -612,8 +660,8 @@ package rpe_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 
-  // release 1.1, major in bits 31:16 and minor in bits 15:0
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  // release 1.2, major in bits 31:16 and minor in bits 15:0
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   function automatic logic [31:0] params_value(logic [7:0] skid_depth);
     return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), skid_depth};
