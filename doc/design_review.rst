@@ -6,7 +6,8 @@ The plan was reviewed before design work by working concrete cases through
 it, and reviewed again later from the requirements and the plan alone. The
 plan for TLV parsing, parity capture, the digest and the statistics was
 reviewed the same way, and its cases follow as rows 17 to 23. Rows 24
-to 26 come from the review of the checksum validation plan. The
+to 26 come from the review of the checksum validation plan, and rows 27 and
+28 from the review of the steering hash plan. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. A run that covers only part of a case
@@ -272,3 +273,26 @@ says which part.
      - medium
      - A zero UDP checksum reports none over IPv4 and IPv6 alike.
      - ``csum_layers`` (zero UDP checksums over IPv4 and IPv6)
+   * - 27
+     - Ethernet, IPv4, GRE and an ERSPAN header that the graph does not
+       know. GRE raises the depth to 1 and the walk ends with no
+       transition. The outer IPv4 chose a profile whose fields read the
+       frame of the final depth, so the hash read frame 1, which is zero,
+       and every such flow hashed alike. A VXLAN packet with a non-IP
+       inner frame, or a tunnel walk cut by truncation or a limit, fails
+       the same way.
+     - high
+     - The choosing node's depth is kept with the profile index, and the
+       current-frame area reads the frame of that depth.
+     - ``hash_tunnel``
+   * - 28
+     - IPv4 at stage 1 names hash profile 2, and both the stage 1 action
+       and profile 2 hold bad parity. The walk ends with ``PARITY``, and a
+       profile check after assembly made a second parity report from the
+       same walk, which the capture path, with one report per lane, cannot
+       take.
+     - high
+     - A named hash profile is checked at its node like the other
+       profiles. A central check keeps one parity-good bit per profile for
+       the stages, so a walk still makes at most one parity report.
+     - ``hash_parity``
