@@ -786,10 +786,11 @@ profiles of the node (see `Node processing`_ and `Parity`_), so a named
 profile that fails its parity check ends the walk with ``PARITY``, and one
 that is not a member of the packet's epoch ends it with ``CONFIG``.
 
-The packet's profile is the one named by the last node that passed all its
-checks and lies at or before the final stop point, TLV stops included (the
-nodes at stages 0 to k after a TLV exception in the region of the node at
-stage k). The choosing node's depth d is the encapsulation depth at which it
+Among the nodes that passed all their checks and lie at or before the
+final stop point, TLV stops included (the nodes at stages 0 to k after a TLV
+exception in the region of the node at stage k), the last one that names a
+profile chooses the packet's profile. A later node that passed without
+naming one does not change the choice. The choosing node's depth d is the encapsulation depth at which it
 writes its frame records, after its own raise when it is an encapsulation
 node. A packet in which no such node names a profile has no hash, and its
 hash valid bit, hash profile and hash are zero.
