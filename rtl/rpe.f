@@ -49,6 +49,7 @@ rtl/rpe_skid_fifo.sv
 rtl/rpe_stats.sv
 rtl/rpe_stats_counter.sv
 rtl/rpe_status_build.sv
+rtl/rpe_hash_check.sv
 rtl/rpe_table_ctrl.sv
 rtl/rpe_tlv_collect.sv
 rtl/rpe_tlv_position.sv

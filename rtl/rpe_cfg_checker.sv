@@ -37,7 +37,9 @@ module rpe_cfg_checker
     input match_store_t                     table_store,
     input root_store_t  [        ROOTS-1:0] root,
     input flag_store_t  [FLAG_PROFILES-1:0] flag,
-    input tlv_store_t   [ TLV_PROFILES-1:0] tlv
+    input tlv_store_t   [ TLV_PROFILES-1:0] tlv,
+    input hash_store_t  [HASH_PROFILES-1:0] hash,
+    input logic         [HASH_PROFILES-1:0] hash_good
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -170,6 +172,7 @@ module rpe_cfg_checker
   root_store_t [        ROOTS-1:0] root_q;
   flag_store_t [FLAG_PROFILES-1:0] flag_q;
   tlv_store_t  [ TLV_PROFILES-1:0] tlv_q;
+  hash_store_t [HASH_PROFILES-1:0] hash_q;
   logic                            epoch_q;
   logic                            drain_was;
   logic                            compare;
@@ -179,6 +182,7 @@ module rpe_cfg_checker
     root_q    <= root;
     flag_q    <= flag;
     tlv_q     <= tlv;
+    hash_q    <= hash;
     epoch_q   <= register_epoch;
     drain_was <= drain;
     compare   <= rst_n;
@@ -203,6 +207,36 @@ module rpe_cfg_checker
         profile_bad = profile_bad || drain_was ||
             active_change(tlv_q[i].tag, tlv[i].tag, tlv_q[i].entry != tlv[i].entry, epoch_q);
       end
+    end
+    for (int i = 0; i < HASH_PROFILES; i++) begin
+      if (compare && (hash[i] != hash_q[i])) begin
+        profile_bad = profile_bad || drain_was ||
+            active_change(hash_q[i].tag, hash[i].tag, hash_q[i].entry != hash[i].entry, epoch_q);
+      end
+    end
+  end
+
+  // hash profiles: the good bit of the stored entry, and no stored profile past a limit
+  logic [HASH_PROFILES-1:0] hash_good_expected;
+  logic [HASH_PROFILES-1:0] hash_in_limits;
+
+  always_comb begin
+    for (int i = 0; i < HASH_PROFILES; i++) begin
+      int total;
+      hash_good_expected[i] = (^hash[i].entry == hash[i].tag.parity) &&
+          (hash[i].tag.member == hash[i].tag.member_check);
+      hash_in_limits[i] = 1'b1;
+      total = 0;
+      for (int f = 0; f < HASH_FIELDS; f++) begin
+        if (hash[i].entry.field[f].enable) begin
+          total = total + int'(hash[i].entry.field[f].len_m1) + 1;
+          if (int'(hash[i].entry.field[f].area) > 4 ||
+              int'(hash[i].entry.field[f].offset) + int'(hash[i].entry.field[f].len_m1) + 1 > 32) begin
+            hash_in_limits[i] = 1'b0;
+          end
+        end
+      end
+      if (total > 36) hash_in_limits[i] = 1'b0;
     end
   end
 
@@ -264,6 +298,11 @@ module rpe_cfg_checker
   a_profile_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !profile_bad);
 
+  a_hash_good :
+  assert property (@(posedge clk) disable iff (!rst_n) hash_good == hash_good_expected);
+  a_hash_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) hash_in_limits == '1);
+
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) commit_taken);
   c_commit_refused :
@@ -305,5 +344,7 @@ bind rpe_cfg rpe_cfg_checker #(
     .table_store (tbl.wr_store),
     .root        (prof.root),
     .flag        (prof.flag),
-    .tlv         (prof.tlv)
+    .tlv         (prof.tlv),
+    .hash        (prof.hash),
+    .hash_good   (prof.hash_good)
 );

@@ -33,13 +33,22 @@ module rpe_table_ctrl
   localparam int ROOT_W = $bits(root_entry_t);
   localparam int FLAG_W = $bits(flag_prof_t);
   localparam int TLV_W = $bits(tlv_prof_t);
+  localparam int HASH_PROF_BITS = $bits(hash_prof_t);
   localparam int LOOKUP_W = (MATCH_W > ROOT_W) ? MATCH_W : ROOT_W;
   localparam int PROFILE_W = (FLAG_W > TLV_W) ? FLAG_W : TLV_W;
-  localparam int IMAGE_W = (LOOKUP_W > PROFILE_W) ? LOOKUP_W : PROFILE_W;
+  localparam int SHORT_W = (PROFILE_W > HASH_PROF_BITS) ? PROFILE_W : HASH_PROF_BITS;
+  localparam int IMAGE_W = (LOOKUP_W > SHORT_W) ? LOOKUP_W : SHORT_W;
 
   if (IMAGE_W > STAGING_W) begin : g_width_check
     $error("rpe_table_ctrl: entry image wider than the staging registers");
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // staging bits above the widest image are never stored
+  logic [STAGING_W-1:0] staging_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign staging_flat = staging;
 
   // command fields
   logic [3:0] field_code;
@@ -66,13 +75,42 @@ module rpe_table_ctrl
       TBL_ROOT:  index_ok = (field_index < 8'(ROOTS));
       TBL_FLAG:  index_ok = (field_index < 8'(FLAG_PROFILES));
       TBL_TLV:   index_ok = (field_index < 8'(TLV_PROFILES));
+      TBL_HASH:  index_ok = (field_index < 8'(HASH_PROFILES));
       default:   table_ok = 1'b0;
     endcase
   end
 
+  // hash profile limits, judged on the staging flops alone
+  function automatic logic hash_breaks_limit(hash_field_t [HASH_FIELDS-1:0] field);
+    logic [6:0] total;
+    logic       bad;
+    logic [5:0] field_end;
+    total = '0;
+    bad   = 1'b0;
+    for (int f = 0; f < HASH_FIELDS; f++) begin
+      field_end = 6'(field[f].offset) + 6'(field[f].len_m1);
+      if (field[f].enable) begin
+        total = total + 7'(field[f].len_m1) + 7'd1;
+        bad   = bad || (field[f].area > AREA_CURRENT) ||
+            (field_end >= 6'(MD_AREA_BYTES));
+      end
+    end
+    return bad || (total > 7'(HASH_INPUT_BYTES));
+  endfunction
+
+  hash_field_t [HASH_FIELDS-1:0] staged_fields;
+  logic                          hash_limit_bad;
+  logic                          limit_refused;
+
+  // the fields are the low bits of the image, below the key
+  assign staged_fields  = staging_flat[HASH_FIELDS*$bits(hash_field_t)-1:0];
+  assign hash_limit_bad = hash_breaks_limit(staged_fields);
+  assign limit_refused = (field_table == TBL_HASH) &&
+      ((field_code == CMD_WRITE) || (field_code == CMD_WRITE_BAD)) && hash_limit_bad;
+
   // the digest owns the read port while it runs, so even a read is refused
-  assign accept = code_ok && table_ok && index_ok && !(busy && (field_code != CMD_READ)) &&
-      !read_share;
+  assign accept = code_ok && table_ok && index_ok && !limit_refused &&
+      !(busy && (field_code != CMD_READ)) && !read_share;
 
   // stage 1 holds the command, stage 2 the entry it read
   logic                         decode_q;
@@ -113,15 +151,11 @@ module rpe_table_ctrl
   tlv_store_t  [ TLV_PROFILES-1:0] tlvs;
   logic        [      IMAGE_W-1:0] read_image;
   entry_tag_t                      read_tag;
+  hash_store_t [HASH_PROFILES-1:0] hashes;
   logic                            staging_parity;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // staging bits above the widest image are never stored
-  logic        [    STAGING_W-1:0] staging_flat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tbl.rd_stage = read_share ? share_stage : stage_q;
   assign tbl.rd_index = read_share ? share_index : index_q[ENTRY_IDX_W-1:0];
-  assign staging_flat = staging;
 
   always_comb begin
     unique case (table_q)
@@ -139,6 +173,11 @@ module rpe_table_ctrl
         read_image     = IMAGE_W'(tlvs[index_q[TLV_PROF_W-1:0]].entry);
         read_tag       = tlvs[index_q[TLV_PROF_W-1:0]].tag;
         staging_parity = ^staging_flat[TLV_W-1:0];
+      end
+      TBL_HASH: begin
+        read_image     = IMAGE_W'(hashes[index_q[HASH_PROF_W-1:0]].entry);
+        read_tag       = hashes[index_q[HASH_PROF_W-1:0]].tag;
+        staging_parity = ^staging_flat[HASH_PROF_BITS-1:0];
       end
       default: begin
         read_image     = IMAGE_W'(tbl.rd_store.entry);
@@ -225,9 +264,36 @@ module rpe_table_ctrl
     end
   end
 
+  // hash profiles, with the good bits registered from the same next value
+  hash_store_t [HASH_PROFILES-1:0] hash_next;
+
+  always_comb begin
+    hash_next = hashes;
+    if (store && (table_q == TBL_HASH)) begin
+      hash_next[index_q[HASH_PROF_W-1:0]].entry = new_image[HASH_PROF_BITS-1:0];
+      hash_next[index_q[HASH_PROF_W-1:0]].tag   = new_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hashes <= '0;
+    end else begin
+      hashes <= hash_next;
+    end
+  end
+
+  rpe_hash_check u_hash_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .next (hash_next),
+      .good (prof.hash_good)
+  );
+
   assign prof.root = roots;
   assign prof.flag = flags;
   assign prof.tlv  = tlvs;
+  assign prof.hash = hashes;
 
   // staging registers and tag
   always_ff @(posedge clk) begin
