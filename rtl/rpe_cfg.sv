@@ -267,7 +267,8 @@ module rpe_cfg
       .rd_store    (tbl.rd_store),
       .root        (prof.root),
       .flag        (prof.flag),
-      .tlv         (prof.tlv)
+      .tlv         (prof.tlv),
+      .hash_prof   (prof.hash)
   );
 
   rpe_stats u_stats (

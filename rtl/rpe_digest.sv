@@ -17,7 +17,8 @@ module rpe_digest
     input  match_store_t                     rd_store,
     input  root_store_t  [        ROOTS-1:0] root,
     input  flag_store_t  [FLAG_PROFILES-1:0] flag,
-    input  tlv_store_t   [ TLV_PROFILES-1:0] tlv
+    input  tlv_store_t   [ TLV_PROFILES-1:0] tlv,
+    input  hash_store_t  [HASH_PROFILES-1:0] hash_prof
 );
 
   localparam int HASH_IDX_W = $clog2(HASH_WORDS);
@@ -95,6 +96,7 @@ module rpe_digest
       .root       (root),
       .flag       (flag),
       .tlv        (tlv),
+      .hash       (hash_prof),
       .word_valid (word_valid),
       .word_ready (word_ready),
       .word       (word),

@@ -28,7 +28,8 @@ module rpe_digest_checker
     input logic                               hash_done
 );
 
-  localparam int SCAN_ENTRIES = STAGES * ENTRIES + ROOTS + FLAG_PROFILES + TLV_PROFILES;
+  localparam int SCAN_ENTRIES = STAGES * ENTRIES + ROOTS + FLAG_PROFILES + TLV_PROFILES +
+      HASH_PROFILES;
   localparam int IMAGE_WORDS_MAX = SCAN_ENTRIES * (STAGING_WORDS + 1);
   localparam int BLOCKS_MAX = (IMAGE_WORDS_MAX + 3 + BLOCK_WORDS - 1) / BLOCK_WORDS;
 

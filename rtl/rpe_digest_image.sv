@@ -14,6 +14,7 @@ module rpe_digest_image
     input  root_store_t  [        ROOTS-1:0] root,
     input  flag_store_t  [FLAG_PROFILES-1:0] flag,
     input  tlv_store_t   [ TLV_PROFILES-1:0] tlv,
+    input  hash_store_t  [HASH_PROFILES-1:0] hash,
 
     output logic              word_valid,
     input  logic              word_ready,
@@ -28,6 +29,7 @@ module rpe_digest_image
   localparam int ROOT_WORDS = ($bits(root_entry_t) + WORD_W - 1) / WORD_W;
   localparam int FLAG_WORDS = ($bits(flag_prof_t) + WORD_W - 1) / WORD_W;
   localparam int TLV_WORDS = ($bits(tlv_prof_t) + WORD_W - 1) / WORD_W;
+  localparam int HASH_PROF_WORDS = ($bits(hash_prof_t) + WORD_W - 1) / WORD_W;
 
   typedef enum logic [1:0] {
     SCAN_IDLE,
@@ -70,6 +72,12 @@ module rpe_digest_image
         read_image  = STAGING_W'(tlv[index_q[TLV_PROF_W-1:0]].entry);
         read_words  = WORD_IDX_W'(TLV_WORDS);
         last_index  = (index_q == TABLE_IDX_W'(TLV_PROFILES - 1));
+      end
+      TBL_HASH: begin
+        read_member = hash[index_q[HASH_PROF_W-1:0]].tag.member[idle_epoch];
+        read_image  = STAGING_W'(hash[index_q[HASH_PROF_W-1:0]].entry);
+        read_words  = WORD_IDX_W'(HASH_PROF_WORDS);
+        last_index  = (index_q == TABLE_IDX_W'(HASH_PROFILES - 1));
       end
       default: begin
         read_member = rd_store.tag.member[idle_epoch];
@@ -132,7 +140,7 @@ module rpe_digest_image
           index_q <= '0;
           if ((table_q == TBL_MATCH) && (stage_q != STAGE_W'(STAGES - 1))) begin
             stage_q <= stage_q + 1'b1;
-          end else if (table_q == TBL_TLV) begin
+          end else if (table_q == TBL_HASH) begin
             state <= SCAN_FLUSH;
           end else begin
             table_q <= table_e'(table_q + 1'b1);
