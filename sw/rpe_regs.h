@@ -33,7 +33,7 @@
 #define RPE_REG_STATS_NODE(node) (0x600u + 8u * (unsigned)(node))
 
 #define RPE_ID_VALUE 0x52504531u
-#define RPE_VERSION_VALUE 0x00010001u
+#define RPE_VERSION_VALUE 0x00010002u
 #define RPE_TBL_DATA_WORDS 16u
 
 /* bus responses */
@@ -96,11 +96,13 @@
 #define RPE_TABLE_ROOT 1u
 #define RPE_TABLE_FLAG 2u
 #define RPE_TABLE_TLV 3u
+#define RPE_TABLE_HASH 4u
 #define RPE_STAGES 12u
 #define RPE_MATCH_ENTRIES 32u
 #define RPE_ROOTS 8u
 #define RPE_FLAG_PROFILES 8u
 #define RPE_TLV_PROFILES 4u
+#define RPE_HASH_PROFILES 8u
 #define RPE_EPOCHS 2u
 
 /* TBL_TAG */
@@ -167,7 +169,7 @@
 #define RPE_MD_AREA_BYTES 32u
 #define RPE_MD_FRAMES 3u
 #define RPE_STATUS_BITS 384u
-#define RPE_LATENCY 51u
+#define RPE_LATENCY 52u
 
 #define RPE_STATUS_EXC_LSB 0u
 #define RPE_STATUS_EXC_WIDTH 5u
@@ -206,6 +208,12 @@
 #define RPE_STATUS_IP4_CHECK_LSB(check) (320u + 2u * (unsigned)(check))
 #define RPE_STATUS_IP4_CHECK_WIDTH 2u
 #define RPE_IP4_CHECKS 2u
+#define RPE_STATUS_HASH_VALID_LSB 348u
+#define RPE_STATUS_HASH_VALID_WIDTH 1u
+#define RPE_STATUS_HASH_PROF_LSB 349u
+#define RPE_STATUS_HASH_PROF_WIDTH 3u
+#define RPE_STATUS_HASH_LSB 352u
+#define RPE_STATUS_HASH_WIDTH 32u
 
 /* checksum results, two bits each on the status word and on m_axis_tl4 */
 #define RPE_CSUM_RESULT_NONE 0u
@@ -215,13 +223,26 @@
 #define RPE_L4_CHECKS 2u
 
 /* image widths in bits */
-#define RPE_DESC_BITS 312u
-#define RPE_MATCH_BITS 388u
-#define RPE_ROOT_BITS 366u
+#define RPE_DESC_BITS 316u
+#define RPE_MATCH_BITS 392u
+#define RPE_ROOT_BITS 370u
 #define RPE_FLAG_PROF_BITS 310u
 #define RPE_TLV_PROF_BITS 490u
+#define RPE_HASH_PROF_BITS 372u
+
+/* image words in TBL_DATA and in the digest message */
+#define RPE_IMAGE_WORDS(bits) (((unsigned)(bits) + 31u) / 32u)
+#define RPE_MATCH_WORDS 13u
+#define RPE_ROOT_WORDS 12u
+#define RPE_FLAG_PROF_WORDS 10u
+#define RPE_TLV_PROF_WORDS 16u
+#define RPE_HASH_PROF_WORDS 12u
 
 /* node descriptor */
+#define RPE_DESC_HASH_ENABLE_LSB 315u
+#define RPE_DESC_HASH_ENABLE_WIDTH 1u
+#define RPE_DESC_HASH_PROF_LSB 312u
+#define RPE_DESC_HASH_PROF_WIDTH 3u
 #define RPE_DESC_CSUM_KIND_LSB 308u
 #define RPE_DESC_CSUM_KIND_WIDTH 4u
 #define RPE_DESC_NODE_ID_LSB 302u
@@ -327,24 +348,24 @@
 #define RPE_COUNT_DECREMENT 3u
 
 /* match entry */
-#define RPE_MATCH_NODE_VALUE_LSB 382u
+#define RPE_MATCH_NODE_VALUE_LSB 386u
 #define RPE_MATCH_NODE_VALUE_WIDTH 6u
-#define RPE_MATCH_NODE_MASK_LSB 376u
+#define RPE_MATCH_NODE_MASK_LSB 380u
 #define RPE_MATCH_NODE_MASK_WIDTH 6u
-#define RPE_MATCH_KEY_VALUE_LSB 344u
+#define RPE_MATCH_KEY_VALUE_LSB 348u
 #define RPE_MATCH_KEY_VALUE_WIDTH 32u
-#define RPE_MATCH_KEY_MASK_LSB 312u
+#define RPE_MATCH_KEY_MASK_LSB 316u
 #define RPE_MATCH_KEY_MASK_WIDTH 32u
 #define RPE_MATCH_ACTION_LSB 0u
 
 /* root entry */
-#define RPE_ROOT_PORT_SET_LSB 350u
+#define RPE_ROOT_PORT_SET_LSB 354u
 #define RPE_ROOT_PORT_SET_WIDTH 16u
-#define RPE_ROOT_HEADER_LIMIT_LSB 346u
+#define RPE_ROOT_HEADER_LIMIT_LSB 350u
 #define RPE_ROOT_HEADER_LIMIT_WIDTH 4u
-#define RPE_ROOT_ENCAP_LIMIT_LSB 344u
+#define RPE_ROOT_ENCAP_LIMIT_LSB 348u
 #define RPE_ROOT_ENCAP_LIMIT_WIDTH 2u
-#define RPE_ROOT_COUNT_LIMIT_LSB(counter) (312u + 8u * (unsigned)(counter))
+#define RPE_ROOT_COUNT_LIMIT_LSB(counter) (316u + 8u * (unsigned)(counter))
 #define RPE_ROOT_COUNT_LIMIT_WIDTH 8u
 #define RPE_ROOT_DESC_LSB 0u
 #define RPE_COUNTERS 4u
@@ -406,5 +427,33 @@
 #define RPE_TLV_ENTRY_LEN_M1_WIDTH 4u
 #define RPE_TLV_ENTRY_SRC_OFF_LSB 0u
 #define RPE_TLV_ENTRY_SRC_OFF_WIDTH 8u
+
+/* hash profile, key byte 0 at the top of the image */
+#define RPE_HASH_KEY_BYTES 40u
+#define RPE_HASH_KEY_BYTE_LSB(byte) (364u - 8u * (unsigned)(byte))
+#define RPE_HASH_KEY_BYTE_WIDTH 8u
+#define RPE_HASH_FIELDS 4u
+#define RPE_HASH_FIELD_LSB(field) (13u * (unsigned)(field))
+#define RPE_HASH_FIELD_WIDTH 13u
+#define RPE_HASH_INPUT_BYTES 36u
+#define RPE_HASH_FIELD_BYTES 16u
+
+/* hash field, inside its 13 bits */
+#define RPE_HASH_FIELD_ENABLE_LSB 12u
+#define RPE_HASH_FIELD_ENABLE_WIDTH 1u
+#define RPE_HASH_FIELD_AREA_LSB 9u
+#define RPE_HASH_FIELD_AREA_WIDTH 3u
+#define RPE_HASH_FIELD_OFFSET_LSB 4u
+#define RPE_HASH_FIELD_OFFSET_WIDTH 5u
+#define RPE_HASH_FIELD_LEN_M1_LSB 0u
+#define RPE_HASH_FIELD_LEN_M1_WIDTH 4u
+
+/* hash field areas, 5 to 7 are refused by WRITE */
+#define RPE_HASH_AREA_BASE 0u
+#define RPE_HASH_AREA_FRAME(frame) (1u + (unsigned)(frame))
+#define RPE_HASH_AREA_FRAME0 1u
+#define RPE_HASH_AREA_FRAME1 2u
+#define RPE_HASH_AREA_FRAME2 3u
+#define RPE_HASH_AREA_CURRENT 4u
 
 #endif
