@@ -18,8 +18,8 @@ module tb_cfg;
   localparam logic [11:0] A_PKT_IN = 12'h480;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
-  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0001;
-  localparam logic [31:0] PARAMS_EXPECTED = {8'd51, 8'd32, 4'd12, 4'd8, 8'd64};
+  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0002;
+  localparam logic [31:0] PARAMS_EXPECTED = {8'd52, 8'd32, 4'd12, 4'd8, 8'd64};
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -34,9 +34,18 @@ module tb_cfg;
   localparam int T_ROOT = 1;
   localparam int T_FLAG = 2;
   localparam int T_TLV = 3;
+  localparam int T_HASH = 4;
+  localparam int TABLES = 5;
 
-  localparam int IMAGE_BITS[4] = '{388, 366, 310, 490};
-  localparam int TABLE_SIZE[4] = '{32, 8, 8, 4};
+  localparam int IMAGE_BITS[TABLES] = '{392, 370, 310, 490, 372};
+  localparam int TABLE_SIZE[TABLES] = '{32, 8, 8, 4, 8};
+
+  // hash profile fields, 13 bits each from bit 0, and their limits
+  localparam int HASH_FIELD_BITS = 13;
+  localparam int HASH_FIELD_COUNT = 4;
+  localparam int HASH_INPUT_LIMIT = 36;
+  localparam int AREA_LIMIT = 4;
+  localparam int AREA_SIZE = 32;
   localparam int TABLE_STAGES = 12;
 
   // packet latency used for departures in the drain tests
@@ -273,6 +282,7 @@ module tb_cfg;
   int r_delay = 0;
   longint last_write_cycle;
   longint last_read_cycle;
+  longint last_resp_cycle;
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
                            output logic [1:0] resp, input int aw_delay = 0, input int w_delay = 0);
@@ -318,6 +328,7 @@ module tb_cfg;
       settle();
     end
     resp = bresp;
+    last_resp_cycle = cycle;
     if (cycle <= effect) fail($sformatf("write response before its effect at %03x", addr));
     tick();
     bready = 1'b0;
@@ -446,6 +457,49 @@ module tb_cfg;
     return image & mask;
   endfunction
 
+  // field f: enable, area, offset, len_m1 from its top bit down
+  function automatic logic [12:0] hash_field(logic enable, int area, int offset, int len);
+    return {enable, 3'(area), 5'(offset), 4'(len - 1)};
+  endfunction
+
+  function automatic logic hash_breaks_limit(logic [511:0] image);
+    int total = 0;
+    logic bad = 1'b0;
+    for (int f = 0; f < HASH_FIELD_COUNT; f++) begin
+      logic [12:0] field = image[HASH_FIELD_BITS*f+:HASH_FIELD_BITS];
+      int area = int'(field[11:9]);
+      int offset = int'(field[8:4]);
+      int len = int'(field[3:0]) + 1;
+      if (field[12]) begin
+        total += len;
+        if (area > AREA_LIMIT || offset + len > AREA_SIZE) bad = 1'b1;
+      end
+    end
+    return bad || total > HASH_INPUT_LIMIT;
+  endfunction
+
+  // random key and fields that keep every limit, with disabled fields left random
+  function automatic logic [511:0] legal_hash_image();
+    logic [511:0] image;
+    int total = 0;
+    for (int w = 0; w < 16; w++) image[32*w+:32] = $urandom();
+    for (int f = 0; f < HASH_FIELD_COUNT; f++) begin
+      int len = $urandom_range(1, 16);
+      if ($urandom_range(0, 4) != 0 && total + len <= HASH_INPUT_LIMIT) begin
+        image[HASH_FIELD_BITS*f+:HASH_FIELD_BITS] =
+            hash_field(1'b1, $urandom_range(0, AREA_LIMIT), $urandom_range(0, AREA_SIZE - len), len);
+        total += len;
+      end else begin
+        image[HASH_FIELD_BITS*f+HASH_FIELD_BITS-1] = 1'b0;
+      end
+    end
+    return image;
+  endfunction
+
+  function automatic logic [511:0] image_for(int table_id);
+    return (table_id == T_HASH) ? legal_hash_image() : random_image();
+  endfunction
+
   // table model, image and tag of every entry
   logic [511:0] model_image[int];
   logic [  4:0] model_tag  [int];
@@ -476,9 +530,11 @@ module tb_cfg;
     logic [4:0] tag;
     logic idle = !active;
     if (code < C_READ || code > C_CLEAR_IDLE) return SLVERR;
-    if (table_id > T_TLV) return SLVERR;
+    if (table_id > T_HASH) return SLVERR;
     if (table_id == T_MATCH && stage >= TABLE_STAGES) return SLVERR;
     if (index >= TABLE_SIZE[table_id]) return SLVERR;
+    if (table_id == T_HASH && (code == C_WRITE || code == C_WRITE_BAD) && hash_breaks_limit(staging))
+      return SLVERR;
     if (code != C_READ && busy) return SLVERR;
     k   = key(table_id, stage, index);
     tag = tag_of(table_id, stage, index);
@@ -553,7 +609,8 @@ module tb_cfg;
       T_MATCH: return 512'(bank[stage][index].entry);
       T_ROOT:  return 512'(prof_if.root[index].entry);
       T_FLAG:  return 512'(prof_if.flag[index].entry);
-      default: return 512'(prof_if.tlv[index].entry);
+      T_TLV:   return 512'(prof_if.tlv[index].entry);
+      default: return 512'(prof_if.hash[index].entry);
     endcase
   endfunction
 
@@ -563,7 +620,8 @@ module tb_cfg;
       T_MATCH: tag = bank[stage][index].tag;
       T_ROOT:  tag = prof_if.root[index].tag;
       T_FLAG:  tag = prof_if.flag[index].tag;
-      default: tag = prof_if.tlv[index].tag;
+      T_TLV:   tag = prof_if.tlv[index].tag;
+      default: tag = prof_if.hash[index].tag;
     endcase
     return {tag.parity, tag.member_check, tag.member};
   endfunction
@@ -777,12 +835,12 @@ module tb_cfg;
   // every image width through WRITE, READ and the walk's view
   task automatic test_tables();
     int bad_codes[4] = '{0, 6, 7, 15};
-    int picks[4][3] = '{'{0, 17, 31}, '{0, 3, 7}, '{0, 5, 7}, '{0, 2, 3}};
-    for (int t = 0; t < 4; t++) begin
+    int picks[TABLES][3] = '{'{0, 17, 31}, '{0, 3, 7}, '{0, 5, 7}, '{0, 2, 3}, '{0, 4, 7}};
+    for (int t = 0; t < TABLES; t++) begin
       for (int p = 0; p < 3; p++) begin
         int index = picks[t][p];
         int stage = (t == T_MATCH) ? (p * 5 + 1) % TABLE_STAGES : 9;
-        set_staging(random_image());
+        set_staging(image_for(t));
         run_command((p == 2) ? C_WRITE_BAD : C_WRITE, t, stage, index);
         check_entry(t, stage, index);
         set_staging('0);
@@ -793,7 +851,7 @@ module tb_cfg;
         run_command(C_READ, t, stage, index);
         check_staging();
         // membership is kept by a later write
-        set_staging(random_image());
+        set_staging(image_for(t));
         run_command(C_WRITE, t, stage, index);
         check_entry(t, stage, index);
         run_command(C_CLEAR_IDLE, t, stage, index);
@@ -808,9 +866,11 @@ module tb_cfg;
       logic [511:0] image = random_image();
       set_staging(image);
       run_command(C_WRITE, T_ROOT, 0, 6);
-      if (prof_if.root[6].entry.port_set !== image[365:350]) fail("root port_set placement");
-      if (prof_if.root[6].entry.header_limit !== image[349:346]) fail("root header_limit");
+      if (prof_if.root[6].entry.port_set !== image[369:354]) fail("root port_set placement");
+      if (prof_if.root[6].entry.header_limit !== image[353:350]) fail("root header_limit");
       if (prof_if.root[6].entry.root.node_id !== image[307:302]) fail("root node_id placement");
+      if (prof_if.root[6].entry.root.hash_enable !== image[315]) fail("root hash_enable placement");
+      if (prof_if.root[6].entry.root.hash_prof !== image[314:312]) fail("root hash_prof placement");
       if (prof_if.root[6].entry.root.rule[0].arg !== image[15:0]) fail("rule 0 arg placement");
       run_command(C_WRITE, T_FLAG, 0, 6);
       if (prof_if.flag[6].entry.word_off !== image[309:304]) fail("flag word_off placement");
@@ -820,16 +880,29 @@ module tb_cfg;
       if (prof_if.tlv[1].entry.min_tlv !== image[439:437]) fail("tlv min_tlv placement");
       if (prof_if.tlv[1].entry.types[15].tlv_type !== image[27*15+25-:8]) fail("tlv type 15");
       run_command(C_WRITE, T_MATCH, 11, 31);
-      if (bank[11][31].entry.node_value !== image[387:382]) fail("match node_value placement");
-      if (bank[11][31].entry.key_mask !== image[343:312]) fail("match key_mask placement");
+      if (bank[11][31].entry.node_value !== image[391:386]) fail("match node_value placement");
+      if (bank[11][31].entry.key_mask !== image[347:316]) fail("match key_mask placement");
+      if (bank[11][31].entry.action.hash_enable !== image[315]) fail("action hash_enable placement");
+      image = legal_hash_image();
+      set_staging(image);
+      run_command(C_WRITE, T_HASH, 0, 3);
+      if (prof_if.hash[3].entry.key[319-:8] !== image[371:364]) fail("hash key byte 0 placement");
+      if (prof_if.hash[3].entry.key[7:0] !== image[59:52]) fail("hash key byte 39 placement");
+      if (prof_if.hash[3].entry.field[3].enable !== image[51]) fail("hash field 3 enable");
+      if (prof_if.hash[3].entry.field[1].area !== image[24:22]) fail("hash field 1 area");
+      if (prof_if.hash[3].entry.field[2].offset !== image[34:30]) fail("hash field 2 offset");
+      if (prof_if.hash[3].entry.field[0].len_m1 !== image[3:0]) fail("hash field 0 len_m1");
     end
 
     // out-of-range fields
     set_staging(random_image());
     foreach (bad_codes[i]) run_command(bad_codes[i], T_ROOT, 0, 1);
-    run_command(C_WRITE, 4, 0, 0);
+    run_command(C_WRITE, 5, 0, 0);
     run_command(C_WRITE, 15, 0, 0);
-    run_command(C_READ, 4, 0, 0);
+    run_command(C_READ, 5, 0, 0);
+    run_command(C_READ, T_HASH, 0, 8);
+    run_command(C_SET_IDLE, T_HASH, 0, 8);
+    run_command(C_WRITE, T_HASH, 0, 255);
     run_command(C_WRITE, T_MATCH, 12, 0);
     run_command(C_READ, T_MATCH, 15, 0);
     run_command(C_WRITE, T_MATCH, 0, 32);
@@ -852,6 +925,152 @@ module tb_cfg;
     run_command(C_WRITE, T_FLAG, 0, 3);
     run_command(C_READ, T_FLAG, 0, 3);
     check_staging();
+  endtask
+
+  // good bit of every hash profile against the stored entry, checked in every cycle
+  logic hash_watch = 1'b1;
+
+  function automatic logic [7:0] hash_good_model();
+    logic [7:0] good;
+    for (int i = 0; i < 8; i++) begin
+      good[i] = ((^prof_if.hash[i].entry) == prof_if.hash[i].tag.parity) &&
+          (prof_if.hash[i].tag.member == prof_if.hash[i].tag.member_check);
+    end
+    return good;
+  endfunction
+
+  always @(posedge clk) begin
+    #2;
+    if (rst_n && hash_watch && prof_if.hash_good !== hash_good_model()) begin
+      fail($sformatf("hash_good %08b, stored entries give %08b", prof_if.hash_good,
+                     hash_good_model()));
+    end
+  end
+
+  // one hash profile command with its response cycle, c+1 after a refusal in cycle c
+  task automatic hash_command(int code, int index, logic [511:0] image, logic refuse,
+                              string what, int response_at = 0);
+    logic [1:0] resp;
+    longint effect;
+    set_staging(image);
+    command(code, T_HASH, 0, index, resp, effect);
+    void'(model_command(code, T_HASH, 0, index, image, model_active_at(effect, 1),
+                        model_busy_log[effect]));
+    if (resp !== (refuse ? SLVERR : OKAY)) fail($sformatf("%s: response %0d", what, resp));
+    if (response_at == 0) response_at = refuse ? 1 : 3;
+    if (last_resp_cycle - effect != longint'(response_at)) begin
+      fail($sformatf("%s: response at c+%0d", what, last_resp_cycle - effect));
+    end
+    check_entry(T_HASH, 0, index);
+  endtask
+
+  // image of four fields, each given as enable, area, offset and length
+  function automatic logic [511:0] fields_image(int spec[4][4]);
+    logic [511:0] image = random_image();
+    for (int f = 0; f < 4; f++) begin
+      image[HASH_FIELD_BITS*f+:HASH_FIELD_BITS] =
+          hash_field(1'(spec[f][0]), spec[f][1], spec[f][2], spec[f][3]);
+    end
+    return image;
+  endfunction
+
+  // hash profile limits, read back, parity and membership
+  task automatic test_hash_profiles();
+    logic [1:0] resp;
+    longint c;
+    int cases[14][4][4] = '{
+        // 16 + 16 + 4 bytes is the IPv6 five-tuple, one byte more is refused
+        '{'{1, 1, 8, 16}, '{1, 1, 16, 16}, '{1, 4, 0, 4}, '{0, 7, 31, 16}},
+        '{'{1, 1, 8, 16}, '{1, 1, 16, 16}, '{1, 4, 0, 4}, '{1, 0, 0, 1}},
+        '{'{1, 0, 0, 16}, '{1, 0, 16, 16}, '{1, 2, 0, 5}, '{0, 0, 0, 1}},
+        // four full fields, two of them disabled
+        '{'{1, 0, 0, 16}, '{0, 0, 0, 16}, '{1, 3, 16, 16}, '{0, 0, 16, 16}},
+        '{'{1, 0, 0, 16}, '{1, 0, 0, 16}, '{1, 3, 16, 16}, '{1, 0, 16, 16}},
+        // area codes 4 to 7
+        '{'{0, 0, 0, 1}, '{1, 4, 31, 1}, '{0, 0, 0, 1}, '{0, 0, 0, 1}},
+        '{'{0, 0, 0, 1}, '{1, 5, 0, 1}, '{0, 0, 0, 1}, '{0, 0, 0, 1}},
+        '{'{0, 0, 0, 1}, '{0, 0, 0, 1}, '{0, 0, 0, 1}, '{1, 7, 0, 4}},
+        '{'{1, 6, 0, 1}, '{0, 0, 0, 1}, '{0, 0, 0, 1}, '{0, 0, 0, 1}},
+        // a field ending at byte 32 and one past it
+        '{'{0, 0, 0, 1}, '{0, 0, 0, 1}, '{1, 2, 16, 16}, '{0, 0, 0, 1}},
+        '{'{0, 0, 0, 1}, '{0, 0, 0, 1}, '{1, 2, 17, 16}, '{0, 0, 0, 1}},
+        '{'{1, 1, 31, 2}, '{0, 0, 0, 1}, '{0, 0, 0, 1}, '{0, 0, 0, 1}},
+        // no field enabled, every disabled field past its limits
+        '{'{0, 7, 31, 16}, '{0, 6, 30, 16}, '{0, 5, 29, 16}, '{0, 7, 28, 16}},
+        // a last field ending at byte 33, inside the input limit
+        '{'{1, 4, 0, 16}, '{1, 1, 0, 16}, '{1, 0, 31, 1}, '{1, 0, 30, 3}}
+    };
+    logic refuse[14] = '{0, 1, 1, 0, 1, 0, 1, 1, 1, 0, 1, 1, 0, 1};
+    logic [511:0] image;
+    logic idle;
+    wait_drain();
+    b_delay = 0;
+
+    // WRITE and WRITE_BAD against every limit case, nothing stored when refused
+    for (int n = 0; n < 14; n++) begin
+      int index = n % 8;
+      image = fields_image(cases[n]);
+      if (hash_breaks_limit(image) !== refuse[n]) fail($sformatf("limit case %0d misdrawn", n));
+      hash_command(C_WRITE, index, legal_hash_image(), 1'b0, "legal write");
+      hash_command((n % 2) ? C_WRITE_BAD : C_WRITE, index, image, refuse[n],
+                   $sformatf("limit case %0d", n));
+      // a limit only governs writes
+      hash_command(C_SET_IDLE, index, image, 1'b0, "set with a profile past a limit");
+      hash_command(C_READ, index, image, 1'b0, "read with a profile past a limit");
+      model_staging = image_of(T_HASH, 0, index);
+      model_tbl_tag = tag_of(T_HASH, 0, index);
+      check_staging();
+      hash_command(C_CLEAR_IDLE, index, image, 1'b0, "clear with a profile past a limit");
+    end
+
+    // parity: WRITE_BAD clears the good bit with the entry, WRITE sets it again
+    for (int i = 0; i < 8; i++) begin
+      hash_command(C_WRITE_BAD, i, legal_hash_image(), 1'b0, "bad parity");
+      if (prof_if.hash_good[i] !== 1'b0) fail($sformatf("hash profile %0d good after WRITE_BAD", i));
+    end
+    for (int i = 0; i < 8; i += 2) begin
+      hash_command(C_WRITE, i, legal_hash_image(), 1'b0, "good parity");
+      hash_command(C_SET_IDLE, i, '0, 1'b0, "member");
+      if (prof_if.hash_good[i] !== 1'b1) fail($sformatf("hash profile %0d not good", i));
+    end
+    for (int i = 1; i < 8; i += 2) begin
+      hash_command(C_SET_IDLE, i, '0, 1'b0, "member with bad parity");
+      if (prof_if.hash_good[i] !== 1'b0) fail($sformatf("hash profile %0d good", i));
+      run_command(C_READ, T_HASH, 0, i);
+      check_staging();
+    end
+
+    // members of the active epoch refuse writes after a commit, and keep their good bits
+    commit_write(32'h1, resp, c);
+    wait_drain();
+    hash_command(C_WRITE, 2, legal_hash_image(), 1'b1, "write of an active member", 3);
+    hash_command(C_WRITE_BAD, 3, legal_hash_image(), 1'b1, "write of an active member", 3);
+    hash_command(C_WRITE, 3, fields_image(cases[1]), 1'b1, "limit and active member");
+    hash_command(C_SET_IDLE, 3, '0, 1'b0, "idle copy of an active member");
+    hash_command(C_CLEAR_IDLE, 3, '0, 1'b0, "idle copy of an active member");
+    hash_command(C_CLEAR_IDLE, 2, '0, 1'b0, "idle copy of an active member");
+    hash_command(C_READ, 2, '0, 1'b0, "read of an active member");
+    model_staging = image_of(T_HASH, 0, 2);
+    model_tbl_tag = tag_of(T_HASH, 0, 2);
+    check_staging();
+
+    // membership copies that disagree, as a flipped storage bit makes them: the good bit
+    // follows one cycle after the flip because it is registered from the next value
+    idle = !model_active_at(cycle, 1);
+    hash_watch = 1'b0;
+    if (idle) force u_dut.u_table.hashes[5].tag.member_check[1] = 1'b1;
+    else force u_dut.u_table.hashes[5].tag.member_check[0] = 1'b1;
+    tick();
+    tick();
+    if (prof_if.hash_good[5] !== 1'b0) fail("hash profile 5 good with unequal membership copies");
+    if (prof_if.hash_good !== hash_good_model()) fail("hash_good with a flipped copy");
+    if (idle) release u_dut.u_table.hashes[5].tag.member_check[1];
+    else release u_dut.u_table.hashes[5].tag.member_check[0];
+    hash_command(C_SET_IDLE, 5, '0, 1'b0, "copies rewritten");
+    hash_watch = 1'b1;
+    tick();
+    hash_command(C_CLEAR_IDLE, 5, '0, 1'b0, "copies rewritten");
+    for (int i = 0; i < 8; i++) check_entry(T_HASH, 0, i);
   endtask
 
   // commit reaches admissions exactly four cycles on
@@ -988,7 +1207,7 @@ module tb_cfg;
   // random register and table traffic against the model
   task automatic test_random(int count);
     for (int n = 0; n < count; n++) begin
-      int t = $urandom_range(0, 3);
+      int t = $urandom_range(0, TABLES - 1);
       int stage = $urandom_range(0, 12);
       int index = $urandom_range(0, TABLE_SIZE[t]);
       b_delay = $urandom_range(0, 2);
@@ -996,7 +1215,7 @@ module tb_cfg;
       case ($urandom_range(
           0, 9
       ))
-        0: set_staging(random_image());
+        0: set_staging(($urandom_range(0, 1) != 0) ? legal_hash_image() : random_image());
         1, 2: run_command(C_WRITE, t, stage, index);
         3: run_command(C_WRITE_BAD, t, stage, index);
         4: run_command(C_SET_IDLE, t, stage, index);
@@ -1020,7 +1239,7 @@ module tb_cfg;
     r_delay = 0;
     traffic = 1'b0;
     wait_drain();
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < TABLES; t++) begin
       for (int i = 0; i < TABLE_SIZE[t]; i++) begin
         check_entry(t, (t == T_MATCH) ? i % TABLE_STAGES : 0, i);
       end
@@ -1051,6 +1270,10 @@ module tb_cfg;
     for (int i = 0; i < 4; i++) begin
       if (prof_if.tlv[i] !== '0) fail("TLV profile survived reset");
     end
+    for (int i = 0; i < 8; i++) begin
+      if (prof_if.hash[i] !== '0) fail("hash profile survived reset");
+    end
+    if (prof_if.hash_good !== '1) fail("hash good bits after reset");
     if (epoch_if.active !== 1'b0) fail("epoch survived reset");
     set_staging(random_image());
     run_command(C_WRITE, T_ROOT, 0, 1);
@@ -1150,6 +1373,8 @@ module tb_cfg;
     test_drain(1'b1, 9);
     $display("[%0d] active_member", cycle);
     test_active_member();
+    $display("[%0d] hash_profiles", cycle);
+    test_hash_profiles();
     $display("[%0d] random", cycle);
     test_random(400);
     $display("[%0d] reset_midway", cycle);

@@ -6,6 +6,7 @@ rtl/rpe_epoch_if.sv
 rtl/rpe_reg_if.sv
 rtl/rpe_report_if.sv
 rtl/rpe_axil_slave.sv
+rtl/rpe_hash_check.sv
 rtl/rpe_table_ctrl.sv
 rtl/rpe_epoch_ctrl.sv
 rtl/rpe_par_capture.sv
