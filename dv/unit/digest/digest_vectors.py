@@ -25,11 +25,51 @@ EMPTY_DIGEST = "e3b0c44298fc1c149afbf4c8996fb92427ae41e4649b934ca495991b7852b855
 
 TABLES = [
     # code, stages, entries, image bits
-    (0, 12, 32, 388),
-    (1, 1, 8, 366),
+    (0, 12, 32, 392),
+    (1, 1, 8, 370),
     (2, 1, 8, 310),
     (3, 1, 4, 490),
+    (4, 1, 8, 372),
 ]
+HASH = 4
+
+# hash profile fields: four of 13 bits from bit 0, each enable, area, offset, len_m1 from the top
+HASH_FIELDS = 4
+HASH_FIELD_BITS = 13
+HASH_INPUT_LIMIT = 36
+AREA_LIMIT = 4
+AREA_BYTES = 32
+
+
+def hash_field(enable, area, offset, length):
+    return (enable << 12) | (area << 9) | (offset << 4) | (length - 1)
+
+
+def breaks_limit(image):
+    total = 0
+    for field in range(HASH_FIELDS):
+        bits = (image >> (HASH_FIELD_BITS * field)) & ((1 << HASH_FIELD_BITS) - 1)
+        if not bits >> 12:
+            continue
+        area, offset, length = (bits >> 9) & 7, (bits >> 4) & 31, (bits & 15) + 1
+        total += length
+        if area > AREA_LIMIT or offset + length > AREA_BYTES:
+            return True
+    return total > HASH_INPUT_LIMIT
+
+
+def legal_fields(rng):
+    fields, total = 0, 0
+    for field in range(HASH_FIELDS):
+        length = rng.randrange(1, 17)
+        if rng.randrange(5) and total + length <= HASH_INPUT_LIMIT:
+            bits = hash_field(1, rng.randrange(AREA_LIMIT + 1), rng.randrange(AREA_BYTES - length + 1),
+                              length)
+            total += length
+        else:
+            bits = rng.getrandbits(HASH_FIELD_BITS - 1)
+        fields |= bits << (HASH_FIELD_BITS * field)
+    return fields
 
 
 def hash_words(data):
@@ -75,6 +115,7 @@ class Image:
     def write(self, table, stage, index):
         key = (table, stage, index)
         assert not (self.member.get(key, 0) >> self.active) & 1
+        assert table != HASH or not breaks_limit(self.staging)
         bits = TABLES[table][3]
         self.image[key] = self.staging & ((1 << bits) - 1)
 
@@ -116,9 +157,24 @@ def image_steps(rng):
         model.staging |= value << (32 * word)
         steps.append(f"T {word} {value:08x}")
 
+    # words 0 and 1 hold the fields, so only they change
+    def stage_fields(fields):
+        mask = (1 << (HASH_FIELDS * HASH_FIELD_BITS)) - 1
+        model.staging = (model.staging & ~mask) | fields
+        for word in range(2):
+            steps.append(f"T {word} {(model.staging >> (32 * word)) & 0xFFFFFFFF:08x}")
+
     def write(key):
+        if key[0] == HASH and breaks_limit(model.staging):
+            stage_fields(legal_fields(rng))
         model.write(*key)
         steps.append(f"W {key[0]} {key[1]} {key[2]}")
+
+    # a hash profile past a limit is refused and leaves the image as it was
+    def refused_write(key, fields):
+        stage_fields(fields)
+        assert breaks_limit(model.staging)
+        steps.append(f"X {key[0]} {key[1]} {key[2]}")
 
     def set_idle(key, value):
         model.set_idle(key, value)
@@ -133,7 +189,7 @@ def image_steps(rng):
 
     # a few entries of every table, one written but left out of the epoch
     picks = [(0, 0, 0), (0, 0, 31), (0, 5, 7), (0, 11, 31), (1, 0, 0), (1, 0, 7), (2, 0, 3),
-             (3, 0, 0), (3, 0, 3)]
+             (3, 0, 0), (3, 0, 3), (4, 0, 0), (4, 0, 5), (4, 0, 7)]
     for key in picks:
         stage_all()
         write(key)
@@ -148,11 +204,21 @@ def image_steps(rng):
     write((1, 0, 7))
     digest(0)
 
+    # refused hash profiles: 37 input bytes, area 5, and a field past its area
+    refused_write((4, 0, 5), hash_field(1, 1, 0, 16) | hash_field(1, 2, 0, 16) << 13
+                  | hash_field(1, 4, 27, 5) << 26)
+    refused_write((4, 0, 0), hash_field(1, 5, 0, 4) << 39)
+    refused_write((4, 0, 2), hash_field(1, 0, 17, 16) << 13)
+    stage_word(9)
+    write((4, 0, 5))
+    set_idle((4, 0, 7), 0)
+    digest(0)
+
     # the other epoch after a commit: old members are active, a shared entry and new ones are idle
     steps.append("K")
     model.active ^= 1
     set_idle((0, 0, 31), 1)
-    for key in [(0, 2, 9), (2, 0, 7), (3, 0, 1)]:
+    for key in [(0, 2, 9), (2, 0, 7), (3, 0, 1), (4, 0, 3), (4, 0, 7)]:
         stage_all()
         write(key)
         set_idle(key, 1)

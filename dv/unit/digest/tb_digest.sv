@@ -20,12 +20,13 @@ module tb_digest;
 
   localparam int T_MATCH = 0;
   localparam int T_ROOT = 1;
+  localparam int T_HASH = 4;
 
   localparam logic [31:0] STATUS_BUSY = 32'h1;
   localparam logic [31:0] STATUS_VALID = 32'h2;
 
   // entries the scan visits, and cycles per round allowed
-  localparam int SCAN_ENTRIES = 12 * 32 + 8 + 8 + 4;
+  localparam int SCAN_ENTRIES = 12 * 32 + 8 + 8 + 4 + 8;
   localparam int ROUND_CYCLES = 2;
 
   localparam longint WATCHDOG = 2000000;
@@ -495,6 +496,10 @@ module tb_digest;
           expect_command((step == "W") ? C_WRITE : (step == "S") ? C_SET_IDLE : C_CLEAR_IDLE,
                          table_id, stage, index, OKAY, "image step");
         end
+        "X": begin
+          void'($fscanf(file, "%d %d %d", table_id, stage, index));
+          expect_command(C_WRITE, table_id, stage, index, SLVERR, "refused image step");
+        end
         "K": begin
           expect_write(A_COMMIT, 32'h1, OKAY, "commit");
           wait_drain();
@@ -535,8 +540,12 @@ module tb_digest;
     expect_digest(last_hash, "valid after the last digest");
     expect_command(C_READ, T_ROOT, 0, 3, OKAY, "read after digest");
     expect_digest(last_hash, "valid after a read");
-    expect_command(C_WRITE, 4, 0, 0, SLVERR, "refused command after digest");
+    expect_command(C_WRITE, 5, 0, 0, SLVERR, "refused command after digest");
     expect_digest(last_hash, "valid after a refused command");
+    // field 0 in area 7
+    expect_write(A_TBL_DATA, 32'h0000_1e00, OKAY, "staging past a hash limit");
+    expect_command(C_WRITE, T_HASH, 0, 6, SLVERR, "hash profile past a limit after digest");
+    expect_digest(last_hash, "valid after a hash profile refused in cycle c");
     expect_write(A_COMMIT, 32'h0, OKAY, "commit write of zero");
     expect_digest(last_hash, "valid after a commit write of zero");
     expect_command(C_CLEAR_IDLE, T_MATCH, 7, 7, OKAY, "clear after digest");
