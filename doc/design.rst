@@ -61,7 +61,8 @@ modules (``rtl/*_checker.sv``).
      - ``rpe_delay_line`` (with ``rpe_seg_sum`` and two ``rpe_ram_1r1w``),
        ``rpe_csum_check`` and ``rpe_out_buffer``
    * - ``rpe_cfg``
-     - ``rpe_axil_slave``, ``rpe_table_ctrl``, ``rpe_epoch_ctrl``,
+     - ``rpe_axil_slave``, ``rpe_table_ctrl`` (with ``rpe_hash_check``),
+       ``rpe_epoch_ctrl``,
        ``rpe_par_capture``, ``rpe_digest`` (with ``rpe_digest_image``,
        ``rpe_sha256_pad`` and ``rpe_sha256_core``) and ``rpe_stats`` (with
        ``rpe_stats_counter``)
@@ -99,8 +100,9 @@ modules (``rtl/*_checker.sv``).
      - match table write (one cycle, whole stored entry) and read by stage
        and index, from ``rpe_cfg`` to ``rpe_match_bank``.
    * - ``rpe_prof_if``
-     - root entries and flag and TLV profiles, held in flip-flops in
-       ``rpe_cfg``, with their tags.
+     - root entries and flag, TLV and hash profiles, held in flip-flops in
+       ``rpe_cfg``, with their tags, and one registered good bit per hash
+       profile (``hash_good``) that changes at the same edge as the entry.
    * - ``rpe_epoch_if``
      - the epoch that governs admissions in this cycle, admission pulses
        with the stamped epoch, and departure pulses from the lane outputs.
@@ -653,6 +655,37 @@ cycle, and ``L4_BAD`` and ``L4_UNVERIFIED`` from the end segments accepted
 on the transmit port, up to two of each per cycle, through the same capture
 and increment registers as ``PKT_OUT``.
 
+Table control
+=============
+
+``rpe_table_ctrl`` runs the table commands with the timing of the
+interface document. The match tables are in ``rpe_match_bank`` behind
+``tbl_if``. The root entries and the flag, TLV and hash profiles are
+flip-flops inside the controller and leave on ``prof_if``.
+
+The hash profile limits are checked in cycle c on the 52 field bits of
+the staging flip-flops. No write is accepted again before the response
+has been taken, so these are the bits that the command stores. Each field needs a 6-bit add of
+``offset`` and ``len_m1`` and an area compare, and the enabled lengths go
+through a four-input 7-bit sum compared with 36, so the check is a short
+cone in front of the response and command registers. A refused command
+never reaches the read cycle, so nothing is stored and the digest keeps
+its valid bit.
+
+``rpe_hash_check`` is the one parity check of the hash profiles. It takes
+the value that every profile will hold after the next edge (``hash_next``
+in the controller), forms the parity of the 372-bit image against the
+parity bit and compares ``member`` with ``member_check``, and registers
+the result as ``hash_good``. The good bit and the entry therefore change
+at the same edge, and the parse stages read one flip-flop per profile
+instead of a parity tree of their own. A stored bit that changes without
+a store reaches ``hash_good`` one cycle later. Reset clears every profile, whose parity
+and copies then agree, so ``hash_good`` resets to all ones.
+
+``rpe_digest_image`` scans the 412 entries in table order, with the eight
+hash profiles after the TLV profiles, each sent as a header and 12 image
+words when it is a member of the idle epoch.
+
 Synthesis and timing
 ====================
 
@@ -864,7 +897,8 @@ and it leaves out the port budgets.
 The rows of ``rpe_parse_stage``, ``rpe_lane_tail`` and ``rpe_csum_window``
 were measured on the present tree with ``make synth SYNTH_UNITS=<unit>``,
 and those of ``rpe_egress`` and ``rpe_cfg`` with the checksum units in
-place. The other rows are from release 1.0 and were not run again. The
+place. The ``rpe_cfg`` row was not run again after the hash profile table
+was added. The other rows are from release 1.0 and were not run again. The
 window is timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail.
 
