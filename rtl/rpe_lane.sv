@@ -47,20 +47,31 @@ module rpe_lane
     end
   end
 
+  // hash profile membership for the stage checks
+  logic [HASH_PROFILES-1:0][EPOCHS-1:0] hash_member;
+
+  always_comb begin
+    for (int i = 0; i < HASH_PROFILES; i++) begin
+      hash_member[i] = prof.hash[i].tag.member;
+    end
+  end
+
   // walk
   for (genvar k = 0; k < STAGES; k++) begin : g_stage
     rpe_parse_stage #(
         .STAGE(k)
     ) u_stage (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .advance  (advance),
-        .slot_in  (stage_slot[k]),
-        .slot_out (stage_slot[k+1]),
-        .match_req(match.req[k]),
-        .match_rsp(match.rsp[k]),
-        .flag_prof(prof.flag),
-        .tlv_prof (prof.tlv)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .advance    (advance),
+        .slot_in    (stage_slot[k]),
+        .slot_out   (stage_slot[k+1]),
+        .match_req  (match.req[k]),
+        .match_rsp  (match.rsp[k]),
+        .flag_prof  (prof.flag),
+        .tlv_prof   (prof.tlv),
+        .hash_member(hash_member),
+        .hash_good  (prof.hash_good)
     );
   end
 

@@ -187,14 +187,30 @@ module rpe_lane_checker
         engine_result[e].valid |-> requested[e][LAT_TLV_ENGINE-1] && engine_starts[e][0]);
   end
 
-  // a slot without a packet carries no valid bit, from the first cycle after reset
+  // a slot without a packet carries no valid bit, hash trail included, from the first cycle
+  // after reset
   for (genvar k = 0; k <= STAGES; k++) begin : g_slot
-    logic clear;
+    logic              clear;
+    logic [STAGES-1:0] trail_valid;
 
     assign clear = stage_slot[k] == slot_empty(stage_slot[k]);
 
+    always_comb begin
+      for (int j = 0; j < STAGES; j++) begin
+        trail_valid[j] = stage_slot[k].hash_trail[j].valid;
+      end
+    end
+
     a_empty_slot_clear :
     assert property (@(posedge clk) disable iff (!rst_n) !stage_slot[k].valid |-> clear);
+
+    a_empty_hash_trail_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) !stage_slot[k].valid |-> trail_valid == '0);
+
+    // a choice only from a node this walk processed, at a stage already passed
+    a_hash_trail_in_walk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((trail_valid & ~stage_slot[k].node_valid) == '0) && ((trail_valid >> k) == '0));
   end
 
   for (genvar i = 0; i <= LAT_TLV_ENGINE; i++) begin : g_tail

@@ -3,15 +3,17 @@ module rpe_parse_stage
 #(
     parameter int STAGE = 0
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            advance,
-    input  slot_t                           slot_in,
-    output slot_t                           slot_out,
-    output match_req_t                      match_req,
-    input  match_rsp_t                      match_rsp,
-    input  flag_store_t [FLAG_PROFILES-1:0] flag_prof,
-    input  tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        advance,
+    input  slot_t                                       slot_in,
+    output slot_t                                       slot_out,
+    output match_req_t                                  match_req,
+    input  match_rsp_t                                  match_rsp,
+    input  flag_store_t [FLAG_PROFILES-1:0]             flag_prof,
+    input  tlv_store_t  [ TLV_PROFILES-1:0]             tlv_prof,
+    input  logic        [HASH_PROFILES-1:0][EPOCHS-1:0] hash_member,
+    input  logic        [HASH_PROFILES-1:0]             hash_good
 );
 
   // fixed-offset fields reach up to 4 bytes from offset 63, so the view carries 3 bytes past the
@@ -29,6 +31,7 @@ module rpe_parse_stage
   tlv_store_t                  tlv_sel_c1;
   logic                        flag_bad_c1;
   logic                        tlv_bad_c1;
+  logic                        hash_bad_c1;
   logic                        prof_parity_c1;
   logic                        prof_config_c1;
 
@@ -63,10 +66,16 @@ module rpe_parse_stage
       (flag_sel_c1.tag.member != flag_sel_c1.tag.member_check);
   assign tlv_bad_c1 = ((^tlv_sel_c1.entry) != tlv_sel_c1.tag.parity) ||
       (tlv_sel_c1.tag.member != tlv_sel_c1.tag.member_check);
+
+  // the hash profile is too wide for a parity tree per stage, so its parity and membership
+  // copies come checked from the configuration unit as one good bit per profile
+  assign hash_bad_c1 = !hash_good[slot_in.desc.hash_prof];
+
   assign prof_parity_c1 = (slot_in.desc.flag_enable && flag_bad_c1) ||
-      (slot_in.desc.tlv_enable && tlv_bad_c1);
+      (slot_in.desc.tlv_enable && tlv_bad_c1) || (slot_in.desc.hash_enable && hash_bad_c1);
   assign prof_config_c1 = (slot_in.desc.flag_enable && !flag_sel_c1.tag.member[slot_in.epoch]) ||
-      (slot_in.desc.tlv_enable && !tlv_sel_c1.tag.member[slot_in.epoch]);
+      (slot_in.desc.tlv_enable && !tlv_sel_c1.tag.member[slot_in.epoch]) ||
+      (slot_in.desc.hash_enable && !hash_member[slot_in.desc.hash_prof][slot_in.epoch]);
 
   // parity report
   table_e                        prof_table_c1;
@@ -78,14 +87,17 @@ module rpe_parse_stage
   logic        [ENTRY_IDX_W-1:0] lookup_index_2;
   par_report_t                   par_c3;
 
-  // failing profile, flag profile first
+  // failing profile, in the order flag, tlv, hash
   always_comb begin
     if (slot_in.desc.flag_enable && flag_bad_c1) begin
       prof_table_c1 = TBL_FLAG;
       prof_index_c1 = TABLE_IDX_W'(slot_in.desc.flag_prof);
-    end else begin
+    end else if (slot_in.desc.tlv_enable && tlv_bad_c1) begin
       prof_table_c1 = TBL_TLV;
       prof_index_c1 = TABLE_IDX_W'(slot_in.desc.tlv_prof);
+    end else begin
+      prof_table_c1 = TBL_HASH;
+      prof_index_c1 = TABLE_IDX_W'(slot_in.desc.hash_prof);
     end
   end
 
@@ -346,19 +358,20 @@ module rpe_parse_stage
   end
 
   // stage cycle 3
-  logic    [WIN_LEN_W-1:0]               header_len_c3;
-  logic    [ CURSOR_W-1:0]               node_end_c3;
-  logic    [    RULES-1:0][CURSOR_W-1:0] field_start_c3;
-  logic                                  region_open_c3;
-  logic    [WIN_LEN_W-1:0]               region_len_c3;
-  logic                                  passed_c3;
-  logic                                  proceed_c3;
-  exc_e                                  exc_c3;
-  logic    [          3:0]               cond_code_c3;
-  logic                                  parity_c3;
-  record_t [    RULES-1:0]               records_c3;
-  region_t                               region_c3;
-  slot_t                                 slot_c3;
+  logic         [WIN_LEN_W-1:0]               header_len_c3;
+  logic         [ CURSOR_W-1:0]               node_end_c3;
+  logic         [    RULES-1:0][CURSOR_W-1:0] field_start_c3;
+  logic                                       region_open_c3;
+  logic         [WIN_LEN_W-1:0]               region_len_c3;
+  logic                                       passed_c3;
+  logic                                       proceed_c3;
+  exc_e                                       exc_c3;
+  logic         [          3:0]               cond_code_c3;
+  logic                                       parity_c3;
+  record_t      [    RULES-1:0]               records_c3;
+  region_t                                    region_c3;
+  hash_choice_t                               hash_choice_c3;
+  slot_t                                      slot_c3;
 
   rpe_node_checks #(
       .PRODUCT_W (PRODUCT_W),
@@ -448,6 +461,16 @@ module rpe_parse_stage
     end
   end
 
+  // hash profile choice of a passing node, at the depth of its frame records
+  always_comb begin
+    hash_choice_c3 = '0;
+    if (passed_c3 && slot_2.desc.hash_enable) begin
+      hash_choice_c3.valid = 1'b1;
+      hash_choice_c3.prof  = slot_2.desc.hash_prof;
+      hash_choice_c3.depth = depth_next_2;
+    end
+  end
+
   // parity report, in the order the node checks take them
   always_comb begin
     par_c3 = '0;
@@ -474,6 +497,7 @@ module rpe_parse_stage
     if (process_2) begin
       slot_c3.records[STAGE]    = records_c3;
       slot_c3.regions[STAGE]    = region_c3;
+      slot_c3.hash_trail[STAGE] = hash_choice_c3;
       slot_c3.node_valid[STAGE] = 1'b1;
       slot_c3.node_trail[STAGE] = slot_2.desc.node_id;
       if (passed_c3) begin

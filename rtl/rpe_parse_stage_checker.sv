@@ -93,8 +93,21 @@ module rpe_parse_stage_checker
     for (int k = 0; k < STAGES; k++) begin
       if (k != STAGE) begin
         other_state_kept &= (slot_out.records[k] == sent.records[k]) &&
-            (slot_out.regions[k] == sent.regions[k]);
+            (slot_out.regions[k] == sent.regions[k]) &&
+            (slot_out.hash_trail[k] == sent.hash_trail[k]);
       end
+    end
+  end
+
+  // hash profile choice of the node leaving the stage
+  hash_choice_t choice_want;
+
+  always_comb begin
+    choice_want = '0;
+    if (out_passed && shadow[2].desc.hash_enable) begin
+      choice_want.valid = 1'b1;
+      choice_want.prof  = shadow[2].desc.hash_prof;
+      choice_want.depth = slot_out.depth;
     end
   end
 
@@ -117,8 +130,8 @@ module rpe_parse_stage_checker
   logic        csum_out_any;
 
   assign csum_out_any = csum_any_valid(slot_out.csum);
-  assign csum_before = shadow[2].csum;
-  assign csum_after = slot_out.csum;
+  assign csum_before  = shadow[2].csum;
+  assign csum_after   = slot_out.csum;
 
   always_comb begin
     csum_ordered = 1'b1;
@@ -192,7 +205,17 @@ module rpe_parse_stage_checker
   a_failed_node_writes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_processed && !out_passed |->
-      !own_records_valid && !slot_out.regions[STAGE].valid && !slot_out.running);
+      !own_records_valid && !slot_out.regions[STAGE].valid && !slot_out.hash_trail[STAGE].valid &&
+      !slot_out.running);
+
+  a_hash_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed |-> slot_out.hash_trail[STAGE] == choice_want);
+
+  a_hash_report_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && (slot_out.par != shadow[2].par) && (slot_out.par.table_id == TBL_HASH) |->
+      shadow[2].desc.hash_enable && (slot_out.par.index == TABLE_IDX_W'(shadow[2].desc.hash_prof)));
 
   a_passed_node_inside_window :
   assert property (@(posedge clk) disable iff (!rst_n)

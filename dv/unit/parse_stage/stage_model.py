@@ -2,7 +2,8 @@
 """Reference model of one parse stage and writer of the stage test vectors.
 
 The node semantics follow the "Parse semantics" section of doc/interface.rst,
-and the checksum layer and checks its "Checksum validation" section.
+the checksum layer and checks its "Checksum validation" section, and the hash
+profile choice its "Steering hash" and "Parity" sections.
 Structure layouts follow the packed types of rtl/rpe_pkg.sv, most significant
 field first.
 """
@@ -18,6 +19,7 @@ RULES = 4
 FLAGS = 8
 FLAG_PROFILES = 8
 TLV_PROFILES = 4
+HASH_PROFILES = 8
 TB_ENTRIES = 4
 STAGE_A = 4
 STAGE_B = 11
@@ -40,7 +42,7 @@ L4_CHECKS = 2
 COND = [("enable", 1), ("negate", 1), ("offset", 6), ("mask", 16), ("value", 16), ("code", 4)]
 RULE = [("enable", 1), ("frame", 1), ("md_off", 5), ("len_m1", 4), ("source", 3), ("arg", 16)]
 DESC = [
-    ("csum_kind", 4), ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
+    ("hash_enable", 1), ("hash_prof", 3), ("csum_kind", 4), ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
     ("len_enable", 1), ("len_off", 6), ("len_bytes", 3), ("len_mask", 32), ("len_swap", 1),
     ("len_mult", 4), ("len_add", 8), ("flag_enable", 1), ("flag_prof", 3), ("next_off", 6),
     ("next_bytes", 3), ("cond", ("arr", 2, COND)), ("count_op", 2), ("count_idx", 2),
@@ -66,6 +68,7 @@ PAR = [("valid", 1), ("table_id", 4), ("stage", 4), ("index", 5)]
 IP_LAYER = [("valid", 1), ("ipv6", 1), ("fragmented", 1), ("unverifiable", 1), ("cursor", 9),
             ("ip_end", 17)]
 IP4_CHECK = [("valid", 1), ("stage", 4), ("start", 9), ("stop", 9)]
+HASH_CHOICE = [("valid", 1), ("prof", 3), ("depth", 2)]
 L4_CHECK = [("valid", 1), ("stage", 4), ("kind", 4), ("unverified", 1), ("no_sum", 1),
             ("to_end", 1), ("start", 9), ("range_end", 17), ("ip_valid", 1), ("ipv6", 1),
             ("ip_cursor", 9)]
@@ -79,10 +82,14 @@ SLOT = [
     ("header_limit", 4), ("encap_limit", 2), ("count_limit", ("arr", 4, 8)),
     ("records", ("arr", STAGES, ("arr", RULES, RECORD))), ("regions", ("arr", STAGES, REGION)),
     ("node_valid", STAGES), ("node_trail", ("arr", STAGES, 6)), ("par", PAR), ("csum", CSUM),
+    ("hash_trail", ("arr", STAGES, HASH_CHOICE)),
 ]
 TB_ENTRY = [("member", 2), ("action_bad", 1), ("node_value", 6), ("node_mask", 6),
             ("key_value", 32), ("key_mask", 32), ("action", DESC)]
 TB_TABLE = [("lookup_bad", 1), ("entry", ("arr", TB_ENTRIES, TB_ENTRY))]
+# what a stage sees of a hash profile: its membership and the central check's good bit
+TB_HASH = [("member", 2), ("good", 1)]
+TB_HASHES = ("arr", HASH_PROFILES, TB_HASH)
 
 
 def width(spec):
@@ -128,7 +135,7 @@ def parity(spec, value):
     return bin(pack(spec, value)).count("1") & 1
 
 
-assert width(DESC) == 312
+assert width(DESC) == 316
 assert width(FLAG_PROF) == 310
 assert width(TLV_PROF) == 490
 
@@ -205,6 +212,8 @@ def empty(slot):
     for region in out["regions"]:
         region["valid"] = 0
     out["node_valid"] = 0
+    for choice in out["hash_trail"]:
+        choice["valid"] = 0
     out["par"]["valid"] = 0
     out["csum"]["ip"]["valid"] = 0
     for check in out["csum"]["ip4"] + out["csum"]["l4"]:
@@ -258,7 +267,7 @@ def checksum(slot, out, desc, header_len, stage):
                 break
 
 
-def process(slot, flag_profiles, tlv_profiles, table, stage):
+def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage):
     if not slot["valid"]:
         return empty(slot)
     out = copy.deepcopy(slot)
@@ -271,6 +280,7 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
     bound_code = LENGTH if slot["whole"] else TRUNCATED
     out["records"][stage] = zero(("arr", RULES, RECORD))
     out["regions"][stage] = zero(REGION)
+    out["hash_trail"][stage] = zero(HASH_CHOICE)
     out["node_valid"] |= 1 << stage
     out["node_trail"][stage] = desc["node_id"]
 
@@ -286,19 +296,26 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
             out["par"] = {"valid": 1, "table_id": table_id, "stage": stage, "index": index}
         return out
 
+    # named profiles in the order flag-field, TLV, hash, each as (good, member, table, index)
     named = []
-    if desc["flag_enable"]:
-        named.append((FLAG_PROF, flag_profiles[desc["flag_prof"]], 2, desc["flag_prof"]))
-    if desc["tlv_enable"]:
-        named.append((TLV_PROF, tlv_profiles[desc["tlv_prof"]], 3, desc["tlv_prof"]))
+    for enable, profiles, spec, table_id, field in (
+            ("flag_enable", flag_profiles, FLAG_PROF, 2, "flag_prof"),
+            ("tlv_enable", tlv_profiles, TLV_PROF, 3, "tlv_prof")):
+        if desc[enable]:
+            tag = profiles[desc[field]]["tag"]
+            good = parity(spec, profiles[desc[field]]["entry"]) == tag["parity"] and \
+                tag["member"] == tag["member_check"]
+            named.append((good, tag["member"], table_id, desc[field]))
+    if desc["hash_enable"]:
+        profile = hash_profiles[desc["hash_prof"]]
+        named.append((bool(profile["good"]), profile["member"], 4, desc["hash_prof"]))
 
     # parity, then configuration
-    for spec, store, table_id, index in named:
-        tag = store["tag"]
-        if parity(spec, store["entry"]) != tag["parity"] or tag["member"] != tag["member_check"]:
+    for good, _, table_id, index in named:
+        if not good:
             return stop(PARITY, par=(table_id, index))
-    for spec, store, _, _ in named:
-        if not (store["tag"]["member"] >> slot["epoch"]) & 1:
+    for _, member, _, _ in named:
+        if not (member >> slot["epoch"]) & 1:
             return stop(CONFIG)
 
     # minimum bound
@@ -356,6 +373,8 @@ def process(slot, flag_profiles, tlv_profiles, table, stage):
     out["depth"] = depth
     out["count"] = count
     checksum(slot, out, desc, header_len, stage)
+    if desc["hash_enable"]:
+        out["hash_trail"][stage] = {"valid": 1, "prof": desc["hash_prof"], "depth": depth}
 
     for r, rule in enumerate(desc["rule"]):
         source = rule["source"]
@@ -447,6 +466,15 @@ class Builder:
         tlvs = [self.store(TLV_PROF, randomized(TLV_PROF, rng)) for _ in range(TLV_PROFILES)]
         return flags, tlvs
 
+    def hashes(self, good=(), bad=(), member=None):
+        """Hash profiles seen by the stage: all good members of both epochs unless listed."""
+        profiles = [{"member": 3, "good": 1} for _ in range(HASH_PROFILES)]
+        for index in bad:
+            profiles[index]["good"] = 0
+        for index, value in (member or {}).items():
+            profiles[index]["member"] = value
+        return profiles
+
     def desc(self, **fields):
         value = zero(DESC)
         value["len_bytes"] = 1
@@ -512,12 +540,13 @@ class Builder:
                 check["stage"] = rng.randrange(4)
         return state
 
-    def add(self, name, slot, table=None, flags=None, tlvs=None):
+    def add(self, name, slot, table=None, flags=None, tlvs=None, hashes=None):
         default_flags, default_tlvs = self.profiles()
         self.vectors.append({
             "name": name, "slot": slot, "table": table if table is not None else self.table(),
             "flags": flags if flags is not None else default_flags,
-            "tlvs": tlvs if tlvs is not None else default_tlvs})
+            "tlvs": tlvs if tlvs is not None else default_tlvs,
+            "hashes": hashes if hashes is not None else self.hashes()})
 
 
 def header_at(cursor, header, prefix_fill=0x5A):
@@ -797,6 +826,114 @@ def configuration(b):
     b.add("parity before bound", b.slot(b"", 200, desc), flags=flags, tlvs=tlvs)
 
 
+def hash_profiles(b):
+    rng = b.rng
+
+    def leaf(**fields):
+        desc = b.desc(node_id=40, min_len=8, leaf=1, hash_enable=1, hash_prof=5)
+        desc["rule"][0] = b.rule(SRC_OFFSET, frame=1)
+        desc.update(fields)
+        return desc
+
+    # parity and membership of the named profile
+    for name, hashes, epoch in [
+        ("hash profile good", b.hashes(), 0),
+        ("hash profile parity", b.hashes(bad=[5]), 1),
+        ("hash profile not member", b.hashes(member={5: 2}), 0),
+        ("hash profile not member epoch 1", b.hashes(member={5: 1}), 1),
+        ("hash profile own epoch only", b.hashes(member={5: 2}), 1),
+        ("hash profile no epoch", b.hashes(member={5: 0}), 0),
+        ("hash profile parity and not member", b.hashes(bad=[5], member={5: 0}), 0),
+        ("hash other profiles bad", b.hashes(bad=[0, 1, 2, 3, 4, 6, 7],
+                                             member={4: 0, 6: 0}), 0),
+    ]:
+        b.add(name, b.slot(b"", 20, leaf(), epoch=epoch), hashes=hashes)
+    for index in range(HASH_PROFILES):
+        b.add(f"hash profile {index} parity", b.slot(b"", 20, leaf(hash_prof=index)),
+              hashes=b.hashes(bad=[index]))
+        b.add(f"hash profile {index} chosen", b.slot(b"", 20, leaf(hash_prof=index), depth=1))
+    b.add("hash unnamed bad profile", b.slot(b"", 20, leaf(hash_enable=0)),
+          hashes=b.hashes(bad=[5], member={5: 0}))
+
+    # order among the profiles and against the other checks
+    flags, tlvs = b.profiles()
+    bad_flags = list(flags)
+    bad_flags[3] = b.store(FLAG_PROF, flags[3]["entry"], bad=True)
+    stranger_flags = list(flags)
+    stranger_flags[3] = b.store(FLAG_PROF, flags[3]["entry"], member=0)
+    bad_tlvs = list(tlvs)
+    bad_tlvs[2] = b.store(TLV_PROF, tlvs[2]["entry"], check=1)
+    stranger_tlvs = list(tlvs)
+    stranger_tlvs[2] = b.store(TLV_PROF, tlvs[2]["entry"], member=0)
+    for name, flag_set, tlv_set, hashes in [
+        ("hash and flag parity", bad_flags, tlvs, b.hashes(bad=[5])),
+        ("hash and tlv parity", flags, bad_tlvs, b.hashes(bad=[5])),
+        ("hash flag tlv parity", bad_flags, bad_tlvs, b.hashes(bad=[5])),
+        ("hash parity flag config", stranger_flags, tlvs, b.hashes(bad=[5])),
+        ("hash parity tlv config", flags, stranger_tlvs, b.hashes(bad=[5])),
+        ("hash config flag parity", bad_flags, tlvs, b.hashes(member={5: 0})),
+        ("hash config tlv parity", flags, bad_tlvs, b.hashes(member={5: 0})),
+        ("hash and flag config", stranger_flags, tlvs, b.hashes(member={5: 0})),
+        ("hash config only with flag tlv", flags, tlvs, b.hashes(member={5: 0})),
+        ("hash parity only with flag tlv", flags, tlvs, b.hashes(bad=[5])),
+        ("hash good with flag tlv", flags, tlvs, b.hashes()),
+    ]:
+        desc = leaf(flag_enable=1, flag_prof=3, tlv_enable=1, tlv_prof=2, tlv_off=2)
+        b.add(name, b.slot(header_at(20, [0] * 16), 20, desc), flags=flag_set, tlvs=tlv_set,
+              hashes=hashes)
+    b.add("hash parity before bound", b.slot(b"", 250, leaf(min_len=20)),
+          hashes=b.hashes(bad=[5]))
+    b.add("hash config before bound", b.slot(b"", 250, leaf(min_len=20)),
+          hashes=b.hashes(member={5: 0}))
+    b.add("hash failing bound", b.slot(b"", 250, leaf(min_len=20)))
+    cond = leaf()
+    cond["cond"][0] = {"enable": 1, "negate": 1, "offset": 0, "mask": 0, "value": 0, "code": 7}
+    b.add("hash failing condition", b.slot(b"", 20, cond))
+    b.add("hash failing counter", b.slot(b"", 20, leaf(count_op=COUNT_INCREMENT, count_idx=2),
+                                         count=[0, 0, 9, 0], count_limit=[255, 255, 9, 255]))
+
+    # depth of the choice, after the raise of an encapsulation node
+    for depth in range(3):
+        for encap in (0, 1):
+            for limit in (1, 3):
+                b.add(f"hash depth {depth} encap {encap} limit {limit}",
+                      b.slot(b"", 30, leaf(encap=encap, hash_prof=depth + 2), depth=depth,
+                             encap_limit=limit))
+
+    # nodes that pass and then end or go on, overlay nodes included
+    nxt = b.desc(node_id=41, min_len=4, leaf=1, hash_enable=1, hash_prof=1)
+    for name, overlay, encap, entries, lookup_bad, extra in [
+        ("hash walk hit", 0, 0, [{"node_value": 8, "key_value": 0x0800}], 0, {}),
+        ("hash overlay hit", 1, 0, [{"node_value": 8, "key_value": 0x0800}], 0, {}),
+        ("hash overlay encap hit", 1, 1, [{"node_value": 8, "key_value": 0x0800}], 0,
+         {"depth": 1}),
+        ("hash encap hit", 0, 1, [{"node_value": 8, "key_value": 0x0800}], 0, {}),
+        ("hash encap miss", 0, 1, [{"node_value": 8, "key_value": 0x86DD}], 0, {}),
+        ("hash lookup parity", 0, 0, [{"node_value": 8, "key_value": 0x0800}], 1, {}),
+        ("hash action parity", 0, 1, [{"node_value": 8, "key_value": 0x0800,
+                                       "action_bad": 1}], 0, {}),
+        ("hash header limit", 1, 0, [{"node_value": 8, "key_value": 0x0800}], 0,
+         {"header_limit": 2, "hdr_count": 1}),
+    ]:
+        desc = b.desc(node_id=8, min_len=8, overlay=overlay, encap=encap, next_off=2,
+                      next_bytes=2, hash_enable=1, hash_prof=rng.randrange(HASH_PROFILES))
+        desc["rule"][0] = b.rule(SRC_HEADER, arg=2, len_m1=1, frame=1)
+        for entry in entries:
+            entry["action"] = copy.deepcopy(nxt)
+        b.add(name, b.slot(header_at(30, [0, 0, 0x08, 0x00] + [0] * 12), 30, desc, **extra),
+              b.table(entries, lookup_bad))
+
+    # a stopped walk keeps its trail, and an empty slot clears it
+    stale = leaf()
+    for valid, running in ((1, 0), (0, 1), (0, 0)):
+        slot = b.slot(b"", 20, copy.deepcopy(stale), valid=valid, running=running,
+                      exc=NONE if running else CONDITION)
+        for k in range(STAGES):
+            slot["hash_trail"][k] = {"valid": 1, "prof": rng.randrange(8),
+                                     "depth": rng.randrange(3)}
+        b.add(f"hash trail valid {valid} running {running}", slot)
+
+
 def pass_through(b):
     desc = b.desc(node_id=3, min_len=4, leaf=1)
     desc["rule"][0] = b.rule(SRC_OFFSET)
@@ -843,6 +980,11 @@ def random_nodes(b, count):
                             "key_mask": rng.choice([0, 0xFF, 0xFFFFFFFF]),
                             "member": rng.randrange(4), "action_bad": int(rng.random() < 0.1)})
         table = b.table(entries, lookup_bad=int(rng.random() < 0.05))
+        desc["hash_enable"] = int(rng.random() < 0.5)
+        hashes = b.hashes()
+        if rng.random() < 0.2:
+            hashes = b.hashes(bad=[rng.randrange(HASH_PROFILES)],
+                              member={rng.randrange(HASH_PROFILES): rng.randrange(4)})
         flags, tlvs = b.profiles()
         if rng.random() < 0.1:
             flags[desc["flag_prof"]] = b.store(FLAG_PROF, flags[desc["flag_prof"]]["entry"],
@@ -850,7 +992,7 @@ def random_nodes(b, count):
         if rng.random() < 0.1:
             tlvs[desc["tlv_prof"]] = b.store(TLV_PROF, tlvs[desc["tlv_prof"]]["entry"],
                                              bad=True)
-        b.add(f"random {n}", slot, table, flags, tlvs)
+        b.add(f"random {n}", slot, table, flags, tlvs, hashes)
 
 
 def checksums(b):
@@ -1015,13 +1157,15 @@ def main():
     walk(b)
     encapsulation(b)
     configuration(b)
+    hash_profiles(b)
     pass_through(b)
     checksums(b)
     random_nodes(b, args.random)
 
     os.makedirs(args.out, exist_ok=True)
     files = {name: open(os.path.join(args.out, name + ".hex"), "w")
-             for name in ("slot_in", "expect_a", "expect_b", "flags", "tlvs", "table")}
+             for name in ("slot_in", "expect_a", "expect_b", "flags", "tlvs", "hashes",
+                          "table")}
     flags_spec = ("arr", FLAG_PROFILES, FLAG_STORE)
     tlvs_spec = ("arr", TLV_PROFILES, TLV_STORE)
     tally = {}
@@ -1030,19 +1174,21 @@ def main():
             slot = vector["slot"]
             files["slot_in"].write(hex_line(SLOT, slot) + "\n")
             for key, stage in (("expect_a", STAGE_A), ("expect_b", STAGE_B)):
-                out = process(slot, vector["flags"], vector["tlvs"], vector["table"], stage)
+                out = process(slot, vector["flags"], vector["tlvs"], vector["hashes"],
+                              vector["table"], stage)
                 files[key].write(hex_line(SLOT, out) + "\n")
                 if key == "expect_a":
                     code = out["exc"] if not out["running"] else -1
                     tally[code] = tally.get(code, 0) + 1
             files["flags"].write(hex_line(flags_spec, vector["flags"]) + "\n")
             files["tlvs"].write(hex_line(tlvs_spec, vector["tlvs"]) + "\n")
+            files["hashes"].write(hex_line(TB_HASHES, vector["hashes"]) + "\n")
             files["table"].write(hex_line(TB_TABLE, vector["table"]) + "\n")
             names.write(f"{index} {vector['name']}\n")
     for handle in files.values():
         handle.close()
     with open(os.path.join(args.out, "count.txt"), "w") as handle:
-        handle.write(f"{len(b.vectors)} {width(SLOT)} {width(TB_TABLE)}\n")
+        handle.write(f"{len(b.vectors)} {width(SLOT)} {width(TB_TABLE)} {width(TB_HASHES)}\n")
     print(f"{len(b.vectors)} vectors, outcomes {sorted(tally.items())}")
 
 

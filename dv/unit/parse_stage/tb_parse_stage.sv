@@ -18,72 +18,85 @@ module tb_parse_stage;
   } tb_entry_t;
 
   typedef struct packed {
+    logic [EPOCHS-1:0] member;
+    logic              good;
+  } tb_hash_t;
+
+  typedef struct packed {
     logic                       lookup_bad;
     tb_entry_t [TB_ENTRIES-1:0] entry;
   } tb_table_t;
 
-  logic                            clk;
-  logic                            rst_n;
-  logic                            advance;
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        advance;
 
-  slot_t                           slot_in;
-  slot_t                           slot_out_a;
-  slot_t                           slot_out_b;
-  match_req_t                      match_req_a;
-  match_req_t                      match_req_b;
-  match_rsp_t                      match_rsp_a;
-  match_rsp_t                      match_rsp_b;
-  flag_store_t [FLAG_PROFILES-1:0] flag_prof;
-  tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof;
+  slot_t                                       slot_in;
+  slot_t                                       slot_out_a;
+  slot_t                                       slot_out_b;
+  match_req_t                                  match_req_a;
+  match_req_t                                  match_req_b;
+  match_rsp_t                                  match_rsp_a;
+  match_rsp_t                                  match_rsp_b;
+  flag_store_t [FLAG_PROFILES-1:0]             flag_prof;
+  tlv_store_t  [ TLV_PROFILES-1:0]             tlv_prof;
+  tb_hash_t    [HASH_PROFILES-1:0]             hash_prof;
+  logic        [HASH_PROFILES-1:0][EPOCHS-1:0] hash_member;
+  logic        [HASH_PROFILES-1:0]             hash_good;
 
-  slot_t                           vec_in      [MAX_VECTORS];
-  slot_t                           vec_a       [MAX_VECTORS];
-  slot_t                           vec_b       [MAX_VECTORS];
-  flag_store_t [FLAG_PROFILES-1:0] vec_flag    [MAX_VECTORS];
-  tlv_store_t  [ TLV_PROFILES-1:0] vec_tlv     [MAX_VECTORS];
-  tb_table_t                       vec_table   [MAX_VECTORS];
-  logic                            checked     [MAX_VECTORS];
-  logic                            dropped     [MAX_VECTORS];
+  slot_t                                       vec_in      [MAX_VECTORS];
+  slot_t                                       vec_a       [MAX_VECTORS];
+  slot_t                                       vec_b       [MAX_VECTORS];
+  flag_store_t [FLAG_PROFILES-1:0]             vec_flag    [MAX_VECTORS];
+  tlv_store_t  [ TLV_PROFILES-1:0]             vec_tlv     [MAX_VECTORS];
+  tb_hash_t    [HASH_PROFILES-1:0]             vec_hash    [MAX_VECTORS];
+  tb_table_t                                   vec_table   [MAX_VECTORS];
+  logic                                        checked     [MAX_VECTORS];
+  logic                                        dropped     [MAX_VECTORS];
 
-  int                              vectors;
-  int                              next_vector;
-  int                              id_in;
-  int                              id_1;
-  int                              id_2;
-  int                              id_3;
-  int                              errors;
-  int                              cycles;
-  int                              stalls;
-  int                              finished;
-  int                              resets;
-  string                           vector_dir;
+  int                                          vectors;
+  int                                          next_vector;
+  int                                          id_in;
+  int                                          id_1;
+  int                                          id_2;
+  int                                          id_3;
+  int                                          errors;
+  int                                          cycles;
+  int                                          stalls;
+  int                                          finished;
+  int                                          resets;
+  string                                       vector_dir;
 
   rpe_parse_stage #(
       .STAGE(STAGE_A)
   ) u_stage_a (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .advance  (advance),
-      .slot_in  (slot_in),
-      .slot_out (slot_out_a),
-      .match_req(match_req_a),
-      .match_rsp(match_rsp_a),
-      .flag_prof(flag_prof),
-      .tlv_prof (tlv_prof)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .slot_in    (slot_in),
+      .slot_out   (slot_out_a),
+      .match_req  (match_req_a),
+      .match_rsp  (match_rsp_a),
+      .flag_prof  (flag_prof),
+      .tlv_prof   (tlv_prof),
+      .hash_member(hash_member),
+      .hash_good  (hash_good)
   );
 
   rpe_parse_stage #(
       .STAGE(STAGE_B)
   ) u_stage_b (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .advance  (advance),
-      .slot_in  (slot_in),
-      .slot_out (slot_out_b),
-      .match_req(match_req_b),
-      .match_rsp(match_rsp_b),
-      .flag_prof(flag_prof),
-      .tlv_prof (tlv_prof)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .slot_in    (slot_in),
+      .slot_out   (slot_out_b),
+      .match_req  (match_req_b),
+      .match_rsp  (match_rsp_b),
+      .flag_prof  (flag_prof),
+      .tlv_prof   (tlv_prof),
+      .hash_member(hash_member),
+      .hash_good  (hash_good)
   );
 
   // behavioural transition table, lowest matching member entry wins
@@ -120,9 +133,15 @@ module tb_parse_stage;
   always_comb begin
     flag_prof = '0;
     tlv_prof  = '0;
+    hash_prof = '0;
     if (id_in >= 0) begin
       flag_prof = vec_flag[id_in];
       tlv_prof  = vec_tlv[id_in];
+      hash_prof = vec_hash[id_in];
+    end
+    for (int i = 0; i < HASH_PROFILES; i++) begin
+      hash_member[i] = hash_prof[i].member;
+      hash_good[i]   = hash_prof[i].good;
     end
   end
 
@@ -149,6 +168,14 @@ module tb_parse_stage;
       if (got.regions[k] != want.regions[k]) begin
         $display("  region %0d %h/%h", k, got.regions[k], want.regions[k]);
       end
+    end
+    for (int k = 0; k < STAGES; k++) begin
+      if (got.hash_trail[k] != want.hash_trail[k]) begin
+        $display("  hash choice %0d %h/%h", k, got.hash_trail[k], want.hash_trail[k]);
+      end
+    end
+    if (got.par != want.par) begin
+      $display("  parity report %h/%h", got.par, want.par);
     end
     if (got.csum.ip != want.csum.ip) begin
       $display("  ip layer %h/%h", got.csum.ip, want.csum.ip);
@@ -231,6 +258,7 @@ module tb_parse_stage;
     int handle;
     int slot_bits;
     int table_bits;
+    int hash_bits;
     int fields;
     int missing;
     int seed = 1;
@@ -242,15 +270,17 @@ module tb_parse_stage;
       $display("TEST parse_stage FAIL no vectors in %s", vector_dir);
       $fatal(1);
     end
-    fields = $fscanf(handle, "%d %d %d", vectors, slot_bits, table_bits);
+    fields = $fscanf(handle, "%d %d %d %d", vectors, slot_bits, table_bits, hash_bits);
     $fclose(handle);
-    if (fields != 3 || slot_bits != $bits(
+    if (fields != 4 || slot_bits != $bits(
             slot_t
         ) || table_bits != $bits(
             tb_table_t
+        ) || hash_bits != $bits(
+            hash_prof
         ) || vectors > MAX_VECTORS) begin
-      $display("TEST parse_stage FAIL vector layout %0d/%0d %0d/%0d", slot_bits, $bits(slot_t),
-               table_bits, $bits(tb_table_t));
+      $display("TEST parse_stage FAIL vector layout %0d/%0d %0d/%0d %0d/%0d", slot_bits,
+               $bits(slot_t), table_bits, $bits(tb_table_t), hash_bits, $bits(hash_prof));
       $fatal(1);
     end
     $readmemh({vector_dir, "/slot_in.hex"}, vec_in, 0, vectors - 1);
@@ -258,6 +288,7 @@ module tb_parse_stage;
     $readmemh({vector_dir, "/expect_b.hex"}, vec_b, 0, vectors - 1);
     $readmemh({vector_dir, "/flags.hex"}, vec_flag, 0, vectors - 1);
     $readmemh({vector_dir, "/tlvs.hex"}, vec_tlv, 0, vectors - 1);
+    $readmemh({vector_dir, "/hashes.hex"}, vec_hash, 0, vectors - 1);
     $readmemh({vector_dir, "/table.hex"}, vec_table, 0, vectors - 1);
     for (int i = 0; i < MAX_VECTORS; i++) begin
       checked[i] = 1'b0;
