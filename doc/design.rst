@@ -142,20 +142,36 @@ Pipeline
 
 A parse stage takes a ``slot_t`` in cycle t and hands it on in cycle t + 3.
 Cycle 1 builds the 64-byte header view at the cursor and the shift count of
-the length mask. Cycle 2 runs the length function, flag presence and prefix
-sums, key, compare, conditions and counter operation. Cycle 3 makes the
-bound checks, exception resolution, action read, cursor advance and the
-node's records.
+the length mask, and checks the profiles that the descriptor names. Cycle 2
+runs the length function, flag presence and prefix sums, key, compare,
+conditions and counter operation. Cycle 3 makes the bound checks, exception
+resolution, action read, cursor advance and the node's records.
 A slot whose walk has ended passes through unchanged. Stage k writes only
-``records[k]`` and ``regions[k]``.
+``records[k]``, ``regions[k]`` and ``hash_trail[k]``.
+
+The flag-field and TLV profiles are checked in the stage itself, by a
+parity tree over the selected entry and a compare of its two membership
+copies. A hash profile is checked from its membership bits and the
+``hash_good`` bit that ``rpe_cfg`` keeps for each profile, so that the
+372-bit entry needs no parity tree in each of the 24 stages. Parity failures come before membership failures,
+and among the profiles the order is flag-field, TLV, hash, which selects
+the table and index of the stage's parity report. The result is registered
+in cycle 1 and joins the other checks in cycle 3.
+
+A node that passes all its checks and has ``hash_enable`` set writes
+``hash_trail[k]`` with its profile and the depth of its frame records,
+which for an encapsulation node is the depth after its own raise. The
+entry is written whether the walk then goes on or ends at that node, and a
+node that fails writes it clear. The lane tail picks the packet's profile
+from the trail once the final stop point is known.
 
 Reset clears the valid bits of a stage's three slot registers and leaves
 the window, descriptor and other data unreset. The valid bits are the
 slot's ``valid`` and ``running``, ``node_valid``, and the ``valid`` bit of
-every record, every region and the parity report. A slot that enters a
-stage with ``valid`` low is registered with these bits cleared as well, so
-from the first cycle after reset no slot without a packet carries a set
-valid bit, and no consumer depends on masking them. ``slot_empty`` in
+every record, every region, every hash trail entry and the parity report.
+A slot that enters a stage with ``valid`` low is registered with these bits
+cleared as well, so from the first cycle after reset no slot without a
+packet carries a set valid bit, and no consumer depends on masking them. ``slot_empty`` in
 ``rpe_pkg`` clears them field by field, and a field added to ``slot_t``
 with a valid bit of its own is cleared by adding it there. The
 ``a_empty_slot_clear`` assertions of ``rpe_parse_stage_checker`` (the
