@@ -778,13 +778,13 @@ and it leaves out the port budgets.
      - worst path
      - register to register (ps)
    * - ``rpe_parse_stage``
-     - 103,594
-     - 10,868
-     - 15,057
-     - 238.4
+     - 103,861
+     - 10,885
+     - 15,289
+     - 171.3
      - 14
      - ``slot_1`` to the key on ``match_req``, within its 900 ps budget
-     - 1,326.8, depth 24 (``flag_profile_1`` to ``flag_offset_2``)
+     - 1,396.3, depth 23 (``partial_2`` to ``slot_out``)
    * - ``rpe_xmatch``
      - 133,239
      - 13,993
@@ -884,6 +884,12 @@ place. The other rows are from release 1.0 and were not run again. The
 window is timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail.
 
+The ``rpe_parse_stage`` row includes the hash profile check. The same tree
+without that check gave +214.3 ps on the same path (103,200 cells), and
+release 1.0 and 1.1 gave +210.9 and +238.4 ps. The check adds no logic to
+that path, which runs from ``next_off`` through the key multiplexer, and
+the spread comes from the way ABC maps the multiplexer in each run.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 20 20 20 15
@@ -894,10 +900,10 @@ window is timed alone and inside the tail, and ``make synth`` without
      - Yosys (s)
      - ABC pass (s)
    * - ``rpe_parse_stage``
-     - 13,559.7
-     - 1,541
-     - 294
-     - 89
+     - 13,708.8
+     - 195
+     - 130
+     - 82
    * - ``rpe_lane_tail``
      - 23,184.7
      - 2,208
@@ -915,7 +921,8 @@ and for several minutes the machine had no free memory, which is where
 most of the time went (the window run used 162 s of processor time in
 Yosys itself). An earlier run of the window that reached the one-hour
 limit inside ABC is put down to such a load, because this run of the same
-script finished in 35 minutes.
+script finished in 35 minutes. The ``rpe_parse_stage`` row comes from a
+later run at a load average of about 5.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.

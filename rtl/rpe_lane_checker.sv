@@ -192,12 +192,14 @@ module rpe_lane_checker
   for (genvar k = 0; k <= STAGES; k++) begin : g_slot
     logic              clear;
     logic [STAGES-1:0] trail_valid;
+    logic [STAGES-1:0] trail_ahead;
 
     assign clear = stage_slot[k] == slot_empty(stage_slot[k]);
 
     always_comb begin
       for (int j = 0; j < STAGES; j++) begin
         trail_valid[j] = stage_slot[k].hash_trail[j].valid;
+        trail_ahead[j] = trail_valid[j] && (j >= k);
       end
     end
 
@@ -210,7 +212,7 @@ module rpe_lane_checker
     // a choice only from a node this walk processed, at a stage already passed
     a_hash_trail_in_walk :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ((trail_valid & ~stage_slot[k].node_valid) == '0) && ((trail_valid >> k) == '0));
+        ((trail_valid & ~stage_slot[k].node_valid) == '0) && (trail_ahead == '0));
   end
 
   for (genvar i = 0; i <= LAT_TLV_ENGINE; i++) begin : g_tail
