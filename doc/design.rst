@@ -922,7 +922,7 @@ most of the time went (the window run used 162 s of processor time in
 Yosys itself). An earlier run of the window that reached the one-hour
 limit inside ABC is put down to such a load, because this run of the same
 script finished in 35 minutes. The ``rpe_parse_stage`` row comes from a
-later run at a load average of about 5.
+later run, whose load was not recorded.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
