@@ -144,20 +144,36 @@ Pipeline
 
 A parse stage takes a ``slot_t`` in cycle t and hands it on in cycle t + 3.
 Cycle 1 builds the 64-byte header view at the cursor and the shift count of
-the length mask. Cycle 2 runs the length function, flag presence and prefix
-sums, key, compare, conditions and counter operation. Cycle 3 makes the
-bound checks, exception resolution, action read, cursor advance and the
-node's records.
+the length mask, and checks the profiles that the descriptor names. Cycle 2
+runs the length function, flag presence and prefix sums, key, compare,
+conditions and counter operation. Cycle 3 makes the bound checks, exception
+resolution, action read, cursor advance and the node's records.
 A slot whose walk has ended passes through unchanged. Stage k writes only
-``records[k]`` and ``regions[k]``.
+``records[k]``, ``regions[k]`` and ``hash_trail[k]``.
+
+The flag-field and TLV profiles are checked in the stage itself, by a
+parity tree over the selected entry and a compare of its two membership
+copies. A hash profile is checked from its membership bits and the
+``hash_good`` bit that ``rpe_cfg`` keeps for each profile, so that the
+372-bit entry needs no parity tree in each of the 24 stages. Parity failures come before membership failures,
+and among the profiles the order is flag-field, TLV, hash, which selects
+the table and index of the stage's parity report. The result is registered
+in cycle 1 and joins the other checks in cycle 3.
+
+A node that passes all its checks and has ``hash_enable`` set writes
+``hash_trail[k]`` with its profile and the depth of its frame records,
+which for an encapsulation node is the depth after its own raise. The
+entry is written whether the walk then goes on or ends at that node, and a
+node that fails writes it clear. The lane tail picks the packet's profile
+from the trail once the final stop point is known.
 
 Reset clears the valid bits of a stage's three slot registers and leaves
 the window, descriptor and other data unreset. The valid bits are the
 slot's ``valid`` and ``running``, ``node_valid``, and the ``valid`` bit of
-every record, every region and the parity report. A slot that enters a
-stage with ``valid`` low is registered with these bits cleared as well, so
-from the first cycle after reset no slot without a packet carries a set
-valid bit, and no consumer depends on masking them. ``slot_empty`` in
+every record, every region, every hash trail entry and the parity report.
+A slot that enters a stage with ``valid`` low is registered with these bits
+cleared as well, so from the first cycle after reset no slot without a
+packet carries a set valid bit, and no consumer depends on masking them. ``slot_empty`` in
 ``rpe_pkg`` clears them field by field, and a field added to ``slot_t``
 with a valid bit of its own is cleared by adding it there. The
 ``a_empty_slot_clear`` assertions of ``rpe_parse_stage_checker`` (the
@@ -795,13 +811,13 @@ and it leaves out the port budgets.
      - worst path
      - register to register (ps)
    * - ``rpe_parse_stage``
-     - 103,594
-     - 10,868
-     - 15,057
-     - 238.4
+     - 103,861
+     - 10,885
+     - 15,289
+     - 171.3
      - 14
      - ``slot_1`` to the key on ``match_req``, within its 900 ps budget
-     - 1,326.8, depth 24 (``flag_profile_1`` to ``flag_offset_2``)
+     - 1,396.3, depth 23 (``partial_2`` to ``slot_out``)
    * - ``rpe_xmatch``
      - 133,239
      - 13,993
@@ -902,6 +918,12 @@ was added. The other rows are from release 1.0 and were not run again. The
 window is timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail.
 
+The ``rpe_parse_stage`` row includes the hash profile check. The same tree
+without that check gave +214.3 ps on the same path (103,200 cells), and
+release 1.0 and 1.1 gave +210.9 and +238.4 ps. The check adds no logic to
+that path, which runs from ``next_off`` through the key multiplexer, and
+the spread comes from the way ABC maps the multiplexer in each run.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 20 20 20 15
@@ -912,10 +934,10 @@ window is timed alone and inside the tail, and ``make synth`` without
      - Yosys (s)
      - ABC pass (s)
    * - ``rpe_parse_stage``
-     - 13,559.7
-     - 1,541
-     - 294
-     - 89
+     - 13,708.8
+     - 195
+     - 130
+     - 82
    * - ``rpe_lane_tail``
      - 23,184.7
      - 2,208
@@ -933,7 +955,8 @@ and for several minutes the machine had no free memory, which is where
 most of the time went (the window run used 162 s of processor time in
 Yosys itself). An earlier run of the window that reached the one-hour
 limit inside ABC is put down to such a load, because this run of the same
-script finished in 35 minutes.
+script finished in 35 minutes. The ``rpe_parse_stage`` row comes from a
+later run, whose load was not recorded.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
