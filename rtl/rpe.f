@@ -54,5 +54,6 @@ rtl/rpe_tlv_collect.sv
 rtl/rpe_tlv_position.sv
 rtl/rpe_tlv.sv
 rtl/rpe_tlv_merge.sv
+rtl/rpe_toeplitz.sv
 rtl/rpe_xmatch.sv
 rtl/rpe_top.sv
