@@ -100,18 +100,28 @@ module rpe_toeplitz
   end
 
   // toeplitz product of each field with its slice
-  logic [HASH_W-1:0] product;
+  logic [HASH_FIELDS-1:0][FIELD_W-1:0] field_input;
+  logic [HASH_FIELDS-1:0][ HASH_W-1:0] contribution;
+  logic [     HASH_W-1:0]              product;
 
   always_comb begin
-    logic input_bit;
-    product = '0;
     for (int f = 0; f < HASH_FIELDS; f++) begin
       for (int j = 0; j < FIELD_W; j++) begin
-        input_bit = field_bytes[f][j/8][7-(j%8)];
-        for (int n = 0; n < HASH_W; n++) begin
-          product[HASH_W-1-n] = product[HASH_W-1-n] ^ (input_bit & field_slice[f][j+n]);
-        end
+        field_input[f][j] = field_bytes[f][j/8][7-(j%8)];
       end
+    end
+  end
+
+  for (genvar f = 0; f < HASH_FIELDS; f++) begin : g_field
+    for (genvar n = 0; n < HASH_W; n++) begin : g_bit
+      assign contribution[f][HASH_W-1-n] = ^(field_input[f] & field_slice[f][n+:FIELD_W]);
+    end
+  end
+
+  always_comb begin
+    product = '0;
+    for (int f = 0; f < HASH_FIELDS; f++) begin
+      product = product ^ contribution[f];
     end
   end
 
