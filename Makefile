@@ -345,12 +345,13 @@ formal:
 # synthesis at the ASAP7 slow corner and timing at 384 MHz, each unit alone at
 # full size and the top with its units as black boxes
 
-SYNTH_UNITS ?= rpe_parse_stage rpe_xmatch rpe_tlv rpe_md_extract rpe_md_assemble rpe_lane_tail \
-	rpe_ingress rpe_egress rpe_cfg rpe_top
-SYNTH_TOP_BLACKBOXES := rpe_parse_stage rpe_xmatch rpe_md_extract rpe_md_assemble rpe_tlv
-# the lane tail is timed around its extractor and assembler, which run alone
-# (SYNTH_TAIL_BLACKBOXES= synthesizes the three together)
-SYNTH_TAIL_BLACKBOXES ?= rpe_md_extract rpe_md_assemble
+SYNTH_UNITS ?= rpe_parse_stage rpe_xmatch rpe_tlv rpe_md_extract rpe_md_assemble rpe_toeplitz \
+	rpe_lane_tail rpe_ingress rpe_egress rpe_cfg rpe_top
+SYNTH_TOP_BLACKBOXES := rpe_parse_stage rpe_xmatch rpe_md_extract rpe_md_assemble rpe_tlv \
+	rpe_toeplitz
+# the lane tail is timed around its extractor, assembler and hash, which run alone
+# (SYNTH_TAIL_BLACKBOXES= synthesizes them together)
+SYNTH_TAIL_BLACKBOXES ?= rpe_md_extract rpe_md_assemble rpe_toeplitz
 # units whose resource sharing pass runs for over half an hour
 SYNTH_NOSHARE ?= rpe_tlv
 

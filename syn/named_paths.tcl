@@ -6,4 +6,5 @@ set named_paths {
   sha256_round rpe_cfg {u_digest.u_core.*/CLK} {u_digest.u_core.*/D}
   stats_packet_counters rpe_cfg {u_stats.*/CLK} {u_stats.u_pkt_*/D}
   stats_counters rpe_cfg {u_stats.*/CLK} {u_stats.g_*u_counter*/D}
+  toeplitz_product rpe_toeplitz {field_*/CLK} {hash*/D}
 }
