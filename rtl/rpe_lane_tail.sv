@@ -11,6 +11,11 @@ module rpe_lane_tail
     output region_t     [TLV_ENGINES-1:0] engine_region,
     input  tlv_result_t [TLV_ENGINES-1:0] engine_result,
 
+    /* verilator lint_off UNUSEDSIGNAL */
+    // membership and parity of the hash profiles were checked by the stages
+    input hash_store_t [HASH_PROFILES-1:0] hash_prof,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output lane_out_t    out,
     output walk_report_t report
 );
@@ -57,14 +62,15 @@ module rpe_lane_tail
 
   // window and records reach the extractor in the cycle the engines answer, and the rest of the
   // walk waits one more cycle for the stop point
-  logic    [ LAT_TLV-1:0]                               tail_valid;
-  logic    [EXTRACT_AT:0][   WINDOW_W-1:0]              tail_window;
-  record_t [EXTRACT_AT:0][     STAGES-1:0][  RULES-1:0] tail_records;
-  status_t [  MERGE_AT:0]                               tail_status;
-  region_t [  MERGE_AT:0][TLV_ENGINES-1:0]              tail_region;
-  logic    [  MERGE_AT:0][TLV_ENGINES-1:0][STAGE_W-1:0] tail_stage;
-  trail_t  [  MERGE_AT:0]                               tail_trail;
-  trail_t                                               walk_trail;
+  logic         [ LAT_TLV-1:0]                               tail_valid;
+  logic         [EXTRACT_AT:0][   WINDOW_W-1:0]              tail_window;
+  record_t      [EXTRACT_AT:0][     STAGES-1:0][  RULES-1:0] tail_records;
+  status_t      [  MERGE_AT:0]                               tail_status;
+  region_t      [  MERGE_AT:0][TLV_ENGINES-1:0]              tail_region;
+  logic         [  MERGE_AT:0][TLV_ENGINES-1:0][STAGE_W-1:0] tail_stage;
+  trail_t       [  MERGE_AT:0]                               tail_trail;
+  hash_choice_t [  MERGE_AT:0][     STAGES-1:0]              tail_hash;
+  trail_t                                                    walk_trail;
 
   assign walk_trail.node_valid = slot.node_valid;
   assign walk_trail.node_trail = slot.node_trail;
@@ -96,6 +102,9 @@ module rpe_lane_tail
         end
         tail_trail[i].node_valid <= '0;
         tail_trail[i].par.valid  <= 1'b0;
+        for (int k = 0; k < STAGES; k++) begin
+          tail_hash[i][k].valid <= 1'b0;
+        end
       end
     end else if (advance) begin
       tail_window[0]  <= slot.window;
@@ -104,6 +113,7 @@ module rpe_lane_tail
       tail_region[0]  <= region;
       tail_stage[0]   <= region_stage;
       tail_trail[0]   <= walk_trail;
+      tail_hash[0]    <= slot.hash_trail;
       for (int i = 1; i <= EXTRACT_AT; i++) begin
         tail_window[i]  <= tail_window[i-1];
         tail_records[i] <= tail_records[i-1];
@@ -113,6 +123,7 @@ module rpe_lane_tail
         tail_region[i] <= tail_region[i-1];
         tail_stage[i]  <= tail_stage[i-1];
         tail_trail[i]  <= tail_trail[i-1];
+        tail_hash[i]   <= tail_hash[i-1];
       end
     end
   end
@@ -171,15 +182,16 @@ module rpe_lane_tail
   end
 
   // stop point
-  status_t                               merge_status;
-  logic    [     STAGES-1:0]             group_keep;
-  logic    [TLV_ENGINES-1:0][STAGES-1:0] group_after;
-  logic    [TLV_ENGINES-1:0]             engine_keep;
-  status_t                               status_q;
-  logic    [     STAGES-1:0]             group_keep_q;
-  logic    [TLV_ENGINES-1:0][STAGES-1:0] group_after_q;
-  logic    [TLV_ENGINES-1:0]             engine_keep_q;
-  trail_t                                kept_trail;
+  status_t                                    merge_status;
+  logic         [     STAGES-1:0]             group_keep;
+  logic         [TLV_ENGINES-1:0][STAGES-1:0] group_after;
+  logic         [TLV_ENGINES-1:0]             engine_keep;
+  status_t                                    status_q;
+  logic         [     STAGES-1:0]             group_keep_q;
+  logic         [TLV_ENGINES-1:0][STAGES-1:0] group_after_q;
+  logic         [TLV_ENGINES-1:0]             engine_keep_q;
+  hash_choice_t [     STAGES-1:0]             hash_trail_q;
+  trail_t                                     kept_trail;
 
   rpe_tlv_merge #(
       .ENGINES(TLV_ENGINES)
@@ -209,8 +221,12 @@ module rpe_lane_tail
     if (!rst_n) begin
       status_q.region_valid <= '0;
       status_q.tlv_unparsed <= 1'b0;
+      for (int k = 0; k < STAGES; k++) begin
+        hash_trail_q[k].valid <= 1'b0;
+      end
     end else if (advance) begin
       status_q      <= merge_status;
+      hash_trail_q  <= tail_valid[MERGE_AT] ? tail_hash[MERGE_AT] : '0;
       group_keep_q  <= group_keep;
       group_after_q <= group_after;
       engine_keep_q <= engine_keep;
@@ -267,21 +283,95 @@ module rpe_lane_tail
       .out        (assembled)
   );
 
+  // hash profile of the last kept node that names one
+  hash_choice_t                    choice;
+  hash_choice_t [LAT_ASSEMBLE-1:0] choice_q;
+  logic         [ HASH_PROF_W-1:0] hash_index;
+
   always_comb begin
-    out                = assembled;
-    out.status.ext.ip4 = csum_ip4;
-    out.l4             = csum_l4;
+    choice = '0;
+    for (int k = 0; k < STAGES; k++) begin
+      if (hash_trail_q[k].valid && group_keep_q[k]) begin
+        choice = hash_trail_q[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LAT_ASSEMBLE; i++) begin
+        choice_q[i].valid <= 1'b0;
+      end
+    end else if (advance) begin
+      choice_q[0] <= choice;
+      for (int i = 1; i < LAT_ASSEMBLE; i++) begin
+        choice_q[i] <= choice_q[i-1];
+      end
+    end
+  end
+
+  // the profile is read in the cycle before the block is ready, and the hash follows it
+  localparam int CHOSEN_AT = LAT_ASSEMBLE - 2;
+
+  if (LAT_HASH != 1 || LAT_ASSEMBLE < 2) begin : g_hash_latency_check
+    $error("rpe_lane_tail: the hash takes exactly one cycle after assembly");
+  end
+
+  logic              hash_valid;
+  logic [HASH_W-1:0] hash;
+
+  rpe_toeplitz u_toeplitz (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .advance   (advance),
+      .prof_valid(choice_q[CHOSEN_AT].valid),
+      .prof      (hash_prof[choice_q[CHOSEN_AT].prof].entry),
+      .depth     (choice_q[CHOSEN_AT].depth),
+      .md        (assembled.md),
+      .hash_valid(hash_valid),
+      .hash      (hash)
+  );
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      hash_index <= choice_q[CHOSEN_AT+1].prof;
+    end
+  end
+
+  // lane output, one cycle behind the assembled block for the hash
+  lane_out_t finished;
+  lane_out_t finished_q;
+
+  always_comb begin
+    finished                = assembled;
+    finished.status.ext.ip4 = csum_ip4;
+    finished.l4             = csum_l4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finished_q <= '0;
+    end else if (advance) begin
+      finished_q <= finished;
+    end
+  end
+
+  always_comb begin
+    out                       = finished_q;
+    out.status.ext.hash_valid = hash_valid;
+    out.status.ext.hash_prof  = hash_valid ? hash_index : '0;
+    out.status.ext.hash       = hash;
   end
 
   // walk report, registered beside the lane output
-  trail_t [LAT_ASSEMBLE:0] report_trail;
+  trail_t [LAT_ASSEMBLE+LAT_HASH:0] report_trail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report_trail <= '0;
     end else if (advance) begin
       report_trail[0] <= tail_valid[MERGE_AT] ? kept_trail : '0;
-      for (int i = 1; i <= LAT_ASSEMBLE; i++) begin
+      for (int i = 1; i <= LAT_ASSEMBLE + LAT_HASH; i++) begin
         report_trail[i] <= report_trail[i-1];
       end
     end
@@ -291,9 +381,9 @@ module rpe_lane_tail
     report            = '0;
     report.valid      = out.valid;
     report.status     = out.status;
-    report.node_valid = report_trail[LAT_ASSEMBLE].node_valid;
-    report.node_trail = report_trail[LAT_ASSEMBLE].node_trail;
-    report.par        = report_trail[LAT_ASSEMBLE].par;
+    report.node_valid = report_trail[LAT_ASSEMBLE+LAT_HASH].node_valid;
+    report.node_trail = report_trail[LAT_ASSEMBLE+LAT_HASH].node_trail;
+    report.par        = report_trail[LAT_ASSEMBLE+LAT_HASH].par;
   end
 
 endmodule
