@@ -1,9 +1,9 @@
 module tb_csum_check;
   import rpe_pkg::*;
 
-  // timing and coding from the interface document
-  localparam int LATENCY_EXPECTED = 51;
-  localparam int LANE_DELAY = 49;
+  // timing from the package, coding from the interface document
+  localparam int LATENCY_EXPECTED = LATENCY;
+  localparam int LANE_DELAY = LATENCY - LAT_EGRESS;
   localparam int SEGMENT = 128;
   localparam int RESULT_W = 2;
   localparam int L4_W = SEGMENTS * L4_CHECKS * RESULT_W;

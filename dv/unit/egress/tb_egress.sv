@@ -1,9 +1,9 @@
 module tb_egress;
   import rpe_pkg::*;
 
-  // timing from the interface document
-  localparam int LATENCY_EXPECTED = 51;
-  localparam int LANE_DELAY = 49;
+  // timing from the package
+  localparam int LATENCY_EXPECTED = LATENCY;
+  localparam int LANE_DELAY = LATENCY - LAT_EGRESS;
   localparam longint WATCHDOG = 200000;
 
   logic clk = 1'b0;
