@@ -53,8 +53,9 @@ modules (``rtl/*_checker.sv``).
        ``rpe_tlv_collect``
    * - ``rpe_lane_tail``
      - ``rpe_status_build``, ``rpe_md_extract``, ``rpe_tlv_merge``,
-       ``rpe_md_assemble`` (with ``rpe_md_merge``) and ``rpe_csum_window``
-       (with ``rpe_csum_range`` and ``rpe_csum_compress``)
+       ``rpe_md_assemble`` (with ``rpe_md_merge``), ``rpe_csum_window``
+       (with ``rpe_csum_range`` and ``rpe_csum_compress``) and
+       ``rpe_toeplitz``
    * - ``rpe_match_bank``
      - twelve ``rpe_xmatch``, one per stage
    * - ``rpe_egress``
@@ -83,7 +84,7 @@ modules (``rtl/*_checker.sv``).
        it in cycle w + 2 (``LAT_HEAD``).
    * - ``rpe_lane_out_if``
      - one ``lane_out_t`` per lane: metadata block and status word, in cycle
-       w + 2 + 47 (``LAT_LANE``). Held while ``advance`` is low.
+       w + 2 + 48 (``LAT_LANE``). Held while ``advance`` is low.
    * - ``rpe_report_if``
      - one ``walk_report_t`` per lane, registered beside ``lane_out_if`` in
        the same cycle: the final status word, the stages the walk processed
@@ -133,11 +134,14 @@ Pipeline
    * - assembly and status
      - w + 46 to w + 48
      - ``rpe_md_assemble``
+   * - steering hash
+     - w + 49
+     - ``rpe_toeplitz``
    * - alignment and output register
-     - w + 49, w + 50
+     - w + 50, w + 51
      - ``rpe_egress``
    * - start beat and metadata on ``m_axis``
-     - w + 51
+     - w + 52
      - ``rpe_egress``
 
 A parse stage takes a ``slot_t`` in cycle t and hands it on in cycle t + 3.
@@ -162,7 +166,7 @@ with a valid bit of its own is cleared by adding it there. The
 three slot registers of every stage) and ``rpe_lane_checker`` (every slot
 between stages) check this in every cycle.
 
-A beat on ``beat_if`` reaches ``m_axis`` 51 unstalled cycles later,
+A beat on ``beat_if`` reaches ``m_axis`` 52 unstalled cycles later,
 through the payload delay line and the output register. The delay line
 takes one write and one read per unstalled cycle in SRAM
 (``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops
@@ -335,14 +339,14 @@ the full configuration only.
      - 64
    * - latency L in unstalled cycles
      - ``LATENCY``
-     - 51
-     - 21
+     - 52
+     - 22
 
 The index widths (``ENTRY_IDX_W``, ``TABLE_IDX_W``), the cursor and window
 length widths, and the latency follow from these constants, with
 L = ``LAT_HEAD`` + 3 × ``STAGES`` + ``LAT_TLV`` + ``LAT_ASSEMBLE`` +
-``LAT_EGRESS``. ``PARAMS`` reads the values that were built, so the small
-configuration reads 0x15042840.
+``LAT_HASH`` + ``LAT_EGRESS``. ``PARAMS`` reads the values that were built,
+so the small configuration reads 0x16042840.
 
 The window stays at 256 bytes, because head capture builds it from the two
 segments of one start beat, or from segment 1 and the next beat's
@@ -393,8 +397,12 @@ answers reports every region in the status word.
    * - t0 + 9
      - cycle 2: the parts and the regions are merged over a zeroed block
    * - t0 + 10
-     - cycle 3: output register, metadata zeroed without a root
+     - cycle 3: output register, metadata zeroed without a root, and
+       the chosen hash profile read into ``rpe_toeplitz``
    * - t0 + 11
+     - Toeplitz product over the assembled block, while the block,
+       the status word and the checksum results are registered
+   * - t0 + 12
      - ``lane_out_if`` and ``report_if``
 
 The registers of the tail that carry the walk to the extractor and the
@@ -403,6 +411,8 @@ parity report valid bits and the region bits of the status word, and
 leaves the window and every other field unreset. They are loaded from the
 last stage's slot, so a bubble carries no set valid bit, which
 ``rpe_lane_checker`` checks against the tail's own valid pipeline.
+The hash trail rides beside them with its valid bits reset in the same
+way.
 
 The rule records are merged in a fixed tree, while the place of a region in
 walk order depends on the packet. Each rule merge tree therefore also
@@ -434,8 +444,8 @@ Checksum window
 ``rpe_csum_window`` forms the window part of every checksum check of the
 slot that enters the tail in cycle t0. It finishes the two IPv4 header
 checks into ``status.ext.ip4`` and the lane part of each L4 check into
-``lane_out.l4``, both in cycle t0 + 11 beside the metadata block, so the
-lane keeps its 11 cycles and the latency stays at 51. The unit holds four
+``lane_out.l4``, both in cycle t0 + 11 beside the assembled block, and
+the tail registers them with the block for the hash cycle. The unit holds four
 ``rpe_csum_range`` blocks, one per header check and one per L4 check, and
 the decision of each check.
 
@@ -460,7 +470,8 @@ the decision of each check.
      - checks whose stage lies past the TLV stop point (``group_keep_q``,
        registered by the tail in t0 + 7) are cleared
    * - t0 + 11
-     - ``ip4`` and ``l4`` beside the assembler's output register
+     - ``ip4`` and ``l4`` beside the assembler's output register, then
+       registered with the block in the tail
 
 A range sum takes no shifter. Every byte position b of the window has its
 own compare against the range, start <= b < stop, and the masked bytes
@@ -524,6 +535,75 @@ dropped at the stop point, the rule order, the fields of pending and
 finished parts, that a packet held whole leaves nothing pending, and
 that the outputs hold while ``advance`` is low.
 
+Steering hash
+-------------
+
+The tail carries ``hash_trail`` beside the walk and registers it with
+``group_keep_q`` in cycle t0 + 8. The choice is then the entry of the
+highest stage whose ``valid`` and ``group_keep_q`` bits are both set, so a
+node past a TLV stop point cannot choose, in the same way as its checksum
+checks are dropped. The choice (valid, profile index and depth) waits two
+registers, and in cycle t0 + 10 the tail reads ``prof.hash[prof].entry``
+from the profile flip-flops of ``rpe_cfg`` into ``rpe_toeplitz``. The
+assembled block reaches the hash unit one cycle later, and the hash,
+its valid bit and the profile index join the status word extension in
+cycle t0 + 12, when the rest of the lane output leaves its register. A
+packet without a choice has all three zero.
+
+The profile is read two cycles before the packet departs, so a commit
+cannot change it while the packet is in flight, because the drain waits
+for the departure.
+
+``rpe_toeplitz`` computes the hash in two unstalled cycles. Its registers
+hold while ``advance`` is low, and only the valid bits and the hash
+register are reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - port
+     - direction
+     - contents
+   * - ``clk``, ``rst_n``, ``advance``
+     - in
+     - clock, synchronous reset and advance enable
+   * - ``prof_valid``, ``prof``, ``depth``
+     - in
+     - the chosen profile (``hash_prof_t``) and the choosing node's depth,
+       in cycle t
+   * - ``md``
+     - in
+     - the packet's assembled metadata block, byte 0 in bits 7:0, in
+       cycle t + 1
+   * - ``hash_valid``, ``hash``
+     - out
+     - in cycle t + 2, with ``hash`` zero when ``hash_valid`` is low
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - work
+   * - t
+     - area of each field (the base, frame 0 to 2, or frame ``depth`` for
+       the current frame), input offset of each enabled field as the sum
+       of the earlier enabled lengths, byte enables from ``len_m1``, and
+       the key slice of each field: the 159 key bits from bit 8 × offset,
+       taken by shifting the 320-bit key
+   * - t + 1
+     - each field's 32-byte area selected from ``md``, shifted down by
+       ``offset`` and masked to its length. Hash bit 31 - n of a field is
+       the XOR over its 128 input bits j of bit j AND slice bit j + n. The
+       four field products are XORed and registered.
+
+Because the hash is linear, the product of one field needs only its own
+slice, and the slices depend on the profile alone. An area past frame 2
+(an area code above 4, or the current frame at depth 3) reads zeros. The
+table command refuses such codes and a fourth encapsulation level ends the
+walk, so neither reaches the unit in operation.
+
 L4 check completion
 ===================
 
@@ -531,7 +611,7 @@ An L4 check whose range runs past the window is finished in ``rpe_egress``
 from the ones' complement sums of the packet's later segments. The lane
 hands each check on as an ``l4_part_t`` beside the packet's start segment,
 and the result leaves on ``m_axis_tl4`` with the packet's end segment. No
-cycle is added, so the latency stays at 51.
+cycle is added for it.
 
 Segment sums
 ------------
@@ -658,13 +738,15 @@ Synthesis and timing
 
 ``make synth`` synthesizes each unit alone at full size and times it at
 the slow corner. The units are ``rpe_parse_stage``, ``rpe_xmatch``,
-``rpe_tlv``, ``rpe_md_extract``, ``rpe_md_assemble``, ``rpe_lane_tail``
-(with those two as black boxes), ``rpe_ingress``, ``rpe_egress`` and
+``rpe_tlv``, ``rpe_md_extract``, ``rpe_md_assemble``, ``rpe_toeplitz``,
+``rpe_lane_tail`` (with those three as black boxes), ``rpe_ingress``,
+``rpe_egress`` and
 ``rpe_cfg`` (with table control, parity capture, the digest with its
 SHA-256 core, and the statistics). The whole block is several million
 cells, which does not fit in the memory of one run. The top is therefore synthesized with the
 leaf units ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_md_extract``,
-``rpe_md_assemble`` and ``rpe_tlv`` as black boxes, and the paths between
+``rpe_md_assemble``, ``rpe_tlv`` and ``rpe_toeplitz`` as black boxes, and
+the paths between
 units are covered by the port budgets below. The units with interface
 ports cannot be black boxes themselves, because the slang frontend does
 not accept interface ports on a black box. Every run is capped at 8 GB
@@ -824,6 +906,15 @@ and it leaves out the port budgets.
      - 10
      - ``engine_keep`` to the region data registers
      - 2,189.6, depth 7 (``block_valid`` to the output registers)
+   * - ``rpe_toeplitz``
+     - 60,066
+     - 6,072
+     - 766
+     - 1,003.1
+     - 22
+     - ``md`` through the area select, the offset shift and a product
+       tree to the hash register, within its 651 ps input budget
+     - 1,468.0, depth 26 (``field_area`` to the hash register)
    * - ``rpe_ingress``
      - 49,734
      - 4,945
@@ -861,10 +952,12 @@ and it leaves out the port budgets.
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
 
-The rows of ``rpe_parse_stage``, ``rpe_lane_tail`` and ``rpe_csum_window``
-were measured on the present tree with ``make synth SYNTH_UNITS=<unit>``,
-and those of ``rpe_egress`` and ``rpe_cfg`` with the checksum units in
-place. The other rows are from release 1.0 and were not run again. The
+The row of ``rpe_toeplitz`` was measured with ``make synth
+SYNTH_UNITS=rpe_toeplitz`` on the present tree. The rows of
+``rpe_parse_stage``, ``rpe_lane_tail`` and ``rpe_csum_window`` were
+measured in release 1.1, before the steering hash, and those of
+``rpe_egress`` and ``rpe_cfg`` with the checksum units in place. The other
+rows are from release 1.0 and were not run again. The
 window is timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail.
 
@@ -928,6 +1021,11 @@ The paths below are named in ``syn/named_paths.tcl`` and reported by
      - 1,536.6
      - 22
      - low word bit 0 to bit 31 of a node counter
+   * - Toeplitz product, four fields of 16 bytes
+     - ``rpe_toeplitz``
+     - 1,468.0
+     - 26
+     - ``field_area`` to the hash register
    * - TLV doubling steps of 1 and 2
      - ``rpe_tlv``
      - 1,460.9
@@ -944,12 +1042,11 @@ The paths below are named in ``syn/named_paths.tcl`` and reported by
      - 21
      - ``jump_4`` to ``reached_5``
 
-Every figure above meets 2,604 ps, so no unit needed a pipeline change,
-and the latency stays at 51 cycles. The lane tail was run first with its
+Every figure above meets 2,604 ps. The lane tail was run first with its
 extractor and assembler inside it, and that run was stopped after 15
-minutes in the frontend on a loaded machine. The three are therefore
-synthesized separately (``SYNTH_TAIL_BLACKBOXES``), and the paths between
-them are covered by the port budgets.
+minutes in the frontend on a loaded machine. They and the hash unit are
+therefore synthesized separately (``SYNTH_TAIL_BLACKBOXES``), and the paths
+between them are covered by the port budgets.
 
 Layout
 ======
