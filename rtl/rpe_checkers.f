@@ -6,6 +6,7 @@ rtl/rpe_csum_window_checker.sv
 rtl/rpe_par_capture_checker.sv
 rtl/rpe_parse_stage_checker.sv
 rtl/rpe_tlv_checker.sv
+rtl/rpe_toeplitz_checker.sv
 rtl/rpe_stats_checker.sv
 rtl/rpe_xmatch_checker.sv
 rtl/rpe_digest_checker.sv
