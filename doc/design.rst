@@ -602,7 +602,10 @@ Because the hash is linear, the product of one field needs only its own
 slice, and the slices depend on the profile alone. An area past frame 2
 (an area code above 4, or the current frame at depth 3) reads zeros. The
 table command refuses such codes and a fourth encapsulation level ends the
-walk, so neither reaches the unit in operation.
+walk, so neither reaches the unit in operation. ``rpe_toeplitz_checker``
+asserts that ``hash_valid`` follows ``prof_valid`` by exactly two unstalled
+cycles, that the hash is zero without it, and that both hold while
+``advance`` is low.
 
 L4 check completion
 ===================
