@@ -1,0 +1,3 @@
+rtl/rpe_pkg.sv
+rtl/rpe_toeplitz.sv
+dv/unit/toeplitz/tb_toeplitz.sv
