@@ -894,6 +894,17 @@ cycles, and end with the statistics check.
        the configuration block, the requests refused during a digest or a
        drain, the valid bit, and reset in mid-digest followed by a read or
        a start in the first cycle
+   * - ``unit_toeplitz``
+     - ``rpe_toeplitz`` against a bit-serial Toeplitz product written in the
+       testbench. The five IPv4 and three IPv6 examples of Microsoft's
+       "Verifying the RSS Hash Calculation", with and without ports, are
+       each laid out 40 ways over the areas and fields and checked against
+       their published hash values, which the testbench's own product must
+       also give. Then a single set bit at each of the 288 input positions,
+       random profiles, keys, depths and blocks back to back, idle cycles,
+       stalls with the inputs held or random, and resets of one to three
+       cycles in mid-stream. Every cycle's output is compared, stalls
+       included, and every packet not dropped by a reset must come out
    * - ``model_selftest``, ``dissect_check``
      - the model against hand-computed values, including the two worked
        checksum examples of the specification and the order of the L4
