@@ -23,6 +23,7 @@ HASH_PROFILES = 8
 TB_ENTRIES = 4
 STAGE_A = 4
 STAGE_B = 11
+STAGE_C = 0
 
 # exception codes
 NONE, NO_ROOT, PARITY, CONFIG, LENGTH, TRUNCATED, CONDITION = range(7)
@@ -1164,8 +1165,8 @@ def main():
 
     os.makedirs(args.out, exist_ok=True)
     files = {name: open(os.path.join(args.out, name + ".hex"), "w")
-             for name in ("slot_in", "expect_a", "expect_b", "flags", "tlvs", "hashes",
-                          "table")}
+             for name in ("slot_in", "expect_a", "expect_b", "expect_c", "flags", "tlvs",
+                          "hashes", "table")}
     flags_spec = ("arr", FLAG_PROFILES, FLAG_STORE)
     tlvs_spec = ("arr", TLV_PROFILES, TLV_STORE)
     tally = {}
@@ -1173,7 +1174,8 @@ def main():
         for index, vector in enumerate(b.vectors):
             slot = vector["slot"]
             files["slot_in"].write(hex_line(SLOT, slot) + "\n")
-            for key, stage in (("expect_a", STAGE_A), ("expect_b", STAGE_B)):
+            for key, stage in (("expect_a", STAGE_A), ("expect_b", STAGE_B),
+                               ("expect_c", STAGE_C)):
                 out = process(slot, vector["flags"], vector["tlvs"], vector["hashes"],
                               vector["table"], stage)
                 files[key].write(hex_line(SLOT, out) + "\n")

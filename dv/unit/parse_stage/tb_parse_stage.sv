@@ -3,6 +3,7 @@ module tb_parse_stage;
 
   localparam int STAGE_A = 4;
   localparam int STAGE_B = STAGES - 1;
+  localparam int STAGE_C = 0;
   localparam int MAX_VECTORS = 8192;
   localparam int TB_ENTRIES = 4;
   localparam int SEED = 7;
@@ -34,10 +35,13 @@ module tb_parse_stage;
   slot_t                                       slot_in;
   slot_t                                       slot_out_a;
   slot_t                                       slot_out_b;
+  slot_t                                       slot_out_c;
   match_req_t                                  match_req_a;
   match_req_t                                  match_req_b;
+  match_req_t                                  match_req_c;
   match_rsp_t                                  match_rsp_a;
   match_rsp_t                                  match_rsp_b;
+  match_rsp_t                                  match_rsp_c;
   flag_store_t [FLAG_PROFILES-1:0]             flag_prof;
   tlv_store_t  [ TLV_PROFILES-1:0]             tlv_prof;
   tb_hash_t    [HASH_PROFILES-1:0]             hash_prof;
@@ -47,6 +51,7 @@ module tb_parse_stage;
   slot_t                                       vec_in      [MAX_VECTORS];
   slot_t                                       vec_a       [MAX_VECTORS];
   slot_t                                       vec_b       [MAX_VECTORS];
+  slot_t                                       vec_c       [MAX_VECTORS];
   flag_store_t [FLAG_PROFILES-1:0]             vec_flag    [MAX_VECTORS];
   tlv_store_t  [ TLV_PROFILES-1:0]             vec_tlv     [MAX_VECTORS];
   tb_hash_t    [HASH_PROFILES-1:0]             vec_hash    [MAX_VECTORS];
@@ -99,6 +104,22 @@ module tb_parse_stage;
       .hash_good  (hash_good)
   );
 
+  rpe_parse_stage #(
+      .STAGE(STAGE_C)
+  ) u_stage_c (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .slot_in    (slot_in),
+      .slot_out   (slot_out_c),
+      .match_req  (match_req_c),
+      .match_rsp  (match_rsp_c),
+      .flag_prof  (flag_prof),
+      .tlv_prof   (tlv_prof),
+      .hash_member(hash_member),
+      .hash_good  (hash_good)
+  );
+
   // behavioural transition table, lowest matching member entry wins
   function automatic match_rsp_t respond(input match_req_t req, input int compare_id,
                                          input int action_id);
@@ -128,6 +149,7 @@ module tb_parse_stage;
   always_comb begin
     match_rsp_a = respond(match_req_a, id_1, id_2);
     match_rsp_b = respond(match_req_b, id_1, id_2);
+    match_rsp_c = respond(match_req_c, id_1, id_2);
   end
 
   always_comb begin
@@ -215,6 +237,10 @@ module tb_parse_stage;
         if (errors < 10) report("stage b", id_3, slot_out_b, vec_b[id_3]);
         errors++;
       end
+      if (visible(slot_out_c, vec_c[id_3], vec_in[id_3]) != vec_c[id_3]) begin
+        if (errors < 10) report("stage c", id_3, slot_out_c, vec_c[id_3]);
+        errors++;
+      end
       if (!checked[id_3]) finished++;
       checked[id_3] = 1'b1;
     end
@@ -286,6 +312,7 @@ module tb_parse_stage;
     $readmemh({vector_dir, "/slot_in.hex"}, vec_in, 0, vectors - 1);
     $readmemh({vector_dir, "/expect_a.hex"}, vec_a, 0, vectors - 1);
     $readmemh({vector_dir, "/expect_b.hex"}, vec_b, 0, vectors - 1);
+    $readmemh({vector_dir, "/expect_c.hex"}, vec_c, 0, vectors - 1);
     $readmemh({vector_dir, "/flags.hex"}, vec_flag, 0, vectors - 1);
     $readmemh({vector_dir, "/tlvs.hex"}, vec_tlv, 0, vectors - 1);
     $readmemh({vector_dir, "/hashes.hex"}, vec_hash, 0, vectors - 1);
