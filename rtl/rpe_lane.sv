@@ -103,6 +103,7 @@ module rpe_lane
       .slot         (stage_slot[STAGES]),
       .engine_region(engine_region),
       .engine_result(engine_result),
+      .hash_prof    (prof.hash),
       .out          (out.out),
       .report       (report.report)
   );
