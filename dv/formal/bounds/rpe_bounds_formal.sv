@@ -6,7 +6,9 @@ module rpe_bounds_formal
     input slot_t                           slot_in,
     input match_rsp_t                      match_rsp,
     input flag_store_t [FLAG_PROFILES-1:0] flag_prof,
-    input tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof
+    input tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof,
+    input logic [HASH_PROFILES-1:0][EPOCHS-1:0] hash_member,
+    input logic [HASH_PROFILES-1:0] hash_good
 );
 
   localparam int WIDE_W = 48;
@@ -33,8 +35,10 @@ module rpe_bounds_formal
       .slot_out (slot_out),
       .match_req(match_req),
       .match_rsp(match_rsp),
-      .flag_prof(flag_prof),
-      .tlv_prof (tlv_prof)
+      .flag_prof  (flag_prof),
+      .tlv_prof   (tlv_prof),
+      .hash_member(hash_member),
+      .hash_good  (hash_good)
   );
 
   // walks reach a stage with the cursor inside the window, which the header bound of the stage

@@ -7,7 +7,9 @@ module rpe_header_formal
     input slot_t                           slot_in,
     input match_rsp_t                      match_rsp,
     input flag_store_t [FLAG_PROFILES-1:0] flag_prof,
-    input tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof
+    input tlv_store_t  [ TLV_PROFILES-1:0] tlv_prof,
+    input logic [HASH_PROFILES-1:0][EPOCHS-1:0] hash_member,
+    input logic [HASH_PROFILES-1:0] hash_good
 );
 
   // the first stage, or the last one, which ends every walk it takes
@@ -30,8 +32,10 @@ module rpe_header_formal
       .slot_out (slot_out),
       .match_req(match_req),
       .match_rsp(match_rsp),
-      .flag_prof(flag_prof),
-      .tlv_prof (tlv_prof)
+      .flag_prof  (flag_prof),
+      .tlv_prof   (tlv_prof),
+      .hash_member(hash_member),
+      .hash_good  (hash_good)
   );
 
 endmodule
