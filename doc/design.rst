@@ -686,6 +686,9 @@ and copies then agree, so ``hash_good`` resets to all ones.
 hash profiles after the TLV profiles, each sent as a header and 12 image
 words when it is a member of the idle epoch.
 
+The ``rpe_cfg`` figures under `Synthesis and timing`_ were measured before
+the hash profile table was added and have not been run again.
+
 Synthesis and timing
 ====================
 
@@ -897,8 +900,7 @@ and it leaves out the port budgets.
 The rows of ``rpe_parse_stage``, ``rpe_lane_tail`` and ``rpe_csum_window``
 were measured on the present tree with ``make synth SYNTH_UNITS=<unit>``,
 and those of ``rpe_egress`` and ``rpe_cfg`` with the checksum units in
-place. The ``rpe_cfg`` row was not run again after the hash profile table
-was added. The other rows are from release 1.0 and were not run again. The
+place. The other rows are from release 1.0 and were not run again. The
 window is timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail.
 
