@@ -785,6 +785,9 @@ and copies then agree, so ``hash_good`` resets to all ones.
 hash profiles after the TLV profiles, each sent as a header and 12 image
 words when it is a member of the idle epoch.
 
+The ``rpe_cfg`` figures under `Synthesis and timing`_ were measured before
+the hash profile table was added and have not been run again.
+
 Synthesis and timing
 ====================
 
