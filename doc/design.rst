@@ -873,15 +873,15 @@ and it leaves out the port budgets.
        pointer registers
      - 1,212.9, depth 26 (cycle 1 profile to the cycle 2 records)
    * - ``rpe_lane_tail``
-     - 154,457
-     - 12,227
-     - 26,423
-     - 296.8
-     - 27
+     - 169,384
+     - 13,895
+     - 28,562
+     - 413.2
+     - 23
      - ``slot`` through the region pick and mux to ``engine_region``, port
-       to port, with ``rpe_csum_window`` inside and ``rpe_md_extract`` and
-       ``rpe_md_assemble`` as black boxes
-     - 1,465.1, depth 23 (end-around carry add of an L4 range in
+       to port, with ``rpe_csum_window`` inside and ``rpe_md_extract``,
+       ``rpe_md_assemble`` and ``rpe_toeplitz`` as black boxes
+     - 1,530.0, depth 23 (end-around carry add of an IPv4 header range in
        ``rpe_csum_window``)
    * - ``rpe_csum_window``
      - 72,011
@@ -955,10 +955,10 @@ and it leaves out the port budgets.
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
 
-The row of ``rpe_toeplitz`` was measured with ``make synth
-SYNTH_UNITS=rpe_toeplitz`` on the present tree. The rows of
-``rpe_parse_stage``, ``rpe_lane_tail`` and ``rpe_csum_window`` were
-measured in release 1.1, before the steering hash, and those of
+The rows of ``rpe_toeplitz`` and ``rpe_lane_tail`` were measured on the
+present tree with ``make synth SYNTH_UNITS=<unit>``. The rows of
+``rpe_parse_stage`` and ``rpe_csum_window`` were measured in release 1.1,
+before the steering hash, and those of
 ``rpe_egress`` and ``rpe_cfg`` with the checksum units in place. The other
 rows are from release 1.0 and were not run again. The
 window is timed alone and inside the tail, and ``make synth`` without
@@ -979,10 +979,15 @@ window is timed alone and inside the tail, and ``make synth`` without
      - 294
      - 89
    * - ``rpe_lane_tail``
-     - 23,184.7
-     - 2,208
-     - 2,134
-     - 430
+     - 25,055.3
+     - 765
+     - 715
+     - 307
+   * - ``rpe_toeplitz``
+     - 7,132.4
+     - 195
+     - 170
+     - 138
    * - ``rpe_csum_window``
      - 9,288.2
      - 2,121
