@@ -166,7 +166,7 @@ module tb_egress;
         beat_if.beat = random_beat($urandom_range(0, 1) == 1);
       end
 
-      // lanes hand on what entered 49 unstalled cycles ago, held while stalled
+      // lanes hand on what entered LANE_DELAY unstalled cycles ago, held while stalled
       if (unstalled >= LANE_DELAY) begin
         lane_0.out = history_0[int'((unstalled-LANE_DELAY)%128)];
         lane_1.out = history_1[int'((unstalled-LANE_DELAY)%128)];
