@@ -925,15 +925,15 @@ and it leaves out the port budgets.
        pointer registers
      - 1,212.9, depth 26 (cycle 1 profile to the cycle 2 records)
    * - ``rpe_lane_tail``
-     - 154,457
-     - 12,227
-     - 26,423
-     - 296.8
-     - 27
+     - 169,384
+     - 13,895
+     - 28,562
+     - 413.2
+     - 23
      - ``slot`` through the region pick and mux to ``engine_region``, port
-       to port, with ``rpe_csum_window`` inside and ``rpe_md_extract`` and
-       ``rpe_md_assemble`` as black boxes
-     - 1,465.1, depth 23 (end-around carry add of an L4 range in
+       to port, with ``rpe_csum_window`` inside and ``rpe_md_extract``,
+       ``rpe_md_assemble`` and ``rpe_toeplitz`` as black boxes
+     - 1,530.0, depth 23 (end-around carry add of an IPv4 header range in
        ``rpe_csum_window``)
    * - ``rpe_csum_window``
      - 72,011
@@ -1007,14 +1007,13 @@ and it leaves out the port budgets.
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
 
-The row of ``rpe_toeplitz`` was measured with ``make synth
-SYNTH_UNITS=rpe_toeplitz`` on the present tree, and the row of
-``rpe_parse_stage`` with its hash profile check. The rows of
-``rpe_lane_tail`` and ``rpe_csum_window`` were measured in release 1.1,
-before the steering hash, and those of ``rpe_egress`` and ``rpe_cfg`` with
-the checksum units in place. The ``rpe_cfg`` row was not run again after
-the hash profile table was added. The other rows are from release 1.0 and
-were not run again. The
+The rows of ``rpe_toeplitz``, ``rpe_lane_tail`` and ``rpe_parse_stage``
+were measured on the present tree with ``make synth SYNTH_UNITS=<unit>``.
+The row of ``rpe_csum_window`` was measured in release 1.1, before the
+steering hash, and those of ``rpe_egress`` and ``rpe_cfg`` with the
+checksum units in place. The ``rpe_cfg`` row was not run again after the
+hash profile table was added. The other rows are from release 1.0 and were
+not run again. The
 window is timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail.
 
@@ -1039,10 +1038,15 @@ the spread comes from the way ABC maps the multiplexer in each run.
      - 130
      - 82
    * - ``rpe_lane_tail``
-     - 23,184.7
-     - 2,208
-     - 2,134
-     - 430
+     - 25,055.3
+     - 765
+     - 715
+     - 307
+   * - ``rpe_toeplitz``
+     - 7,132.4
+     - 195
+     - 170
+     - 138
    * - ``rpe_csum_window``
      - 9,288.2
      - 2,121
