@@ -1532,6 +1532,13 @@ Requests that meet
    * - a table command and a walk using the same entry
      - cannot meet, because only entries outside the active epoch are
        written and no command but ``READ`` runs during a drain
+   * - a table command on a profile outside the packet's epoch and a walk
+       that names that profile
+     - the node at stage k checks the profile's parity, and for a hash
+       profile its good bit, in cycle w + 2 + 3k after the window close w,
+       against the entry stored in that cycle. The walk ends with
+       ``PARITY`` when that entry fails the check and with ``CONFIG``
+       otherwise
    * - a table command and a later commit, table command or digest start
      - the later write is accepted from the cycle after the command's
        response has been taken (c+4 at the earliest), so it meets the stored
