@@ -134,4 +134,4 @@ def cut_result(graph, data, port, cut, epoch, faults=None):
     md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
     return Result(md=md, status=walk.status(epoch), out_len=size, trunc=True, exception=walk.exception,
                   trace=walk.trace, nodes=[step.node_id for step in walk.trace], par=walk.par, ip4=walk.ip4,
-                  l4=walk.l4)
+                  l4=walk.l4, hash=walk.hash)

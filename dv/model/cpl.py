@@ -14,6 +14,15 @@ COUNT_OPS = ("none", "increment", "clear", "decrement")
 # checksum kinds in descriptor code order
 CSUM_KINDS = ("none", "ipv4", "ipv6", "ipv6-fragment", "ipv6-routing", "tcp", "udp", "icmpv4", "icmpv6")
 
+# hash profile limits, areas in code order
+HASH_PROFILES = 8
+HASH_FIELDS = 4
+HASH_KEY_BYTES = 40
+HASH_INPUT_BYTES = 36
+HASH_FIELD_BYTES = 16
+HASH_AREA_BYTES = 32
+HASH_AREAS = ("base", "frame0", "frame1", "frame2", "current")
+
 
 def number(value, default=0):
     if value is None:
@@ -88,6 +97,35 @@ class TlvProfile:
 
 
 @dataclass(frozen=True)
+class HashField:
+    area: int
+    offset: int
+    length: int
+    enable: bool = True
+
+
+@dataclass(frozen=True)
+class HashProfile:
+    key: bytes
+    fields: tuple
+    unloaded: bool = False
+    index: object = None
+
+    def breaks_limit(self):
+        """Reason the table command refuses this profile, or None."""
+        enabled = [item for item in self.fields if item.enable]
+        for item in enabled:
+            if item.area >= len(HASH_AREAS):
+                return f"area code {item.area} above {len(HASH_AREAS) - 1}"
+            if item.offset + item.length > HASH_AREA_BYTES:
+                return f"field at {item.offset} of {item.length} bytes passes its area"
+        total = sum(item.length for item in enabled)
+        if total > HASH_INPUT_BYTES:
+            return f"{total} input bytes, at most {HASH_INPUT_BYTES}"
+        return None
+
+
+@dataclass(frozen=True)
 class Condition:
     field_off: int
     mask: int
@@ -126,6 +164,7 @@ class Node:
     count_idx: int
     rules: list
     csum: str = "none"
+    hash: object = None
 
 
 @dataclass(frozen=True)
@@ -183,6 +222,26 @@ class Graph:
             if node.tlvs is not None and node.tlvs not in seen:
                 seen.append(node.tlvs)
         return seen
+
+    def hash_profiles(self):
+        """Distinct hash profiles with their table indices, explicit indices first, then node order."""
+        seen = []
+        for node in self.nodes.values():
+            if node.hash is not None and node.hash not in seen:
+                seen.append(node.hash)
+        index = {}
+        for prof in seen:
+            if prof.index is not None:
+                if prof.index in index.values():
+                    raise ValueError(f"{self.name}: two hash profiles at index {prof.index}")
+                index[prof] = prof.index
+        free = [slot for slot in range(HASH_PROFILES) if slot not in index.values()]
+        for prof in seen:
+            if prof.index is None:
+                if not free:
+                    raise ValueError(f"{self.name}: more than {HASH_PROFILES} hash profiles")
+                index[prof] = free.pop(0)
+        return index
 
     def stage_sets(self):
         # nodes that can be processed at each stage, breadth first from every root
@@ -287,6 +346,49 @@ def _tlv_profile(spec):
     )
 
 
+def _hash_field(spec, strict):
+    area = spec.get("area", "base")
+    if isinstance(area, str):
+        if area not in HASH_AREAS:
+            raise ValueError(f"unknown hash area {area}")
+        area = HASH_AREAS.index(area)
+    elif strict:
+        raise ValueError("hash area must be named")
+    item = HashField(
+        area=check_range("hash area", number(area), 3),
+        offset=check_range("hash field offset", number(spec.get("offset")), 5),
+        length=number(spec.get("length"), 1),
+        enable=True if strict else bool(spec.get("enable", True)),
+    )
+    if not 1 <= item.length <= HASH_FIELD_BYTES:
+        raise ValueError(f"hash field length must be 1 to {HASH_FIELD_BYTES}")
+    return item
+
+
+def hash_profile(spec, strict=True):
+    """Hash profile of a node's hash object. Without strict, only the image widths are checked."""
+    if spec is None:
+        return None
+    text = str(spec.get("key", "")).replace(" ", "")
+    if len(text) != 2 * HASH_KEY_BYTES:
+        raise ValueError(f"hash key must be {2 * HASH_KEY_BYTES} hex digits")
+    fields = tuple(_hash_field(item, strict) for item in spec.get("fields", []))
+    if len(fields) > HASH_FIELDS:
+        raise ValueError(f"at most {HASH_FIELDS} hash fields")
+    index = spec.get("index")
+    if index is not None:
+        index = number(index)
+        if not 0 <= index < HASH_PROFILES:
+            raise ValueError(f"hash profile index {index} outside 0 to {HASH_PROFILES - 1}")
+    prof = HashProfile(key=bytes.fromhex(text), fields=fields, unloaded=bool(spec.get("unloaded", False)),
+                       index=index)
+    if strict:
+        reason = prof.breaks_limit()
+        if reason is not None:
+            raise ValueError(f"hash profile breaks a limit: {reason}")
+    return prof
+
+
 def _rule(spec, flags):
     kind = spec.get("type", "hdr-src-off")
     if "encap-layer" in spec:
@@ -360,6 +462,7 @@ def _node(spec, node_id):
         count_idx=check_range("counter index", number(counter.get("index")), 2),
         rules=rules,
         csum=spec.get("csum", "none"),
+        hash=hash_profile(spec.get("hash")),
     )
     if node.csum not in CSUM_KINDS:
         raise ValueError(f"{name}: unknown checksum kind {node.csum}")
@@ -422,7 +525,9 @@ def load_graph(source, name=None):
     for node in nodes.values():
         if not node.leaf and node.table not in tables:
             raise ValueError(f"{node.name}: unknown table {node.table}")
-    return Graph(name=name or "graph", nodes=nodes, tables=tables, parsers=parsers, source=text)
+    graph = Graph(name=name or "graph", nodes=nodes, tables=tables, parsers=parsers, source=text)
+    graph.hash_profiles()
+    return graph
 
 
 CASES = Path(__file__).resolve().parent.parent / "tests" / "cases"

@@ -3,7 +3,8 @@ import sys
 
 sys.dont_write_bytecode = True
 
-from cpl import SOURCES, COUNT_OPS, CSUM_KINDS, STAGES, load_graph
+from cpl import (SOURCES, COUNT_OPS, CSUM_KINDS, HASH_FIELDS, HASH_KEY_BYTES, HASH_PROFILES, STAGES, hash_profile,
+                 load_graph)
 from rpe_config import ENTRIES
 from rpe_model import Faults
 
@@ -23,8 +24,12 @@ TBL_MATCH = 0
 TBL_ROOT = 1
 TBL_FLAG = 2
 TBL_TLV = 3
+TBL_HASH = 4
 
-TABLE_SIZE = {TBL_MATCH: ENTRIES, TBL_ROOT: 8, TBL_FLAG: 8, TBL_TLV: 4}
+TABLE_SIZE = {TBL_MATCH: ENTRIES, TBL_ROOT: 8, TBL_FLAG: 8, TBL_TLV: 4, TBL_HASH: HASH_PROFILES}
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
 
 
 class Image:
@@ -57,8 +62,11 @@ def rule_image(rule):
     return (1 << 29 | int(rule.frame) << 28 | rule.md_off << 23 | (rule.length - 1) << 19 | source << 16 | rule.arg)
 
 
-def descriptor(node, flag_index, tlv_index):
-    image = Image(312)
+def descriptor(node, flag_index, tlv_index, hash_index=None):
+    image = Image(316)
+    if node.hash is not None:
+        image.put(315, 315, 1)
+        image.put(314, 312, hash_index[node.hash])
     image.put(311, 308, CSUM_KINDS.index(node.csum))
     image.put(307, 302, node.node_id)
     image.put(301, 301, int(node.leaf))
@@ -95,23 +103,23 @@ def descriptor(node, flag_index, tlv_index):
 
 
 def match_image(source_id, entry, action):
-    image = Image(388)
-    image.put(387, 382, source_id)
-    image.put(381, 376, 0x3F)
-    image.put(375, 344, entry.key & entry.mask)
-    image.put(343, 312, entry.mask)
-    image.put(311, 0, action)
+    image = Image(392)
+    image.put(391, 386, source_id)
+    image.put(385, 380, 0x3F)
+    image.put(379, 348, entry.key & entry.mask)
+    image.put(347, 316, entry.mask)
+    image.put(315, 0, action)
     return image.value
 
 
 def root_image(parser, action):
-    image = Image(366)
-    image.put(365, 350, parser.ports)
-    image.put(349, 346, parser.header_limit)
-    image.put(345, 344, parser.encap_limit)
+    image = Image(370)
+    image.put(369, 354, parser.ports)
+    image.put(353, 350, parser.header_limit)
+    image.put(349, 348, parser.encap_limit)
     for index, limit in enumerate(parser.count_limits):
-        image.put(8 * index + 319, 8 * index + 312, limit)
-    image.put(311, 0, action)
+        image.put(8 * index + 323, 8 * index + 316, limit)
+    image.put(315, 0, action)
     return image.value
 
 
@@ -147,6 +155,33 @@ def tlv_image(prof):
                  | (entry.length - 1) << 8 | entry.src_off)
         image.put(27 * index + 26, 27 * index, value)
     return image.value
+
+
+def hash_image(prof):
+    """Image of a hash profile, checked for field widths only, so a profile over a limit can be written."""
+    image = Image(372)
+    if len(prof.key) != HASH_KEY_BYTES or len(prof.fields) > HASH_FIELDS:
+        raise ValueError("hash profile key or field count out of range")
+    for index, byte in enumerate(prof.key):
+        image.put(371 - 8 * index, 364 - 8 * index, byte)
+    for index, item in enumerate(prof.fields):
+        value = int(item.enable) << 12 | item.area << 9 | item.offset << 4 | (item.length - 1)
+        image.put(13 * index + 12, 13 * index, value)
+    return image.value
+
+
+def hash_limit_broken(image):
+    """True when the table command must refuse this hash profile image with SLVERR."""
+    total = 0
+    for index in range(HASH_FIELDS):
+        value = image >> (13 * index) & 0x1FFF
+        if not value >> 12:
+            continue
+        area, offset, length = value >> 9 & 7, value >> 4 & 0x1F, (value & 0xF) + 1
+        if area > 4 or offset + length > 32:
+            return True
+        total += length
+    return total > 36
 
 
 def table_command(command, table, stage, index):
@@ -204,6 +239,15 @@ class Loader:
         """Lists each table's images in priority order, with profile slots allocated first."""
         plan = {}
         flag_index, tlv_index = {}, {}
+        hash_index = graph.hash_profiles()
+        rows = []
+        for prof, slot in sorted(hash_index.items(), key=lambda item: item[1]):
+            in_use = self.entries[(TBL_HASH, 0, slot)].member[self.active]
+            if in_use and not prof.unloaded and not self.reusable(TBL_HASH, slot, prof):
+                raise ValueError(f"{graph.name}: hash profile index {slot} is in use by the active epoch")
+            rows.append((slot, None if prof.unloaded else hash_image(prof)))
+            self.roles[(TBL_HASH, 0, slot)] = ("profile", prof)
+        plan[(TBL_HASH, 0)] = rows
         for table, profiles, index_map, image_of in (
                 (TBL_FLAG, graph.flag_profiles(), flag_index, flag_image),
                 (TBL_TLV, graph.tlv_profiles(), tlv_index, tlv_image)):
@@ -218,7 +262,7 @@ class Loader:
             plan[(table, 0)] = rows
 
         def desc(node):
-            return descriptor(node, flag_index, tlv_index)
+            return descriptor(node, flag_index, tlv_index, hash_index)
 
         images, roles = [], []
         for parser in graph.parsers:
@@ -235,6 +279,11 @@ class Loader:
                     roles.append(("match", stage, name, position))
             plan[(TBL_MATCH, stage)] = self.place(TBL_MATCH, stage, images, f"{graph.name} stage {stage}", roles)
         return plan
+
+    def reusable(self, table, index, prof):
+        """An active-epoch hash profile that already holds prof's image only needs its idle membership."""
+        entry = self.entries[(table, 0, index)]
+        return not entry.bad and entry.image == hash_image(prof)
 
     def place(self, table, stage, images, what, roles):
         free = self.free_indices(table, stage)
@@ -266,8 +315,9 @@ class Loader:
                 if image is None:
                     continue
                 entry = self.entries[(table, stage, index)]
-                self.stage_image(image)
-                self.command(CMD_WRITE, table, stage, index)
+                if not (entry.member[self.active] and entry.image == image and not entry.bad):
+                    self.stage_image(image)
+                    self.command(CMD_WRITE, table, stage, index)
                 self.command(CMD_SET_IDLE, table, stage, index)
                 entry.image = image
                 entry.member[idle] = 1
@@ -305,6 +355,26 @@ class Loader:
             else:
                 found.profiles.add(entry.role[1])
         return found
+
+    def write_hash_raw(self, index, spec, command=CMD_WRITE):
+        """Writes of one hash profile object, limits unchecked, with the response the block must give.
+
+        A refused write leaves the entry unchanged, an accepted one is kept in the shadow.
+        """
+        self.ops = []
+        prof = spec if not isinstance(spec, dict) else hash_profile(spec, strict=False)
+        image = hash_image(prof)
+        key = (TBL_HASH, 0, index)
+        entry = self.entries[key]
+        self.stage_image(image)
+        refused = hash_limit_broken(image) or entry.member[self.active]
+        self.write_reg(REG_TBL_CMD, table_command(command, TBL_HASH, 0, index), RESP_SLVERR if refused else RESP_OKAY)
+        if not refused:
+            entry.image = image
+            entry.bad = command == CMD_WRITE_BAD
+            entry.role = ("profile", prof)
+            self.roles[key] = entry.role
+        return self.ops
 
     def commit(self):
         self.ops = []

@@ -42,6 +42,9 @@ TABLE_MATCH = 0
 TABLE_ROOT = 1
 TABLE_FLAG = 2
 TABLE_TLV = 3
+TABLE_HASH = 4
+
+HASH_AREA_CURRENT = 4
 
 EXCEPTION_NAMES = {
     NONE: "NONE", NO_ROOT: "NO_ROOT", PARITY: "PARITY", CONFIG: "CONFIG", LENGTH: "LENGTH",
@@ -149,6 +152,7 @@ class Result:
     tlv: list = field(default_factory=list)
     ip4: list = field(default_factory=list)
     l4: list = field(default_factory=list)
+    hash: object = None
 
     @property
     def ip4_bad(self):
@@ -196,6 +200,40 @@ class L4Check:
     total: int = None
     result: int = CSUM_NONE
     rule: int = 0
+
+
+@dataclass
+class HashOutcome:
+    index: int
+    node: str
+    depth: int
+    data: bytes
+    value: int
+
+
+def toeplitz(key, data):
+    """32-bit Toeplitz hash, input bit i (msb of byte 0 first) selecting key bits i to i + 31."""
+    width = 8 * len(key)
+    if 8 * len(data) + 31 > width:
+        raise ValueError(f"{len(data)} input bytes need a longer key")
+    key_bits = int.from_bytes(key, "big")
+    value = 0
+    for bit in range(8 * len(data)):
+        if data[bit // 8] >> (7 - bit % 8) & 1:
+            value ^= key_bits >> (width - 32 - bit) & 0xFFFFFFFF
+    return value
+
+
+def hash_input(md, prof, depth):
+    """Bytes of the enabled fields of prof, field 0 first, with the current frame at depth."""
+    data = bytearray()
+    for item in prof.fields:
+        if not item.enable:
+            continue
+        frame = depth if item.area == HASH_AREA_CURRENT else item.area - 1
+        base = 0 if item.area == 0 else AREA_BYTES * (frame + 1)
+        data += md[base + item.offset:base + item.offset + item.length]
+    return bytes(data)
 
 
 def fold(total):
@@ -321,6 +359,8 @@ class Walk:
         self.par = None
         self.ip4 = []
         self.l4 = []
+        self.hash = None
+        self.hash_index = graph.hash_profiles() if graph is not None else {}
 
     # records wait for the stop point, which is final only once the regions are walked
     def write(self, frame, md_off, data, stage=None):
@@ -339,6 +379,17 @@ class Walk:
         self.tlv_stop()
         self.merge()
         self.checksums()
+        self.steering_hash()
+
+    # the last node up to the final stop point that passed and names a profile
+    def steering_hash(self):
+        self.hash = None
+        for step in reversed(self.trace):
+            prof = self.graph.nodes[step.node].hash
+            if step.passed and prof is not None:
+                data = hash_input(self.md, prof, step.depth)
+                self.hash = HashOutcome(self.hash_index[prof], step.node, step.depth, data, toeplitz(prof.key, data))
+                return
 
     # counting nodes in walk order: those that passed, up to the final stop point
     def checksums(self):
@@ -465,16 +516,16 @@ class Walk:
             self.stop_node = node.node_id
             self.stop_cursor = cursor
 
-            # profile parity, then membership
-            named = {node.flags, node.tlvs} - {None}
-            if named & self.faults.profiles:
-                self.exception = PARITY
-                if node.flags in self.faults.profiles:
-                    self.par = (TABLE_FLAG, stage, self.faults.profile_index.get(node.flags, 0))
-                else:
-                    self.par = (TABLE_TLV, stage, self.faults.profile_index.get(node.tlvs, 0))
-                return
-            if (node.flags is not None and node.flags.unloaded) or (node.tlvs is not None and node.tlvs.unloaded):
+            # profile parity in flag, tlv, hash order, then membership
+            named = [(TABLE_FLAG, node.flags), (TABLE_TLV, node.tlvs), (TABLE_HASH, node.hash)]
+            named = [(table, prof) for table, prof in named if prof is not None]
+            for table, prof in named:
+                if prof in self.faults.profiles:
+                    self.exception = PARITY
+                    default = self.hash_index[prof] if table == TABLE_HASH else 0
+                    self.par = (table, stage, self.faults.profile_index.get(prof, default))
+                    return
+            if any(prof.unloaded for _, prof in named):
                 self.exception = CONFIG
                 return
 
@@ -625,6 +676,8 @@ class Walk:
             word |= (offset | size << 8) << (80 + 20 * slot)
         for index, check in enumerate(self.ip4):
             word |= check.result << (320 + 2 * index)
+        if self.hash is not None:
+            word |= 1 << 348 | self.hash.index << 349 | self.hash.value << 352
         return word
 
 
@@ -636,7 +689,7 @@ def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, 
     return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.cut,
                   exception=walk.exception, trace=walk.trace, nodes=[step.node_id for step in walk.trace],
                   par=walk.par,
-                  tlv=walk.engines, ip4=walk.ip4, l4=walk.l4)
+                  tlv=walk.engines, ip4=walk.ip4, l4=walk.l4, hash=walk.hash)
 
 
 def run_empty(data, err=0, seg=0, hold=0, epoch=0, open_end=False):
