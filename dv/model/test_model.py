@@ -1,3 +1,5 @@
+import copy
+import ipaddress
 import logging
 import sys
 
@@ -7,13 +9,15 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 logging.getLogger("scapy").setLevel(logging.ERROR)
 
-from scapy.all import (Ether, ICMP, ICMPv6EchoRequest, IP, IPv6, IPv6ExtHdrFragment,  # noqa: E402
+from scapy.all import (Ether, GRE, ICMP, ICMPv6EchoRequest, IP, IPv6, IPv6ExtHdrFragment,  # noqa: E402
                        IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, Raw, TCP, UDP)
 from scapy.layers.vxlan import VXLAN  # noqa: E402
 
 import counters
 import cpl
+import cpl_regs
 import digest
+import rpe_config
 import rpe_model
 from cpl_regs import Loader
 from cpl import LengthFunction, TlvProfile, TlvType
@@ -202,17 +206,17 @@ def digests():
     loader = Loader()
     assert digest.image(loader.entries, loader.idle) == b""
     root = loader.entries[(1, 0, 2)]
-    root.image = 0x0102 | 1 << 365
+    root.image = 0x0102 | 1 << 369
     root.member[1] = 1
     match = loader.entries[(0, 11, 31)]
-    match.image = 1 << 387
+    match.image = 1 << 391
     match.member[1] = 1
     tlv = loader.entries[(3, 0, 3)]
     tlv.image = 0xAB
     tlv.member[0] = 1
     message = digest.image(loader.entries, 1)
-    assert message[:4] == bytes([0, 11, 31, 0]) and message[4 + 48] == 0x08 and len(message) == 4 + 52 + 4 + 48
-    assert message[56:62] == bytes([1, 0, 2, 0, 2, 1]) and message[56 + 4 + 45] == 0x20
+    assert message[:4] == bytes([0, 11, 31, 0]) and message[4 + 48] == 0x80 and len(message) == 4 + 52 + 4 + 48
+    assert message[56:62] == bytes([1, 0, 2, 0, 2, 1]) and message[56 + 4 + 46] == 0x02
     assert digest.image(loader.entries, 0) == bytes([3, 0, 3, 0, 0xAB]) + bytes(63)
     assert digest.idle_digest(loader) == digest.digest_words(message)
 
@@ -586,6 +590,420 @@ def checksum_rules():
     assert result.status >> 320 == 0 and result.l4_code == NONE_SUM
 
 
+# Microsoft, "Verifying the RSS Hash Calculation" (Windows driver documentation, receive side
+# scaling): its secret key and the hashes of its IPv4 and IPv6 tables, typed in from that page
+RSS_KEY = bytes.fromhex("6d5a56da255b0ec24167253d43a38fb0d0ca2bcbae7b30b477cb2da38030f20c6a42b73bbeac01fa")
+RSS_IPV4 = (
+    # destination, port, source, port, addresses only, with ports
+    ("161.142.100.80", 1766, "66.9.149.187", 2794, 0x323E8FC2, 0x51CCC178),
+    ("65.69.140.83", 4739, "199.92.111.2", 14230, 0xD718262A, 0xC626B0EA),
+    ("12.22.207.184", 38024, "24.19.198.95", 12898, 0xD2D0A5DE, 0x5C2B394A),
+    ("209.142.163.6", 2217, "38.27.205.30", 48228, 0x82989176, 0xAFC7327F),
+    ("202.188.127.2", 1303, "153.39.163.191", 44251, 0x5D1809C5, 0x10E828A2),
+)
+RSS_IPV6 = (
+    ("3ffe:2501:200:3::1", 1766, "3ffe:2501:200:1fff::7", 2794, 0x2CC18CD5, 0x40207D3D),
+    ("ff02::1", 4739, "3ffe:501:8::260:97ff:fe40:efab", 14230, 0x0F0C461C, 0xDDE51BBF),
+    ("fe80::200:f8ff:fe21:67cf", 38024, "3ffe:1900:4545:3:200:f8ff:fe21:67cf", 44251, 0x4B61E985, 0x02D1FEEF),
+)
+KEY_HEX = RSS_KEY.hex()
+OTHER_KEY_HEX = bytes(range(1, 41)).hex()
+
+
+def serial_toeplitz(key, data):
+    # a 32-bit window over the key bits, shifted left once per input bit
+    key_bits = [key[i // 8] >> (7 - i % 8) & 1 for i in range(8 * len(key))]
+    window = 0
+    for bit in key_bits[:32]:
+        window = window << 1 | bit
+    result = 0
+    following = 32
+    for byte in data:
+        for position in range(7, -1, -1):
+            if byte >> position & 1:
+                result ^= window
+            window = (window << 1 | key_bits[following]) & 0xFFFFFFFF
+            following += 1
+    return result
+
+
+def rss_input(source, destination, source_port=None, destination_port=None):
+    data = ipaddress.ip_address(source).packed + ipaddress.ip_address(destination).packed
+    if source_port is not None:
+        data += source_port.to_bytes(2, "big") + destination_port.to_bytes(2, "big")
+    return data
+
+
+def field(area, offset, length):
+    return {"area": area, "offset": offset, "length": length}
+
+
+def profile(*fields, key=KEY_HEX, **extra):
+    return {"key": key, "fields": list(fields), **extra}
+
+
+IPV4_LENGTH = {"field-off": 0, "field-len": 1, "mask": "0x0f", "multiplier": 4}
+
+
+def hash_graph(profiles):
+    """Ethernet, IPv4 or IPv6, GRE (encapsulation) and TCP or UDP, with the hash objects given by node."""
+    nodes = [
+        {"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "ether"}},
+        {"name": "ipv4", "min-hdr-length": 20, "hdr-length": IPV4_LENGTH,
+         "next-proto": {"field-off": 9, "field-len": 1, "table": "ip"},
+         "metadata": {"ents": [{"hdr-src-off": 12, "length": 8, "md-off": 0, "isframe": True}]}},
+        {"name": "ipv6", "min-hdr-length": 40, "next-proto": {"field-off": 6, "field-len": 1, "table": "ip"},
+         "metadata": {"ents": [{"hdr-src-off": 8, "length": 16, "md-off": 0},
+                               {"hdr-src-off": 24, "length": 16, "md-off": 16}]}},
+        {"name": "gre", "min-hdr-length": 4, "encap": True,
+         "next-proto": {"field-off": 2, "field-len": 2, "table": "ether"},
+         "metadata": {"ents": [{"hdr-src-off": 2, "length": 2, "md-off": 30}]}},
+        {"name": "l4", "min-hdr-length": 8,
+         "metadata": {"ents": [{"hdr-src-off": 0, "length": 4, "md-off": 8, "isframe": True}]}},
+    ]
+    for node in nodes:
+        if node["name"] in profiles:
+            node["hash"] = profiles[node["name"]]
+    tables = [
+        {"name": "ether", "ents": [{"key": "0x0800", "node": "ipv4"}, {"key": "0x86dd", "node": "ipv6"}]},
+        {"name": "ip", "ents": [{"key": 47, "node": "gre"}, {"key": 6, "node": "l4"}, {"key": 17, "node": "l4"}]},
+    ]
+    return cpl.load_graph({"parsers": [{"name": "hash_parser", "root-node": "ether"}], "parse-nodes": nodes,
+                           "proto-tables": tables}, name="hash")
+
+
+def hash_word(result):
+    """Valid bit, profile index and hash of the status word."""
+    status = result.status
+    return status >> 348 & 1, status >> 349 & 7, status >> 352 & 0xFFFFFFFF
+
+
+def rss_vectors():
+    for destination, destination_port, source, source_port, two, four in RSS_IPV4 + RSS_IPV6:
+        addresses = rss_input(source, destination)
+        ports = rss_input(source, destination, source_port, destination_port)
+        assert serial_toeplitz(RSS_KEY, addresses) == two and serial_toeplitz(RSS_KEY, ports) == four
+        assert rpe_model.toeplitz(RSS_KEY, addresses) == two and rpe_model.toeplitz(RSS_KEY, ports) == four
+
+    # through the walk, the addresses from a frame record and the ports after them
+    with_ports = hash_graph({"l4": profile(field("frame0", 0, 12))})
+    addresses_only = hash_graph({"ipv4": profile(field("current", 0, 8))})
+    for destination, destination_port, source, source_port, two, four in RSS_IPV4:
+        packet = bytes(Ether() / IP(src=source, dst=destination) / TCP(sport=source_port, dport=destination_port))
+        result = rpe_model.run_packet(with_ports, packet)
+        assert result.exception == rpe_model.NONE and hash_word(result) == (1, 0, four)
+        assert result.hash.data == rss_input(source, destination, source_port, destination_port)
+        assert hash_word(rpe_model.run_packet(addresses_only, packet)) == (1, 0, two)
+
+    # the IPv6 addresses fill the base area and the ports go to frame 0, 36 input bytes
+    with_ports = hash_graph({"l4": profile(field("base", 0, 16), field("base", 16, 16), field("frame0", 8, 4))})
+    addresses_only = hash_graph({"ipv6": profile(field("base", 0, 16), field("base", 16, 16))})
+    for destination, destination_port, source, source_port, two, four in RSS_IPV6:
+        packet = bytes(Ether() / IPv6(src=source, dst=destination) / UDP(sport=source_port, dport=destination_port))
+        result = rpe_model.run_packet(with_ports, packet)
+        assert len(result.hash.data) == 36 and hash_word(result) == (1, 0, four)
+        assert hash_word(rpe_model.run_packet(addresses_only, packet)) == (1, 0, two)
+
+    # bit order: input bit i selects key bits i to i + 31
+    assert rpe_model.toeplitz(RSS_KEY, b"\x80") == 0x6D5A56DA
+    assert rpe_model.toeplitz(RSS_KEY, b"\x01") == serial_toeplitz(RSS_KEY, b"\x01") == 0xAD2B6D12
+    assert rpe_model.toeplitz(RSS_KEY, b"\x00\x80") == 0x5A56DA25
+    assert rpe_model.toeplitz(RSS_KEY, b"") == 0
+    last = bytes(35) + b"\x01"
+    assert rpe_model.toeplitz(RSS_KEY, last) == serial_toeplitz(RSS_KEY, last) == int.from_bytes(RSS_KEY[35:40], "big") >> 1 & 0xFFFFFFFF
+
+
+def tunnel(inner=True, inner_proto=6, gre_proto=0x0800, depth=1):
+    packet = Ether() / IP(src="10.0.0.1", dst="10.0.0.2")
+    for level in range(depth):
+        packet = packet / GRE(proto=gre_proto)
+        if inner:
+            proto = 47 if level + 1 < depth else inner_proto
+            packet = packet / IP(src=f"10.{level + 1}.0.1", dst=f"10.{level + 1}.0.2", proto=proto)
+    if inner_proto == 6:
+        packet = packet / TCP(sport=1000, dport=2000)
+    return bytes(packet)
+
+
+def hash_areas():
+    current = profile(field("current", 0, 8), field("current", 8, 4))
+    outer = profile(field("current", 0, 8), key=OTHER_KEY_HEX)
+    graph = hash_graph({"ipv4": outer, "l4": current})
+    outer_index, l4_index = graph.hash_profiles()[graph.nodes["ipv4"].hash], graph.hash_profiles()[graph.nodes["l4"].hash]
+    assert (outer_index, l4_index) == (0, 1)
+
+    # the choosing node's depth selects the current frame
+    result = rpe_model.run_packet(graph, tunnel())
+    assert result.exception == rpe_model.NONE and (result.hash.node, result.hash.depth) == ("l4", 1)
+    assert result.hash.data == rss_input("10.1.0.1", "10.1.0.2", 1000, 2000)
+    assert hash_word(result) == (1, l4_index, serial_toeplitz(RSS_KEY, result.hash.data))
+    result = rpe_model.run_packet(graph, tunnel(depth=2))
+    assert result.hash.depth == 2 and result.hash.data == rss_input("10.2.0.1", "10.2.0.2", 1000, 2000)
+    assert result.md[96:104] == result.hash.data[:8]
+
+    # a walk that stops after the encapsulation node hashes the outer fields its chooser named
+    for packet, exception in ((tunnel(inner=False, gre_proto=0x88BE), rpe_model.NO_TRANSITION),
+                              (tunnel(inner=False, inner_proto=0), rpe_model.LENGTH)):
+        result = rpe_model.run_packet(graph, packet)
+        assert result.exception == exception and result.status >> 15 & 3 == 1
+        assert (result.hash.node, result.hash.depth) == ("ipv4", 0)
+        assert hash_word(result) == (1, outer_index, serial_toeplitz(bytes.fromhex(OTHER_KEY_HEX),
+                                                                       rss_input("10.0.0.1", "10.0.0.2")))
+
+    # the inner node at depth 1 without ports chooses its own frame
+    result = rpe_model.run_packet(graph, tunnel(inner_proto=50))
+    assert result.exception == rpe_model.NO_TRANSITION and (result.hash.node, result.hash.depth) == ("ipv4", 1)
+    assert result.hash.data == rss_input("10.1.0.1", "10.1.0.2")
+
+    # fixed frames and the base area, whatever the depth
+    fixed = profile(field("frame0", 0, 8), field("frame1", 0, 8), field("frame2", 0, 8), field("base", 30, 2))
+    graph = hash_graph({"l4": fixed})
+    result = rpe_model.run_packet(graph, tunnel(depth=2))
+    assert result.hash.data == (rss_input("10.0.0.1", "10.0.0.2") + rss_input("10.1.0.1", "10.1.0.2")
+                                + rss_input("10.2.0.1", "10.2.0.2") + b"\x08\x00")
+    result = rpe_model.run_packet(graph, bytes(Ether() / IP(src="1.2.3.4", dst="5.6.7.8") / TCP()))
+    assert result.hash.data == rss_input("1.2.3.4", "5.6.7.8") + bytes(18)
+
+    # an encapsulation node chooses with its depth after its own raise, over the final block
+    graph = hash_graph({"gre": profile(field("current", 0, 8))})
+    result = rpe_model.run_packet(graph, tunnel(inner=False, gre_proto=0x88BE))
+    assert (result.hash.node, result.hash.depth, result.hash.data) == ("gre", 1, bytes(8))
+    assert hash_word(result) == (1, 0, 0)
+    result = rpe_model.run_packet(graph, tunnel())
+    assert result.hash.node == "gre" and result.hash.data == rss_input("10.1.0.1", "10.1.0.2")
+
+    # an encapsulation node over the limit neither passes nor chooses
+    graph = hash_graph({"ipv4": outer, "gre": profile(field("current", 0, 8))})
+    result = rpe_model.run_packet(graph, tunnel(depth=3))
+    assert result.exception == rpe_model.ENCAP_LIMIT and (result.hash.node, result.hash.depth) == ("ipv4", 2)
+
+    # no profile, no hash, and a profile without fields hashes to zero with the valid bit
+    result = rpe_model.run_packet(hash_graph({}), tunnel())
+    assert result.hash is None and result.status >> 348 == 0
+    assert rpe_model.run_empty(tunnel()).status >> 348 == 0
+    result = rpe_model.run_packet(hash_graph({"ipv4": profile(index=5)}), tunnel())
+    assert hash_word(result) == (1, 5, 0) and result.hash.data == b""
+    result = rpe_model.run_packet(hash_graph({"ipv4": profile()}), bytes(Ether(type=0x0801) / IP()))
+    assert result.exception == rpe_model.NO_TRANSITION and result.hash is None
+
+
+def hash_tlv_stop():
+    source = copy.deepcopy(cpl.case("ipv6_ext").source)
+    named = {"ipv6": profile(field("base", 20, 8)), "hbh": profile(field("base", 16, 4), key=OTHER_KEY_HEX),
+             "l4": profile(field("base", 12, 4), field("base", 20, 8))}
+    for node in source["parse-nodes"]:
+        if node["name"] in named:
+            node["hash"] = named[node["name"]]
+    graph = cpl.load_graph(source)
+    index = graph.hash_profiles()
+    good = ipv6_ext_packet(0, bytes.fromhex("0502abcd" "0100"), bytes.fromhex("05025678" "0100"))
+    first_bad = ipv6_ext_packet(0, bytes.fromhex("0502abcd" "0503"), bytes.fromhex("05025678" "0100"))
+    second_bad = ipv6_ext_packet(0, bytes.fromhex("0502abcd" "0100"), bytes.fromhex("05025678" "0109"))
+
+    result = rpe_model.run_packet(graph, good)
+    assert result.exception == rpe_model.NONE and result.hash.node == "l4"
+    assert hash_word(result)[1] == index[graph.nodes["l4"].hash]
+
+    # a failing region ends the walk at its node, which passed and so still chooses
+    result = rpe_model.run_packet(graph, first_bad)
+    assert result.exception == rpe_model.TLV_LENGTH and result.hash.node == "hbh"
+    assert result.hash.data == result.md[16:20] and hash_word(result)[1] == index[graph.nodes["hbh"].hash]
+    result = rpe_model.run_packet(graph, second_bad)
+    assert result.exception == rpe_model.TLV_LENGTH and result.hash.node == "hbh"
+
+    # without a profile at hbh the last chooser before the stop point is ipv6
+    del source["parse-nodes"][2]["hash"]
+    graph = cpl.load_graph(source)
+    result = rpe_model.run_packet(graph, first_bad)
+    assert result.hash.node == "ipv6" and result.hash.data == result.md[20:28] and hash_word(result)[1] == 0
+
+
+def parity_graph(flags_unloaded=False, hash_unloaded=False, root_hash=False):
+    multi = {"name": "multi", "min-hdr-length": 8,
+             "flag-fields": {"word-off": 0, "flags": [{"name": "a", "mask": "0x8000", "size": 4}],
+                             "unloaded": flags_unloaded},
+             "tlvs": {"offset": 8, "types": [{"type": 2, "md-off": 0, "length": 2}]},
+             "hash": profile(field("base", 0, 2), index=6, unloaded=hash_unloaded),
+             "metadata": {"ents": [{"hdr-src-off": 2, "length": 2, "md-off": 0}]}}
+    ether = {"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "ether"}}
+    if root_hash:
+        ether["hash"] = profile(field("base", 4, 4), key=OTHER_KEY_HEX)
+    return cpl.load_graph({"parsers": [{"name": "parity_parser", "root-node": "ether"}], "parse-nodes": [ether, multi],
+                           "proto-tables": [{"name": "ether", "ents": [{"key": "0x88b5", "node": "multi"}]}]},
+                          name="parity")
+
+
+def hash_checks():
+    packet = bytes(Ether(type=0x88B5)) + bytes.fromhex("0000abcd") + bytes(40)
+    graph = parity_graph(root_hash=True)
+    multi = graph.nodes["multi"]
+    result = rpe_model.run_packet(graph, packet)
+    assert result.exception == rpe_model.NONE and result.hash.node == "multi" and hash_word(result)[:2] == (1, 6)
+    assert result.hash.data == bytes.fromhex("abcd")
+
+    # parity in flag-field, tlv, hash order, reported at the node's stage with the profile index
+    cases = (({multi.hash}, (4, 1, 6)), ({multi.flags, multi.hash}, (2, 1, 3)), ({multi.tlvs, multi.hash}, (3, 1, 1)),
+             ({multi.flags, multi.tlvs, multi.hash}, (2, 1, 3)))
+    for bad, where in cases:
+        faults = rpe_model.Faults(profiles=bad, profile_index={multi.flags: 3, multi.tlvs: 1})
+        result = rpe_model.run_packet(graph, packet, faults=faults)
+        assert (result.exception, result.par, result.nodes) == (rpe_model.PARITY, where, [1, 2])
+        assert result.status >> 26 & 1 == 1 and result.hash.node == "ether" and hash_word(result)[1] == 0
+
+    # a bad action before the node is the walk's only report
+    faults = rpe_model.Faults(matches={(0, "ether", 0)}, match_index={0: 4}, profiles={multi.hash})
+    result = rpe_model.run_packet(graph, packet, faults=faults)
+    assert (result.exception, result.par, result.nodes) == (rpe_model.PARITY, (0, 0, 4), [1])
+    assert result.hash.node == "ether"
+
+    # parity before configuration, then a non-member hash profile
+    graph = parity_graph(flags_unloaded=True)
+    faults = rpe_model.Faults(profiles={graph.nodes["multi"].hash})
+    result = rpe_model.run_packet(graph, packet, faults=faults)
+    assert (result.exception, result.par) == (rpe_model.PARITY, (4, 1, 6))
+    assert rpe_model.run_packet(graph, packet).exception == rpe_model.CONFIG
+    graph = parity_graph(hash_unloaded=True, root_hash=True)
+    result = rpe_model.run_packet(graph, packet)
+    assert (result.exception, result.par, result.hash.node) == (rpe_model.CONFIG, None, "ether")
+    assert result.status >> 5 & 0x3F == 2 and result.status >> 11 & 0xF == 1
+
+    # the same through the loader: the non-member is never written, the bad entry is found by its role
+    loader = Loader()
+    ops = loader.load(graph)
+    for command in (cpl_regs.CMD_WRITE, cpl_regs.CMD_SET_IDLE):
+        assert f"W 020 {cpl_regs.table_command(command, 4, 0, 6):x} 0" not in ops
+    assert f"W 020 {cpl_regs.table_command(cpl_regs.CMD_SET_IDLE, 4, 0, 0):x} 0" in ops
+    assert not loader.entries[(4, 0, 6)].member[loader.idle]
+    graph = parity_graph(root_hash=True)
+    loader = Loader()
+    loader.load(graph)
+    key = loader.locate(("profile", graph.nodes["multi"].hash))
+    assert key == (4, 0, 6)
+    loader.write_bad(*key)
+    result = rpe_model.run_packet(graph, packet, faults=counters.parity_faults(loader, loader.idle))
+    assert (result.exception, result.par) == (rpe_model.PARITY, (4, 1, 6))
+    key = loader.locate(("profile", graph.nodes["ether"].hash))
+    loader.write_bad(*key)
+    result = rpe_model.run_packet(graph, packet, faults=counters.parity_faults(loader, loader.idle))
+    assert (result.exception, result.par, result.hash) == (rpe_model.PARITY, (4, 0, key[2]), None)
+
+
+def bits(value, msb, lsb):
+    return value >> lsb & ((1 << (msb - lsb + 1)) - 1)
+
+
+def hash_images():
+    graph = hash_graph({"ipv4": profile(field("current", 3, 5), field("frame2", 31, 1), index=3),
+                        "l4": profile(field("base", 0, 16), field("base", 16, 16), field("frame0", 8, 4))})
+    index = graph.hash_profiles()
+    ipv4, l4 = graph.nodes["ipv4"], graph.nodes["l4"]
+    assert (index[ipv4.hash], index[l4.hash]) == (3, 0)
+
+    # descriptor, match and root fields
+    action = cpl_regs.descriptor(ipv4, {}, {}, index)
+    assert bits(action, 315, 315) == 1 and bits(action, 314, 312) == 3 and bits(action, 307, 302) == ipv4.node_id
+    assert action >> 316 == 0 and cpl_regs.descriptor(graph.nodes["ether"], {}, {}, index) >> 312 == 0
+    entry = graph.entries(graph.nodes["ether"])[0]
+    match = cpl_regs.match_image(1, entry, action)
+    assert (bits(match, 391, 386), bits(match, 385, 380), bits(match, 379, 348), bits(match, 347, 316)) == (
+        1, 0x3F, 0x800, 0xFFFFFFFF)
+    assert bits(match, 315, 0) == action and match >> 392 == 0
+    parser = cpl.Parser("p", "ether", 0x8001, 5, 1, [1, 2, 3, 4])
+    root = cpl_regs.root_image(parser, action)
+    assert (bits(root, 369, 354), bits(root, 353, 350), bits(root, 349, 348)) == (0x8001, 5, 1)
+    assert [bits(root, 8 * j + 323, 8 * j + 316) for j in range(4)] == [1, 2, 3, 4] and bits(root, 315, 0) == action
+
+    # hash profile, key byte 0 on top, field f at 13f + 12 : 13f
+    image = cpl_regs.hash_image(ipv4.hash)
+    assert image >> 372 == 0 and bits(image, 371, 364) == 0x6D and bits(image, 59, 52) == 0xFA
+    assert bits(image, 371, 52) == int.from_bytes(RSS_KEY, "big")
+    assert bits(image, 12, 0) == 1 << 12 | 4 << 9 | 3 << 4 | 4
+    assert bits(image, 25, 13) == 1 << 12 | 3 << 9 | 31 << 4 | 0 and bits(image, 51, 26) == 0
+    image = cpl_regs.hash_image(l4.hash)
+    assert [bits(image, 13 * f + 12, 13 * f) for f in range(3)] == [0x100F, 0x110F, 0x1283]
+
+    # the loader writes each profile at its index, twelve staging words, and reuses an identical active entry
+    loader = Loader()
+    ops = loader.load(graph)
+    for slot in (0, 3):
+        assert f"W 020 {cpl_regs.table_command(2, 4, 0, slot):x} 0" in ops
+        assert f"W 020 {cpl_regs.table_command(4, 4, 0, slot):x} 0" in ops
+    loader.commit()
+    ops = loader.load(graph)
+    assert f"W 020 {cpl_regs.table_command(2, 4, 0, 3):x} 0" not in ops
+    assert f"W 020 {cpl_regs.table_command(4, 4, 0, 3):x} 0" in ops
+    other = hash_graph({"ipv4": profile(field("base", 0, 4))})
+    loader.commit()
+    try:
+        loader.load(other)
+        raise AssertionError("a changed profile at an active index was loaded")
+    except ValueError:
+        pass
+    loader.load(hash_graph({"ipv4": profile(field("base", 0, 4), index=7)}))
+
+    # digest: hash profiles after the tlv profiles, table code 4, twelve words
+    loader = Loader()
+    loader.load(graph)
+    message = digest.image(loader.entries, loader.idle)
+    tail = message[-2 * 52:]
+    assert tail[:4] == bytes([4, 0, 0, 0]) and tail[52:56] == bytes([4, 0, 3, 0])
+    assert int.from_bytes(tail[56:104], "little") == cpl_regs.hash_image(ipv4.hash)
+    assert digest.IMAGE_WORDS[4] == 12 and digest.TABLE_ORDER[-1] == 4
+    assert list(digest.entry_keys())[-8:] == [(4, 0, index) for index in range(8)]
+
+
+def hash_limits():
+    good = (field("base", 0, 16), field("base", 16, 16), field("frame0", 28, 4))
+    assert cpl.hash_profile(profile(*good)).breaks_limit() is None
+    refused = (
+        profile(field("base", 0, 16), field("base", 16, 16), field("frame0", 0, 5)),
+        profile(field("base", 31, 2)),
+        profile(field("current", 17, 16)),
+        profile({"area": 5, "offset": 0, "length": 1}),
+        profile({"area": 7, "offset": 0, "length": 1}),
+    )
+    for spec in refused:
+        try:
+            cpl.hash_profile(spec)
+            raise AssertionError(f"{spec['fields']} was accepted")
+        except ValueError:
+            pass
+    for spec in (profile(*good, field("base", 0, 1), field("base", 0, 1)), profile(key=KEY_HEX[:-2]),
+                 profile(field("base", 0, 17)), profile(field("base", 0, 0)), profile(index=8)):
+        try:
+            cpl.hash_profile(spec)
+            raise AssertionError(f"{spec} was accepted")
+        except ValueError:
+            pass
+
+    # raw writes: the command answers SLVERR for a broken enabled field, OKAY otherwise
+    loader = Loader()
+    for spec in refused:
+        for command in (cpl_regs.CMD_WRITE, cpl_regs.CMD_WRITE_BAD):
+            ops = loader.write_hash_raw(2, spec, command)
+            assert ops[-1] == f"W 020 {cpl_regs.table_command(command, 4, 0, 2):x} 2", ops[-1]
+            assert loader.entries[(4, 0, 2)].image == 0
+    for spec in (profile(*good), profile(field("base", 16, 16)), profile(field("current", 0, 16), field("frame2", 16, 16)),
+                 profile(field("base", 0, 16), field("base", 16, 16), field("frame0", 0, 5, ) | {"enable": False},
+                         field("frame0", 0, 4)),
+                 profile({"area": 6, "offset": 31, "length": 16, "enable": False})):
+        ops = loader.write_hash_raw(2, spec)
+        assert ops[-1] == f"W 020 {cpl_regs.table_command(2, 4, 0, 2):x} 0", ops[-1]
+        assert loader.entries[(4, 0, 2)].image == cpl_regs.hash_image(cpl.hash_profile(spec, strict=False))
+    image = cpl_regs.hash_image(cpl.hash_profile(profile({"area": 5, "offset": 0, "length": 1}), strict=False))
+    assert cpl_regs.hash_limit_broken(image) and bits(image, 11, 9) == 5
+
+    # and an entry of the active epoch refuses the write whatever the image
+    loader.entries[(4, 0, 2)].member[loader.active] = 1
+    assert loader.write_hash_raw(2, profile(*good))[-1].endswith(" 2")
+
+
+def latency():
+    assert rpe_config.LAT_HASH == 1
+    assert rpe_config.LATENCY == (22 if rpe_config.SMALL else 52)
+    assert rpe_config.LAT_HEAD + 2 * rpe_config.LAT_STAGE + rpe_config.LAT_TLV + rpe_config.LAT_ASSEMBLE + 1 + 2 == 22
+
+
 def main():
     try:
         five_tuple()
@@ -601,6 +1019,13 @@ def main():
         tlv_window_end()
         checksum_examples()
         checksum_rules()
+        rss_vectors()
+        hash_areas()
+        hash_tlv_stop()
+        hash_checks()
+        hash_images()
+        hash_limits()
+        latency()
     except AssertionError as error:
         print(f"TEST model_selftest FAIL {error!r}")
         return 1
