@@ -710,7 +710,8 @@ def rss_vectors():
     assert rpe_model.toeplitz(RSS_KEY, b"\x00\x80") == 0x5A56DA25
     assert rpe_model.toeplitz(RSS_KEY, b"") == 0
     last = bytes(35) + b"\x01"
-    assert rpe_model.toeplitz(RSS_KEY, last) == serial_toeplitz(RSS_KEY, last) == int.from_bytes(RSS_KEY[35:40], "big") >> 1 & 0xFFFFFFFF
+    tail = int.from_bytes(RSS_KEY[35:40], "big") >> 1 & 0xFFFFFFFF
+    assert rpe_model.toeplitz(RSS_KEY, last) == serial_toeplitz(RSS_KEY, last) == tail
 
 
 def tunnel(inner=True, inner_proto=6, gre_proto=0x0800, depth=1):
@@ -729,7 +730,8 @@ def hash_areas():
     current = profile(field("current", 0, 8), field("current", 8, 4))
     outer = profile(field("current", 0, 8), key=OTHER_KEY_HEX)
     graph = hash_graph({"ipv4": outer, "l4": current})
-    outer_index, l4_index = graph.hash_profiles()[graph.nodes["ipv4"].hash], graph.hash_profiles()[graph.nodes["l4"].hash]
+    index = graph.hash_profiles()
+    outer_index, l4_index = index[graph.nodes["ipv4"].hash], index[graph.nodes["l4"].hash]
     assert (outer_index, l4_index) == (0, 1)
 
     # the choosing node's depth selects the current frame
@@ -983,10 +985,11 @@ def hash_limits():
             ops = loader.write_hash_raw(2, spec, command)
             assert ops[-1] == f"W 020 {cpl_regs.table_command(command, 4, 0, 2):x} 2", ops[-1]
             assert loader.entries[(4, 0, 2)].image == 0
-    for spec in (profile(*good), profile(field("base", 16, 16)), profile(field("current", 0, 16), field("frame2", 16, 16)),
-                 profile(field("base", 0, 16), field("base", 16, 16), field("frame0", 0, 5, ) | {"enable": False},
-                         field("frame0", 0, 4)),
-                 profile({"area": 6, "offset": 31, "length": 16, "enable": False})):
+    disabled = field("frame0", 0, 5) | {"enable": False}
+    accepted = (profile(*good), profile(field("base", 16, 16)), profile(field("current", 0, 16), field("frame2", 16, 16)),
+                profile(field("base", 0, 16), field("base", 16, 16), disabled, field("frame0", 0, 4)),
+                profile({"area": 6, "offset": 31, "length": 16, "enable": False}))
+    for spec in accepted:
         ops = loader.write_hash_raw(2, spec)
         assert ops[-1] == f"W 020 {cpl_regs.table_command(2, 4, 0, 2):x} 0", ops[-1]
         assert loader.entries[(4, 0, 2)].image == cpl_regs.hash_image(cpl.hash_profile(spec, strict=False))
