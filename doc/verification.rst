@@ -99,6 +99,12 @@ packet commands is therefore issued while those packets are in flight.
        Geneve options, 3 other) and the last TLV of the region (0 other,
        1 Pad1, 2 PadN, 3 end of list, 4 zero-length Geneve option, 5 a TLV
        error).
+   * - ``H <id> <epoch> <areas> <depth>``
+     - Hash features of the same walk for the covergroups, given only for a
+       packet with a steering hash. ``areas`` has bit a set when an enabled
+       field of the packet's profile reads area code a, and ``depth`` is the
+       choosing node's depth (decimal) when a field reads the current frame,
+       or ``-``.
    * - ``S <n>``
      - Waits until every queued packet has been sent, then ``n`` more
        cycles (decimal).

@@ -25,6 +25,14 @@ module rpe_tb_coverage
 
   tb_features features[int][2];
 
+  // hash areas read by the packet's profile, bit per area code, and the current frame's depth
+  class tb_hash_use;
+    int areas;
+    int current_depth;
+  endclass
+
+  tb_hash_use hash_uses[int][2];
+
   // stall count at each recent cycle
   longint stalls;
   longint stall_history[HISTORY];
@@ -47,6 +55,10 @@ module rpe_tb_coverage
   int l4_second;
   int ip4_first;
   int ip4_second;
+  bit hash_valid;
+  int hash_profile;
+  int hash_area;
+  int hash_depth;
 
   covergroup cg_framing;
     cp_side: coverpoint side {bins receive = {0}; bins transmit = {1};}
@@ -113,12 +125,48 @@ module rpe_tb_coverage
     x_l4_segment: cross cp_l4_first, cp_segment;
   endgroup
 
+  covergroup cg_hash;
+    cp_valid: coverpoint hash_valid {bins none = {0}; bins valid = {1};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_stalled: coverpoint stalled {bins free = {0}; bins stalled = {1};}
+    x_valid_lane: cross cp_valid, cp_lane;
+    x_valid_stalled: cross cp_valid, cp_stalled;
+  endgroup
+
+  covergroup cg_hash_profile;
+    cp_profile: coverpoint hash_profile {bins profile[] = {[0 : 7]};}
+    cp_epoch: coverpoint epoch {bins epoch[] = {[0 : 1]};}
+    x_profile_epoch: cross cp_profile, cp_epoch;
+  endgroup
+
+  covergroup cg_hash_area;
+    cp_area: coverpoint hash_area {
+      bins base = {0};
+      bins frame0 = {1};
+      bins frame1 = {2};
+      bins frame2 = {3};
+      bins current = {4};
+    }
+    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    x_area_lane: cross cp_area, cp_lane;
+  endgroup
+
+  covergroup cg_hash_depth;
+    cp_depth: coverpoint hash_depth {bins depth[] = {[0 : 2]};}
+    cp_final: coverpoint depth {bins depth[] = {[0 : 3]};}
+    x_depth_final: cross cp_depth, cp_final;
+  endgroup
+
   cg_framing framing_cover = new;
   cg_packet packet_cover = new;
   cg_gre gre_cover = new;
   cg_tlv tlv_cover = new;
   cg_commit commit_cover = new;
   cg_checksum checksum_cover = new;
+  cg_hash hash_cover = new;
+  cg_hash_profile hash_profile_cover = new;
+  cg_hash_area hash_area_cover = new;
+  cg_hash_depth hash_depth_cover = new;
 
   // beats at both ports
   always @(posedge clk) begin
@@ -163,6 +211,41 @@ module rpe_tb_coverage
     features[fields[1].atoi()][fields[2].atoi()&1] = item;
   endfunction
 
+  // H <id> <epoch> <area bits> <current-frame depth or ->
+  function automatic void note_hash(string fields[$]);
+    tb_hash_use item = new();
+    if (fields.size() != 5 || !is_decimal(fields[1]) || !is_decimal(fields[2]) || !is_hex(fields[3])) begin
+      fail($sformatf("unparsed hash cover line, %0d fields", fields.size()));
+      return;
+    end
+    item.areas = fields[3].atohex();
+    if (fields[4] == "-") item.current_depth = NO_VALUE;
+    else if (is_decimal(fields[4])) item.current_depth = fields[4].atoi();
+    else begin
+      fail($sformatf("unparsed hash cover depth %s", fields[4]));
+      return;
+    end
+    hash_uses[fields[1].atoi()][fields[2].atoi()&1] = item;
+  endfunction
+
+  function automatic void sample_hash(int id, logic [STATUS_BITS-1:0] status);
+    hash_valid = status[ST_HASH_VALID];
+    hash_cover.sample();
+    if (!hash_valid) return;
+    hash_profile = int'(status[ST_HASH_PROF+:3]);
+    hash_profile_cover.sample();
+    if (!hash_uses.exists(id) || hash_uses[id][epoch] == null) return;
+    for (int a = 0; a < HASH_AREAS; a++) begin
+      if (!hash_uses[id][epoch].areas[a]) continue;
+      hash_area = a;
+      hash_area_cover.sample();
+    end
+    if (hash_uses[id][epoch].current_depth != NO_VALUE) begin
+      hash_depth = hash_uses[id][epoch].current_depth;
+      hash_depth_cover.sample();
+    end
+  endfunction
+
   // a packet whose start segment the monitor has taken
   function automatic void sample_packet(int s, int id, logic [STATUS_BITS-1:0] status,
                                         longint admit_cycle, bit frozen_close);
@@ -176,6 +259,7 @@ module rpe_tb_coverage
     if (cycle - admit_cycle >= HISTORY) stalled = 1;
     else stalled = stalls != stall_history[admit_cycle%HISTORY];
     packet_cover.sample();
+    sample_hash(id, status);
 
     if (features.exists(id) && features[id][epoch] != null) begin
       item = features[id][epoch];

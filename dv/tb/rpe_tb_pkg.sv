@@ -3,11 +3,7 @@ package rpe_tb_pkg;
   localparam int SEG_BYTES = 128;
   localparam int MD_BITS = 1024;
   localparam int STATUS_BITS = 384;
-`ifdef RPE_CONFIG_SMALL
-  localparam int LATENCY = 21;
-`else
-  localparam int LATENCY = 51;
-`endif
+  localparam int LATENCY = rpe_pkg::LATENCY;
   localparam int LATENCY_LIMIT = 56;
   localparam int COMMIT_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 200000;
@@ -41,6 +37,9 @@ package rpe_tb_pkg;
   localparam int ST_TRUNC = 22;
   localparam int ST_FULL = 25;
   localparam int ST_WIN_LEN = 37;
+  localparam int ST_HASH_VALID = 348;
+  localparam int ST_HASH_PROF = 349;
+  localparam int HASH_AREAS = 5;
 
   // l4 check results on m_axis_tl4, two bits per check
   localparam int L4_CHECKS = 2;

@@ -727,6 +727,8 @@ module tb_top;
 
       "V": u_coverage.note_features(fields);
 
+      "H": u_coverage.note_hash(fields);
+
       "S": begin
         if (fields.size() != 2 || !is_decimal(fields[1])) begin
           ok = 0;
