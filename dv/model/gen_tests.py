@@ -27,14 +27,14 @@ import digest  # noqa: E402
 import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
 from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, table_command, CMD_CLEAR_IDLE, CMD_READ, CMD_WRITE,  # noqa: E402
-                      STAGING_WORDS, TBL_MATCH, TBL_ROOT, parity)
+                      CMD_WRITE_BAD, STAGING_WORDS, TBL_HASH, TBL_MATCH, TBL_ROOT, parity)
 
 REG_ID = 0x000
 REG_PARAMS = 0x004
 REG_VERSION = 0x008
 REG_EPOCH = 0x010
 ID_VALUE = 0x52504531
-VERSION_VALUE = 0x00010001
+VERSION_VALUE = 0x00010002
 PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config.STAGES << 12 | 8 << 8
                 | rpe_config.SKID_DEPTH)
 
@@ -110,6 +110,9 @@ class Stim:
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
             self.lines.append(cover_line(ident, epoch, graph, result, data, err, model_seg,
                                          hold if hold_beat == 1 else 0))
+            use = hash_use(graph, result)
+            if use is not None:
+                self.lines.append(f"H {ident} {epoch} {use[0]:x} {use[1]}")
             if len(expect) == 1:
                 self.stats.add(result)
                 if report:
@@ -133,6 +136,64 @@ class Stim:
         path = Path(folder) / f"{self.name}.stim"
         path.write_text("\n".join(self.lines) + "\n")
         return path
+
+
+# steering hash, read from the status word and checked against the interface rules
+
+HASH_VALID_BIT = 348
+HASH_AREA_CURRENT = 4
+
+
+def status_hash(result):
+    """(valid, profile index, hash) of a status word."""
+    word = result.status
+    return word >> HASH_VALID_BIT & 1, word >> 349 & 7, word >> 352 & 0xFFFFFFFF
+
+
+def rss_hash(key, data):
+    """Receive-side scaling hash, shifting the key left one bit per input bit."""
+    window = int.from_bytes(key[:4], "big")
+    rest = key[4:]
+    value = 0
+    for byte in data:
+        for bit in range(7, -1, -1):
+            if byte >> bit & 1:
+                value ^= window
+            window = (window << 1 & 0xFFFFFFFF) | (rest[0] >> 7 if rest else 0)
+            rest = (int.from_bytes(rest, "big") << 1 & ((1 << 8 * len(rest)) - 1)).to_bytes(len(rest), "big")
+    return value
+
+
+def hash_choice(graph, result):
+    """Profile and depth of the last passed node up to the stop point that names one, or None."""
+    for step in reversed(result.trace):
+        prof = graph.nodes[step.node].hash
+        if step.passed and prof is not None:
+            return prof, step.depth
+    return None
+
+
+def hash_use(graph, result):
+    """Area bits and current-frame depth of the packet's hash for its H line, after checking the hash."""
+    valid, index, value = status_hash(result)
+    choice = hash_choice(graph, result) if graph is not None and result.exception != rpe_model.NO_ROOT else None
+    if choice is None:
+        assert (valid, index, value) == (0, 0, 0), f"{graph and graph.name}: hash without a choosing node"
+        return None
+    prof, depth = choice
+    assert valid and index == graph.hash_profiles()[prof], f"{graph.name}: hash valid {valid} profile {index}"
+    data = bytearray()
+    areas = 0
+    for item in prof.fields:
+        if not item.enable:
+            continue
+        areas |= 1 << item.area
+        frame = depth if item.area == HASH_AREA_CURRENT else item.area - 1
+        start = (0 if item.area == 0 else 32 * (frame + 1)) + item.offset
+        data += result.md[start:start + item.length]
+    expect = rss_hash(prof.key, data)
+    assert value == expect, f"{graph.name}: model hash {value:08x}, fields give {expect:08x}"
+    return areas, depth if areas >> HASH_AREA_CURRENT & 1 else "-"
 
 
 def walk_line(ident, epoch, cut, result):
@@ -2965,6 +3026,544 @@ def test_csum_overflow(folder):
     return stim.save(folder)
 
 
+# steering hash
+
+RSS_KEY = bytes.fromhex("6d5a56da255b0ec24167253d43a38fb0d0ca2bcbae7b30b477cb2da38030f20c6a42b73bbeac01fa")
+
+# Microsoft, "Verifying the RSS Hash Calculation", tables of the IPv4 and IPv6 examples: destination and
+# its port, source and its port, the hash of the addresses alone and the hash with the TCP ports
+RSS_IPV4 = [
+    ("161.142.100.80", 1766, "66.9.149.187", 2794, 0x323E8FC2, 0x51CCC178),
+    ("65.69.140.83", 4739, "199.92.111.2", 14230, 0xD718262A, 0xC626B0EA),
+    ("12.22.207.184", 38024, "24.19.198.95", 12898, 0xD2D0A5DE, 0x5C2B394A),
+    ("209.142.163.6", 2217, "38.27.205.30", 48228, 0x82989176, 0xAFC7327F),
+    ("202.188.127.2", 1303, "153.39.163.191", 44251, 0x5D1809C5, 0x10E828A2),
+]
+RSS_IPV6 = [
+    ("3ffe:2501:200:3::1", 1766, "3ffe:2501:200:1fff::7", 2794, 0x2CC18CD5, 0x40207D3D),
+    ("ff02::1", 4739, "3ffe:501:8::260:97ff:fe40:efab", 14230, 0x0F0C461C, 0xDDE51BBF),
+    ("fe80::200:f8ff:fe21:67cf", 38024, "3ffe:1900:4545:3:200:f8ff:fe21:67cf", 44251, 0x4B61E985, 0x02D1FEEF),
+]
+
+# profile indices of hash_rss.json
+RSS_PROFILE = {"ipv4": 0, "ipv6": 1, "tcp4": 2, "tcp6": 3, "icmp": 4}
+
+
+def expect_hash(graph, data, port, epoch, want, faults=None, **kw):
+    """Checks the model's (valid, profile, hash) for a packet before it is queued."""
+    result = rpe_model.run_packet(graph, data, port, epoch=epoch, faults=faults, **kw)
+    got = status_hash(result)
+    assert got == want, f"{graph.name}: hash {got}, expected {want}"
+    return result
+
+
+def test_hash_rss(folder):
+    stim = Stim("hash_rss", 140)
+    stim.knobs(idle_pct=10, bp_pct=10)
+    loader = Loader()
+    graph = cpl.case("hash_rss")
+    epoch = setup(stim, loader, graph)
+    stim.read(REG_VERSION, VERSION_VALUE)
+    stim.read(REG_PARAMS, PARAMS_VALUE)
+    for index in sorted(RSS_PROFILE.values()):
+        stim.ops(loader.readback(TBL_HASH, 0, index))
+    assert rss_hash(RSS_KEY, bytes([66, 9, 149, 187, 161, 142, 100, 80])) == 0x323E8FC2
+
+    rng = stim.rng
+    for family, vectors in (("ipv4", RSS_IPV4), ("ipv6", RSS_IPV6)):
+        for dst, dport, src, sport, addr_hash, port_hash in vectors:
+            stim.comment(f"{src} port {sport} to {dst} port {dport}")
+            if family == "ipv4":
+                net = [IP(src=src, dst=dst, ttl=64), IP(src=src, dst=dst, ttl=9, options=[b"\x01" * 7 + b"\x00"])]
+            else:
+                net = [IPv6(src=src, dst=dst, hlim=64), IPv6(src=src, dst=dst, hlim=9, fl=rng.randrange(1 << 20))]
+            ports = RSS_PROFILE["tcp4" if family == "ipv4" else "tcp6"]
+            cases = [(net[0] / TCP(sport=sport, dport=dport, flags="S"), (1, ports, port_hash), 64, "a"),
+                     (net[1] / TCP(sport=sport, dport=dport, flags="PA", options=TCP_OPTION_SETS[3]),
+                      (1, ports, port_hash), 300, 1),
+                     (net[0] / UDP(sport=sport, dport=dport), (1, RSS_PROFILE[family], addr_hash), 64, 0),
+                     (net[1] / UDP(sport=dport, dport=sport), (1, RSS_PROFILE[family], addr_hash), 200, "a")]
+            for layers, want, size, seg in cases:
+                data = pad_to(rng, ether(rng) / layers, size)
+                port = rng.randrange(16)
+                expect_hash(graph, data, port, epoch, want)
+                stim.packet(data, [(graph, epoch)], port=port, seg=seg)
+
+    stim.comment("a profile without fields, a walk without a profile, an address profile at a miss")
+    for _ in range(3):
+        data = pad_to(rng, ether(rng) / ipv4(rng) / ICMP(), 64)
+        expect_hash(graph, data, 0, epoch, (1, RSS_PROFILE["icmp"], 0))
+        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        data = pad_to(rng, ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng)), 64)
+        expect_hash(graph, data, 0, epoch, (0, 0, 0))
+        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        data = pad_to(rng, ether(rng) / ipv6(rng) / ICMPv6EchoRequest(), 96)
+        assert status_hash(rpe_model.run_packet(graph, data, epoch=epoch))[:2] == (1, RSS_PROFILE["ipv6"])
+        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def hash_spec(key, fields, index=None):
+    spec = {"key": key.hex(), "fields": [{"area": area, "offset": offset, "length": length}
+                                         for area, offset, length in fields]}
+    if index is not None:
+        spec["index"] = index
+    return spec
+
+
+def with_hashes(case, name, specs, rules=None):
+    """A copy of a case graph with hash profiles and extra metadata rules on the named nodes."""
+    source = copy.deepcopy(cpl.case(case).source)
+    for node in source["parse-nodes"]:
+        if node["name"] in specs:
+            node["hash"] = specs[node["name"]]
+        for rule in (rules or {}).get(node["name"], []):
+            node.setdefault("metadata", {}).setdefault("ents", []).append(rule)
+    return cpl.load_graph(source, name)
+
+
+def random_key(rng):
+    return bytes(rng.randrange(256) for _ in range(40))
+
+
+def hash_area_graphs(rng):
+    """vxlan, geneve and qinq with profiles over every area, indices apart wherever two graphs share the tables."""
+    keys = [random_key(rng) for _ in range(8)]
+    vxlan = with_hashes("vxlan", "vxlan_hash", {
+        "ipv4": hash_spec(keys[0], [("current", 0, 8), ("base", 2, 2)], 0),
+        "tcp": hash_spec(keys[1], [("current", 0, 8), ("current", 8, 4), ("current", 14, 1)], 1),
+        "udp": hash_spec(keys[2], [("current", 0, 8), ("current", 8, 4), ("base", 4, 3)], 2),
+        "vxlan": hash_spec(keys[3], [("base", 4, 3), ("frame0", 0, 12), ("frame1", 16, 2)], 3),
+        "ether": hash_spec(keys[4], [("frame2", 0, 16), ("frame1", 0, 12), ("frame0", 16, 2), ("current", 16, 3)], 4),
+    })
+    address = hash_spec(keys[5], [("current", 0, 8)], 5)
+    ports = hash_spec(keys[6], [("current", 0, 8), ("current", 8, 4), ("base", 2, 2)], 6)
+    geneve_graph = with_hashes("geneve", "geneve_hash", {
+        "ipv4": address, "ipv6": address, "tcp": ports, "udp": ports,
+        "geneve": hash_spec(keys[7], [("base", 0, 10), ("frame0", 0, 8), ("frame1", 0, 8)], 7),
+    })
+    keys = [random_key(rng) for _ in range(5)]
+    qinq = with_hashes("qinq", "qinq_hash", {
+        "stag": hash_spec(keys[0], [("current", 16, 2), ("base", 0, 2)], 0),
+        "ctag": hash_spec(keys[1], [("current", 18, 2), ("base", 2, 2), ("current", 16, 2)], 1),
+        "ipv4": hash_spec(keys[2], [("current", 0, 8), ("base", 6, 2)], 2),
+        "ipv6": hash_spec(keys[3], [("base", 8, 8), ("current", 0, 16)], 3),
+        "l4": hash_spec(keys[4], [("current", 0, 8), ("current", 20, 4), ("base", 16, 4)], 4),
+    }, {
+        "stag": [{"name": "tci_frame", "hdr-src-off": 0, "length": 2, "md-off": 16, "isframe": True}],
+        "ctag": [{"name": "tci_frame", "hdr-src-off": 0, "length": 2, "md-off": 18, "isframe": True}],
+        "ipv4": [{"name": "addrs_frame", "hdr-src-off": 12, "length": 8, "md-off": 0, "isframe": True}],
+        "ipv6": [{"name": "src_frame", "hdr-src-off": 8, "length": 16, "md-off": 0, "isframe": True}],
+        "l4": [{"name": "ports_frame", "hdr-src-off": 0, "length": 4, "md-off": 20, "isframe": True}],
+    })
+    return vxlan, geneve_graph, qinq
+
+
+def vxlan_layers(rng, inner, vni_flags=0x08):
+    return (ipv4(rng) / udp(rng, 4789) / VXLAN(flags=vni_flags, vni=rng.randrange(1 << 24)) / ether(rng) / inner)
+
+
+def geneve_layers(rng, proto, inner, options=None):
+    return ipv4(rng) / udp(rng, 6081) / geneve(rng, proto, options) / inner
+
+
+def area_traffic(stim, graph, epoch, packets):
+    rng = stim.rng
+    for title, pkt, size in packets:
+        stim.comment(title)
+        for _ in range(2):
+            data = pad_to(rng, pkt(), size)
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", 0, 1]))
+
+
+def test_hash_areas(folder):
+    stim = Stim("hash_areas", 141)
+    stim.knobs(idle_pct=10, bp_pct=10)
+    loader = Loader()
+    rng = stim.rng
+    vxlan, geneve_graph, qinq = hash_area_graphs(rng)
+
+    def inner_l4():
+        return ipv4(rng) / (tcp(rng, []) if rng.randrange(2) else udp(rng))
+
+    epoch = setup(stim, loader, vxlan)
+    area_traffic(stim, vxlan, epoch, [
+        ("outer tcp and udp, depth 0", lambda: ether(rng) / inner_l4(), 64),
+        ("vxlan, inner l4 at depth 1", lambda: ether(rng) / vxlan_layers(rng, inner_l4()), 128),
+        ("vxlan in vxlan, inner l4 at depth 2",
+         lambda: ether(rng) / vxlan_layers(rng, ipv4(rng) / udp(rng, 4789) / VXLAN(vni=5) / ether(rng) / inner_l4()),
+         200),
+        ("third vxlan over the limit", lambda: ether(rng) / vxlan_layers(rng, vxlan_layers(rng, vxlan_layers(
+            rng, inner_l4()))), 300),
+        ("inner frame without ip, ether at depth 1",
+         lambda: ether(rng) / vxlan_layers(rng, ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng))), 128),
+        ("innermost frame without ip, ether at depth 2",
+         lambda: ether(rng) / vxlan_layers(rng, vxlan_layers(rng, ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng)))),
+         200),
+        ("vxlan flags fail the condition, outer udp chooses", lambda: ether(rng) / vxlan_layers(rng, inner_l4(), 0),
+         128),
+        ("inner icmp, inner ipv4 chooses", lambda: ether(rng) / vxlan_layers(rng, ipv4(rng) / ICMP()), 128),
+        ("window cut inside the inner frame",
+         lambda: ether(rng) / vxlan_layers(rng, vxlan_layers(rng, ipv4(rng, option_words=10) / tcp(rng))), 255),
+    ])
+
+    epoch = setup(stim, loader, geneve_graph)
+    area_traffic(stim, geneve_graph, epoch, [
+        ("geneve, inner ether", lambda: ether(rng) / geneve_layers(rng, 0x6558, ether(rng) / inner_l4()), 160),
+        ("geneve, inner ipv4 and ipv6",
+         lambda: ether(rng) / geneve_layers(rng, 0x800, inner_l4()), 160),
+        ("geneve, inner ipv6", lambda: ether(rng) / geneve_layers(rng, 0x86DD, ipv6(rng) / tcp(rng, [])), 160),
+        ("geneve in geneve, depth 2",
+         lambda: ether(rng) / geneve_layers(rng, 0x800, geneve_layers(rng, 0x800, inner_l4(), [])), 200),
+        ("geneve with an unknown protocol chooses itself",
+         lambda: ether(rng) / geneve_layers(rng, 0x1234, payload(rng, 20)), 128),
+        ("outer only", lambda: ether(rng) / ipv6(rng) / udp(rng), 64),
+    ])
+
+    epoch = setup(stim, loader, qinq)
+    area_traffic(stim, qinq, epoch, [
+        ("s-tag and c-tag, ipv4", lambda: ether(rng, 0x88A8) / Dot1AD(vlan=rng.randrange(4096), type=0x8100)
+         / Dot1Q(vlan=rng.randrange(4096)) / inner_l4(), 64),
+        ("c-tag, ipv6", lambda: ether(rng, 0x8100) / Dot1Q(vlan=rng.randrange(4096)) / ipv6(rng) / udp(rng), 96),
+        ("s-tag without ip", lambda: ether(rng, 0x88A8) / Dot1AD(vlan=rng.randrange(4096), type=0x88CC)
+         / payload(rng, 30), 64),
+        ("three tags over the counter limit", lambda: ether(rng, 0x88A8) / Dot1AD(vlan=1, type=0x8100)
+         / Dot1Q(vlan=2, type=0x8100) / Dot1Q(vlan=3) / inner_l4(), 64),
+        ("untagged", lambda: ether(rng) / inner_l4(), 64),
+    ])
+    stim.drain()
+    return stim.save(folder)
+
+
+def test_hash_tunnel(folder):
+    stim = Stim("hash_tunnel", 142)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    graph = cpl.case("hash_tunnel")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+
+    def arp():
+        return ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng))
+
+    def inner_l4():
+        return ipv4(rng) / (tcp(rng, []) if rng.randrange(2) else udp(rng))
+
+    def outer(ports_first=False):
+        return ether(rng) / ipv4(rng, option_words=10 if ports_first else 0)
+
+    flags = (1, 1, 1)
+    stops = [
+        ("vxlan with an inner frame that is not ip", 0, "a", 0,
+         lambda: outer() / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / arp(), 128),
+        ("gre carrying erspan", 0, "a", 0,
+         lambda: outer() / gre(rng, 0, 1, 0, 0x88BE) / payload(rng, 40), 128),
+        ("geneve with an unknown protocol", 0, "a", 0,
+         lambda: outer() / udp(rng, 6081) / geneve(rng, 0x1234, []) / payload(rng, 40), 128),
+        ("vxlan cut by the head gap in the inner ipv4", 0, 1, 16,
+         lambda: outer(True) / udp(rng, 4789) / VXLAN(vni=7) / ether(rng) / ipv4(rng, option_words=10) / tcp(rng),
+         600),
+        ("gre cut by the head gap in the inner ipv4", 0, 1, 16,
+         lambda: outer(True) / gre(rng, *flags, proto=0x800) / ipv4(rng, option_words=10) / udp(rng), 600),
+        ("geneve cut by the head gap in the inner ipv4", 0, 1, 16,
+         lambda: outer(True) / udp(rng, 6081) / geneve(rng, 0x6558, geneve_options(rng, 1)) / ether(rng)
+         / ipv4(rng, option_words=10) / tcp(rng), 600),
+        ("header limit at the inner ether", 8, "a", 0,
+         lambda: outer() / udp(rng, 4789) / VXLAN(vni=9) / ether(rng) / inner_l4(), 128),
+        ("header limit at vxlan", 9, "a", 0,
+         lambda: ether(rng, 0x8100) / Dot1Q(vlan=3) / ipv4(rng) / udp(rng, 4789) / VXLAN(vni=9) / ether(rng)
+         / inner_l4(), 128),
+        ("header limit at gre", 10, "a", 0,
+         lambda: ether(rng, 0x8100) / Dot1Q(vlan=3, type=0x8100) / Dot1Q(vlan=4) / ipv4(rng)
+         / gre(rng, 0, 0, 0, 0x800) / inner_l4(), 128),
+        ("counter limit at the inner ether of vxlan", 12, "a", 0,
+         lambda: outer() / udp(rng, 4789) / VXLAN(vni=11) / ether(rng) / inner_l4(), 128),
+        ("counter limit at the inner ether of gre", 13, "a", 0,
+         lambda: outer() / gre(rng, 0, 1, 1, 0x6558) / ether(rng) / inner_l4(), 128),
+    ]
+    for title, port, seg, hold, build, size in stops:
+        stim.comment(f"{title}, the outer fields hashed")
+        for _ in range(3):
+            data = pad_to(rng, build(), size)
+            result = rpe_model.run_packet(graph, data, port, seg=1 if seg == 1 else 0, hold=hold, epoch=epoch)
+            choice = hash_choice(graph, result)
+            final_depth = result.status >> 15 & 3
+            assert choice is not None and choice[1] == 0 and final_depth >= 1, f"{title}: {choice}, {final_depth}"
+            assert result.exception not in (rpe_model.NONE, rpe_model.NO_ROOT), title
+            # the frame of the final depth would give another hash, so the test tells the two apart
+            frame = result.md[32 * (final_depth + 1):32 * (final_depth + 2)]
+            wrong = rss_hash(choice[0].key, b"".join(frame[item.offset:item.offset + item.length]
+                                                     for item in choice[0].fields if item.area == HASH_AREA_CURRENT))
+            assert wrong != status_hash(result)[2], f"{title}: hash does not depend on the frame read"
+            stim.packet(data, [(graph, epoch)], port=port, seg=seg, hold=hold)
+            stim.packet(pad_to(rng, outer() / udp(rng), 64), [(graph, epoch)], port=rng.randrange(8))
+
+    stim.comment("whole tunnel walks, the inner nodes choose")
+    for _ in range(4):
+        for build in (lambda: outer() / udp(rng, 4789) / VXLAN(vni=1) / ether(rng) / inner_l4(),
+                      lambda: outer() / gre(rng, 1, 0, 1, 0x86DD) / ipv6(rng) / tcp(rng, []),
+                      lambda: outer() / udp(rng, 6081) / geneve(rng, 0x800, []) / inner_l4()):
+            data = pad_to(rng, build(), 128)
+            result = rpe_model.run_packet(graph, data, 0, epoch=epoch)
+            assert hash_choice(graph, result)[1] == 1
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(8), seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def commit_hash_graphs(rng):
+    keys = [random_key(rng) for _ in range(4)]
+    first = with_hashes("five_tuple", "five_tuple_hash_a", {
+        "ports_node": hash_spec(keys[0], [("base", 4, 8), ("base", 12, 4)], 0)})
+    second = with_hashes("five_tuple", "five_tuple_hash_b", {
+        "ports_node": hash_spec(keys[1], [("base", 12, 4), ("base", 4, 8), ("base", 2, 2)], 1),
+        "ipv4_node": hash_spec(keys[2], [("base", 4, 8)], 2)})
+    third = with_hashes("five_tuple", "five_tuple_hash_c", {
+        "ipv4_node": hash_spec(keys[3], [("base", 8, 4), ("base", 4, 4)], 0)})
+    return first, second, third
+
+
+def test_hash_commit(folder):
+    stim = Stim("hash_commit", 143)
+    stim.knobs()
+    loader = Loader()
+    rng = stim.rng
+    first, second, third = commit_hash_graphs(rng)
+
+    def traffic(count):
+        for _ in range(count):
+            if rng.randrange(5) == 0:
+                yield pad_to(rng, ether(rng) / ipv4(rng) / ICMP(), 64)
+            else:
+                yield five_tuple_packet(rng, rng.choice([64, 64, 100, 200]))
+
+    epoch = setup(stim, loader, first)
+    stim.ops(loader.readback(TBL_HASH, 0, 0))
+    stim.comment("first graph only")
+    for data in traffic(20):
+        stim.packet(data, [(first, epoch)])
+    stim.comment("second graph, other key and fields, loaded into the idle epoch under traffic")
+    for data in traffic(30):
+        stim.packet(data, [(first, epoch)])
+    stim.ops(loader.load(second))
+    stim.drain()
+    stim.ops(loader.readback(TBL_HASH, 0, 1))
+    stim.ops(loader.readback(TBL_HASH, 0, 2))
+
+    graphs = {epoch: first, 1 - epoch: second}
+    for round_index in range(8):
+        if round_index == 3:
+            stim.comment("third graph rewrites profile 0 in the idle epoch")
+            stim.ops(loader.load(third))
+            stim.drain()
+            stim.ops(loader.readback(TBL_HASH, 0, 0))
+            graphs[loader.idle] = third
+        stim.comment(f"commit round {round_index}")
+        stim.knobs(idle_pct=[0, 10, 0, 30][round_index % 4], bp_pct=[0, 0, 10, 5][round_index % 4])
+        for data in traffic(40):
+            stim.packet(data, [(graphs[0], 0), (graphs[1], 1)], port=rng.randrange(16))
+        stim.ops(loader.commit())
+        stim.drain()
+        stim.wait(10)
+        stim.read(REG_EPOCH, loader.active, 3)
+    stim.knobs()
+    stim.comment("after the last commit")
+    for data in traffic(20):
+        stim.packet(data, [(graphs[loader.active], loader.active)])
+    stim.drain()
+    return stim.save(folder)
+
+
+def rss_candidates(rng):
+    return [
+        ether(rng) / ipv4(rng) / tcp(rng, []),
+        ether(rng) / ipv4(rng) / udp(rng),
+        ether(rng) / ipv4(rng) / ICMP(),
+        ether(rng) / ipv6(rng) / tcp(rng, []),
+        ether(rng) / ipv6(rng) / udp(rng),
+        ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng)),
+    ]
+
+
+def rss_packets(stim, graph, epoch, faults, meets, count, seg="a"):
+    """Queues count packets over hash_rss whose walk reports (or not) a parity error, as the model says."""
+    rng = stim.rng
+    sent = 0
+    for _ in range(100):
+        for pkt in rss_candidates(rng):
+            data = pad_to(rng, pkt, 64)
+            port = rng.randrange(16)
+            result = rpe_model.run_packet(graph, data, port, epoch=epoch, faults=faults)
+            if (result.par is not None) != meets:
+                continue
+            stim.packet(data, [(graph, epoch)], port=port, seg=seg if sent == 0 else "a", faults=faults)
+            sent += 1
+            if sent == count:
+                return
+    raise AssertionError(f"{graph.name}: no packet {'meets' if meets else 'misses'} a bad entry")
+
+
+def rss_parity_graph(first):
+    """hash_rss without the icmp profile, its four profiles at first to first + 3."""
+    source = copy.deepcopy(cpl.case("hash_rss").source)
+    for node in source["parse-nodes"]:
+        if node["name"] == "icmp":
+            del node["hash"]
+        elif "hash" in node:
+            node["hash"]["index"] += first
+    return cpl.load_graph(source, f"hash_rss_from_{first}")
+
+
+def test_hash_parity(folder):
+    stim = Stim("hash_parity", 144)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    # profile indices are fixed by the graph, so the two epochs take turns with two copies of it
+    graphs = [rss_parity_graph(0), rss_parity_graph(4)]
+    par_reset(stim)
+    par_write(stim, counters.REG_IRQ_ENABLE, 1)
+    setup(stim, loader, graphs[0])
+    cases = [
+        ("ipv4 hash profile alone", ["ipv4"]),
+        ("ipv4 hash profile and the ipv4 to tcp action at stage 1", ["ipv4", ("match", 1, "ipv4", 0)]),
+        # every member entry of stage 0 takes part in the lookup of every walk
+        ("ipv4 hash profile and the ether to ipv4 action at stage 0", ["ipv4", ("match", 0, "ether", 0)]),
+        ("tcp6 hash profile at stage 2", ["tcp6"]),
+    ]
+    for number, (title, roles) in enumerate(cases):
+        graph = graphs[(number + 1) % 2]
+        roles = [("profile", graph.nodes[role].hash) if isinstance(role, str) else role for role in roles]
+        stim.comment(f"bad parity in the {title}")
+        stim.ops(loader.load(graph))
+        for role in roles:
+            key = loader.locate(role)
+            stim.ops(loader.write_bad(*key))
+            stim.ops(loader.readback(*key))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        epoch = loader.active
+        faults = counters.parity_faults(loader, epoch)
+        every = bool(faults.stage_failed(0))
+        par_reset(stim)
+        par_check(stim)
+        if not every:
+            stim.comment("walks that meet no bad entry")
+            rss_packets(stim, graph, epoch, faults, False, 4)
+            par_check(stim)
+        stim.comment("one report per walk")
+        rss_packets(stim, graph, epoch, faults, True, 1)
+        if not every:
+            rss_packets(stim, graph, epoch, faults, False, 2)
+        par_check(stim)
+        rss_packets(stim, graph, epoch, faults, True, 3)
+        par_check(stim)
+        stim.comment("two lanes report in one cycle")
+        stim.knobs(idle_pct=0)
+        rss_packets(stim, graph, epoch, faults, True, 2, seg=0)
+        stim.knobs(idle_pct=5)
+        par_check(stim)
+
+    stim.comment("clean tables, no further reports")
+    setup(stim, loader, graphs[(len(cases) + 1) % 2])
+    epoch = setup(stim, loader, graph)
+    faults = counters.parity_faults(loader, epoch)
+    assert not (faults.root or faults.matches or faults.profiles)
+    par_reset(stim)
+    rss_packets(stim, graph, epoch, faults, False, 12)
+    par_check(stim)
+    return stim.save(folder)
+
+
+HASH_AREA_CODES = {"base": 0, "frame0": 1, "frame1": 2, "frame2": 3, "current": 4}
+
+
+def hash_image_of(key, fields):
+    """Hash profile image from the interface tables: key byte b in bits 371-8b to 364-8b, field f at 13f."""
+    image = 0
+    for index, byte in enumerate(key):
+        image |= byte << (364 - 8 * index)
+    for index, (enable, area, offset, length) in enumerate(fields):
+        image |= (enable << 12 | area << 9 | offset << 4 | (length - 1)) << (13 * index)
+    return image
+
+
+def breaks_hash_limit(fields):
+    enabled = [item for item in fields if item[0]]
+    return (sum(length for _, _, _, length in enabled) > 36
+            or any(area > 4 or offset + length > 32 for _, area, offset, length in enabled))
+
+
+def hash_write(stim, loader, index, key, fields, command=CMD_WRITE):
+    """A table write of a hash profile image, refused with SLVERR when it breaks a limit or the entry is active."""
+    image = hash_image_of(key, fields)
+    entry = loader.entries[(TBL_HASH, 0, index)]
+    refused = breaks_hash_limit(fields) or bool(entry.member[loader.active])
+    loader.ops = []
+    loader.stage_image(image)
+    loader.write_reg(REG_TBL_CMD, table_command(command, TBL_HASH, 0, index), 2 if refused else 0)
+    stim.ops(loader.ops)
+    if not refused:
+        entry.image = image
+        entry.bad = command == CMD_WRITE_BAD
+    stim.ops(loader.readback(TBL_HASH, 0, index))
+
+
+def test_hash_config(folder):
+    stim = Stim("hash_config", 145)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    rng = stim.rng
+    source = copy.deepcopy(cpl.case("hash_rss").source)
+    for node in source["parse-nodes"]:
+        if node["name"] in ("ipv6", "tcp4"):
+            node["hash"]["unloaded"] = True
+    graph = cpl.load_graph(source, "hash_rss_unloaded")
+    epoch = setup(stim, loader, graph)
+
+    stim.comment("profiles of ipv6 and tcp4 are not members: CONFIG at their nodes")
+    for _ in range(6):
+        for pkt in rss_candidates(rng):
+            data = pad_to(rng, pkt, rng.choice([64, 64, 200]))
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+    assert stim.counts.get(rpe_model.CONFIG, 0) >= 12
+    stim.drain()
+
+    stim.comment("table writes of profile 6, which no epoch holds, against the limits")
+    key = random_key(rng)
+    base, frame0, frame1, frame2, current = range(5)
+    writes = [
+        ("36 bytes, fields ending at 32", [(1, base, 0, 16), (1, frame0, 16, 16), (1, current, 28, 4)]),
+        ("37 bytes", [(1, base, 0, 16), (1, frame0, 0, 16), (1, frame1, 0, 5)]),
+        ("37 bytes, bad parity", [(1, base, 0, 16), (1, frame0, 0, 16), (1, frame1, 0, 5)], CMD_WRITE_BAD),
+        ("area 5", [(1, 5, 0, 4)]),
+        ("area 6 after a good field", [(1, base, 0, 4), (1, 6, 0, 4)]),
+        ("area 7", [(1, base, 0, 4), (1, frame2, 0, 4), (1, 7, 8, 2)]),
+        ("offset 17 and 16 bytes", [(1, base, 17, 16)]),
+        ("offset 31 and 2 bytes", [(1, frame1, 0, 4), (1, frame2, 31, 2)]),
+        ("offset 31 and 1 byte", [(1, frame2, 31, 1), (1, current, 0, 16)]),
+        ("fields not enabled are not checked", [(1, base, 0, 16), (0, 7, 31, 16), (1, frame1, 0, 16), (1, current, 0, 4)]),
+        ("no field", []),
+        ("offset 20 and 13 bytes, bad parity", [(1, current, 20, 13)], CMD_WRITE_BAD),
+        ("16 bytes at each of three areas", [(1, base, 0, 16), (1, frame0, 0, 16), (1, frame1, 0, 16)]),
+    ]
+    for title, fields, *command in writes:
+        stim.comment(title)
+        hash_write(stim, loader, 6, key, fields, *command)
+        key = random_key(rng)
+
+    stim.comment("profile 0 is held by the active epoch")
+    hash_write(stim, loader, 0, key, [(1, base, 0, 8)])
+    hash_write(stim, loader, 0, key, [(1, 5, 0, 8)])
+
+    stim.comment("traffic is unchanged")
+    for _ in range(2):
+        for pkt in rss_candidates(rng):
+            stim.packet(pad_to(rng, pkt, 64), [(graph, epoch)], port=rng.randrange(16))
+    stim.drain()
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -3002,6 +3601,12 @@ TESTS = {
     "csum_placement": test_csum_placement,
     "csum_errors": test_csum_errors,
     "csum_overflow": test_csum_overflow,
+    "hash_rss": test_hash_rss,
+    "hash_areas": test_hash_areas,
+    "hash_tunnel": test_hash_tunnel,
+    "hash_commit": test_hash_commit,
+    "hash_parity": test_hash_parity,
+    "hash_config": test_hash_config,
 }
 
 
