@@ -32,7 +32,8 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	parity parity_capture digest stats tlv_options tlv_errors \
 	tlv_bounds parity_tlv_stop par_clear epochs exception_lanes features rx_framing \
 	tbl_timing \
-	csum_layers csum_jumbo csum_placement csum_errors csum_overflow
+	csum_layers csum_jumbo csum_placement csum_errors csum_overflow \
+	hash_rss hash_areas hash_tunnel hash_commit hash_parity hash_config
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))

@@ -196,7 +196,8 @@ of ``dut.admit[s]`` is queued per segment. When a start beat in segment s
 is first presented, it takes the oldest admission of that segment, which
 pairs admissions with packets without any knowledge of drops. The latency
 is the number of unstalled cycles after the admission cycle up to and
-including that presentation, and every packet must show exactly 51. Each
+including that presentation, and every packet must show exactly L, taken
+from ``LATENCY`` in ``rpe_pkg`` (52, or 22 in the small configuration). Each
 run prints ``latency min <n> max <n> cycles``.
 
 A commit is recorded in cycle c, the cycle in which the later of its
@@ -281,7 +282,7 @@ packets from that file, with their own ``E`` lines.
        ``SLVERR`` up to c+3, and also at c+4 and c+5 under traffic, and
        ``OKAY`` after that on an idle link. ``EPOCH`` must show the new
        epoch and the drain bit likewise. Under traffic the drain must end
-       within 3 + 51 + 12 cycles of c. Offsets c+2 to c+5 must be reached.
+       within 3 + L + 12 cycles of c. Offsets c+2 to c+5 must be reached.
    * - ``overflow``, ``csum_overflow``
      - ``overflow``, else ``random``, else ``five_tuple``, and
        ``csum_overflow`` for the second
@@ -838,8 +839,9 @@ Test plan
 
 Every test below runs in ``make test`` on a fixed seed, with the bound
 checkers compiled in and assertions on. The top-level tests compare every
-packet with the reference model, check a latency of exactly 51 unstalled
-cycles, and end with the statistics check.
+packet with the reference model (the status word in all 384 bits, the
+steering hash included), check a latency of exactly 52 unstalled cycles,
+and end with the statistics check.
 
 .. list-table::
    :header-rows: 1
@@ -956,7 +958,10 @@ cycles, and end with the statistics check.
        gap, skid FIFO overflow under a long freeze, and reset in
        mid-traffic followed by an access and a packet
    * - ``random``, ``throughput``, ``linerate``
-     - random graphs and features with backpressure, 20,000 back-to-back
+     - random graphs and features with backpressure (``random`` with a
+       random hash profile and key on about five nodes in six, some
+       profiles shared, drawn from their own stream so that the packets of
+       a seed are unchanged), 20,000 back-to-back
        64-byte frames over graph ``csum`` with IPv4 header, TCP, UDP and
        ICMP checks (about one in five with a spoiled checksum), and a 64- to
        9,216-byte mix at 400 Gb/s, half of it with L4 ranges that run to
@@ -1090,6 +1095,58 @@ cycles, and end with the statistics check.
        The generator asserts each packet's exception against the rule it
        exercises.
 
+   * - ``hash_rss``
+     - graph ``hash_rss`` with the published receive-side scaling key on
+       every profile: the five IPv4 and three IPv6 examples of *Verifying
+       the RSS Hash Calculation* (Microsoft), with TCP for the hash with
+       ports and with UDP for the hash of the addresses, with and without
+       IPv4 options and TCP options, in both segments. The generator
+       checks the model's status words against the published values. A
+       profile without fields (ICMP, valid with a zero hash), a walk that
+       names no profile (ARP) and an ICMPv6 miss after IPv6, the
+       ``VERSION`` and ``PARAMS`` registers and a ``READ`` of every
+       profile. 41 packets
+   * - ``hash_areas``
+     - graphs ``vxlan``, ``geneve`` and ``qinq`` with profiles that read
+       the base, frames 0 to 2 and the current frame: outer, single and
+       double VXLAN, a third VXLAN over the encapsulation limit, inner
+       frames without IP at depths 1 and 2, a failed VXLAN condition, an
+       inner ICMP miss and a window cut, Geneve with inner Ethernet, IPv4
+       and IPv6, Geneve in Geneve, an unknown Geneve protocol, and QinQ with
+       one and two tags, a tag without IP and the counter limit. 40 packets
+   * - ``hash_tunnel``
+     - graph ``hash_tunnel``: walks that stop after VXLAN, GRE or Geneve
+       before an inner node names a profile (no transition for a non-IP
+       inner frame, ERSPAN and an unknown Geneve protocol, head gap
+       truncation in the inner IPv4, the header limit at the inner
+       Ethernet, VXLAN and GRE, and the counter limit at the inner
+       Ethernet). The generator asserts that the outer node at depth 0
+       chooses, that the final depth is 1 or more, and that the frame of
+       the final depth would give another hash. Whole tunnel walks are
+       sent as the contrast. 78 packets
+   * - ``hash_commit``
+     - three ``five_tuple`` graphs whose profiles differ in key, fields,
+       index and node, the second loaded and the third written over
+       profile 0 of the idle epoch under traffic, eight commits under
+       traffic with idle beats and backpressure, and a ``READ`` of each
+       written profile. 390 packets
+   * - ``hash_parity``
+     - ``WRITE_BAD`` in the IPv4 hash profile alone, together with the
+       IPv4 to TCP action at stage 1 and with the Ethernet to IPv4 action
+       at stage 0, and in the TCP profile of IPv6 at stage 2, each in a
+       copy of ``hash_rss`` that the two epochs take in turn. It checks
+       ``PAR_STATUS``, ``PAR_COUNT`` and ``irq`` after walks that miss the
+       bad entries, after one and three reports, and after two lanes report
+       in one cycle, then clean tables with no report. 54 packets
+   * - ``hash_config``
+     - the IPv6 and TCP over IPv4 profiles of ``hash_rss`` left out of the
+       epoch (``CONFIG`` at their node, the IPv4 profile chosen for TCP),
+       then ``WRITE`` and ``WRITE_BAD`` of a profile that no epoch holds
+       with 36 and 37 input bytes, area codes 5 to 7, fields that end at
+       and past byte 32 of their area, a disabled field that breaks every
+       limit, no field, and writes to a profile of the active epoch, each
+       followed by a ``READ`` of the stored image. 48 packets
+
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants all of them behind a run-time switch in one copy of
 the tree and runs the test named in each row with that row selected, and a
@@ -1135,7 +1192,7 @@ listed were not traced.
        ``unit_egress``
    * - receive accepted while frozen
      - ``overflow``
-   * - latency of 51 unstalled cycles
+   * - latency of 52 unstalled cycles
      - every top-level test
    * - node checks 1 to 9 in order
      - ``unit_parse_stage``, ``features`` (node ``prec``: a bound before a
@@ -1204,6 +1261,26 @@ listed were not traced.
      - ``stats``, ``unit_stats``, every top-level test (end check)
    * - twelve visits per walk on both lanes in every cycle
      - ``features``
+   * - steering hash bit order, the published receive-side scaling values
+     - ``hash_rss``
+   * - hash areas base, frames 0 to 2, and the current frame at depths 0 to 2
+     - ``hash_areas``, ``random``
+   * - profile choice by the last passed node, its depth after its own raise
+     - ``hash_areas``, ``hash_tunnel``, ``random``
+   * - current frame of the choosing node's depth after a stop past it
+     - ``hash_tunnel`` (no transition, head gap truncation, header and
+       counter limits)
+   * - a profile without fields, a walk without a profile
+     - ``hash_rss``
+   * - hash profile parity and membership checked at its node
+     - ``hash_parity``, ``hash_config``
+   * - hash profile limits refused with ``SLVERR``, disabled fields not
+       checked
+     - ``hash_config``
+   * - hash profiles across a commit
+     - ``hash_commit``
+   * - hash profiles in the digest
+     - ``digest`` (graphs ``hash_rss`` and ``hash_tunnel``)
    * - digest
      - ``digest``, ``unit_digest``
    * - reset under traffic, access in the first cycle after it

@@ -774,11 +774,35 @@ def random_size(rng, header):
     return max(size, 1)
 
 
+def random_hash_graph(rng):
+    """The random graph with random hash profiles and keys on about five nodes in six, some of them shared."""
+    source = copy.deepcopy(cpl.case("random").source)
+    specs = []
+    for node in source["parse-nodes"]:
+        if rng.randrange(6) == 0:
+            continue
+        if specs and (len(specs) == 8 or rng.randrange(4) == 0):
+            node["hash"] = rng.choice(specs)
+            continue
+        fields, total = [], 0
+        for _ in range(rng.choice([0] + [1, 2, 3, 4, 4, 4] * 2)):
+            length = rng.randrange(1, min(16, 36 - total) + 1) if total < 36 else 0
+            if not length:
+                break
+            area = rng.choice(list(HASH_AREA_CODES))
+            fields.append((area, rng.randrange(33 - length), length))
+            total += length
+        specs.append(hash_spec(random_key(rng), fields))
+        node["hash"] = specs[-1]
+    return cpl.load_graph(source, "random_hash")
+
+
 def test_random(folder):
     stim = Stim("random", 113)
     stim.knobs(idle_pct=40, bp_pct=10)
     loader = Loader()
-    graph = cpl.case("random")
+    # profiles come from their own stream, so the packets stay those of the seed
+    graph = random_hash_graph(random.Random(test_seed("random", 113) + 1))
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     for _ in range(3000):
@@ -1076,7 +1100,7 @@ def test_stats(folder):
 
 
 DIGEST_GRAPHS = ["five_tuple", "random", "gre_ipv6_tcp", "qinq", "vxlan", "ipv6_ext", "tcp_options", "bounds",
-                 "exceptions", "geneve"]
+                 "exceptions", "hash_rss", "hash_tunnel", "geneve"]
 
 
 def digest_polls(loader):
