@@ -1113,7 +1113,8 @@ and end with the statistics check.
        frames without IP at depths 1 and 2, a failed VXLAN condition, an
        inner ICMP miss and a window cut, Geneve with inner Ethernet, IPv4
        and IPv6, Geneve in Geneve, an unknown Geneve protocol, and QinQ with
-       one and two tags, a tag without IP and the counter limit. 40 packets
+       one and two tags, a tag without IP and the counter limit, three
+       packets each. 60 packets
    * - ``hash_tunnel``
      - graph ``hash_tunnel``: walks that stop after VXLAN, GRE or Geneve
        before an inner node names a profile (no transition for a non-IP

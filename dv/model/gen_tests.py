@@ -3196,7 +3196,7 @@ def area_traffic(stim, graph, epoch, packets):
     rng = stim.rng
     for title, pkt, size in packets:
         stim.comment(title)
-        for _ in range(2):
+        for _ in range(3):
             data = pad_to(rng, pkt(), size)
             stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", 0, 1]))
 
@@ -3228,8 +3228,9 @@ def test_hash_areas(folder):
         ("vxlan flags fail the condition, outer udp chooses", lambda: ether(rng) / vxlan_layers(rng, inner_l4(), 0),
          128),
         ("inner icmp, inner ipv4 chooses", lambda: ether(rng) / vxlan_layers(rng, ipv4(rng) / ICMP()), 128),
-        ("window cut inside the inner frame",
-         lambda: ether(rng) / vxlan_layers(rng, vxlan_layers(rng, ipv4(rng, option_words=10) / tcp(rng))), 255),
+        ("window end inside the innermost tcp, inner ipv4 at depth 2 chooses",
+         lambda: ether(rng) / ipv4(rng, option_words=10) / udp(rng, 4789) / VXLAN(vni=3) / ether(rng)
+         / vxlan_layers(rng, ipv4(rng, option_words=10) / tcp(rng, TCP_OPTION_SETS[7])), 400),
     ])
 
     epoch = setup(stim, loader, geneve_graph)
@@ -3239,7 +3240,7 @@ def test_hash_areas(folder):
          lambda: ether(rng) / geneve_layers(rng, 0x800, inner_l4()), 160),
         ("geneve, inner ipv6", lambda: ether(rng) / geneve_layers(rng, 0x86DD, ipv6(rng) / tcp(rng, [])), 160),
         ("geneve in geneve, depth 2",
-         lambda: ether(rng) / geneve_layers(rng, 0x800, geneve_layers(rng, 0x800, inner_l4(), [])), 200),
+         lambda: ether(rng) / geneve_layers(rng, 0x800, geneve_layers(rng, 0x800, inner_l4(), []), []), 200),
         ("geneve with an unknown protocol chooses itself",
          lambda: ether(rng) / geneve_layers(rng, 0x1234, payload(rng, 20)), 128),
         ("outer only", lambda: ether(rng) / ipv6(rng) / udp(rng), 64),
