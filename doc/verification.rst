@@ -1427,6 +1427,20 @@ because Verilator ignores ``binsof``, and Verilator's
        results of ``m_axis_tl4`` and the two IPv4 header results of the
        status word
      - first L4 result by end segment
+   * - ``cg_hash``
+     - hash valid bit of the status word, lane, stall
+     - valid by lane, valid by stall
+   * - ``cg_hash_profile``
+     - hash profile index 0 to 7 of a packet with a hash, and the epoch
+     - profile by epoch
+   * - ``cg_hash_area``
+     - each area code (base, frame 0 to 2, current frame) read by an
+       enabled field of the packet's profile, from its ``H`` line
+     - area by lane
+   * - ``cg_hash_depth``
+     - the choosing node's depth 0 to 2 when a field reads the current
+       frame, and the final depth of the status word
+     - choosing depth by final depth
 
 Exclusions
 ----------
