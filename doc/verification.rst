@@ -1105,7 +1105,9 @@ and end with the statistics check.
        profile without fields (ICMP, valid with a zero hash), a walk that
        names no profile (ARP) and an ICMPv6 miss after IPv6, the
        ``VERSION`` and ``PARAMS`` registers and a ``READ`` of every
-       profile. 41 packets
+       profile. Then the graph is loaded and committed again, so that its
+       profiles are members of both epochs without a rewrite, and the TCP
+       examples are sent in the other epoch. 50 packets
    * - ``hash_areas``
      - graphs ``vxlan``, ``geneve`` and ``qinq`` with profiles that read
        the base, frames 0 to 2 and the current frame: outer, single and
@@ -1439,8 +1441,8 @@ because Verilator ignores ``binsof``, and Verilator's
      - area by lane
    * - ``cg_hash_depth``
      - the choosing node's depth 0 to 2 when a field reads the current
-       frame, and the final depth of the status word
-     - choosing depth by final depth
+       frame, and whether the walk ended deeper than that node
+     - none, because a choosing depth above the final depth cannot occur
 
 Exclusions
 ----------

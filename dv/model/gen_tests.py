@@ -3125,6 +3125,19 @@ def test_hash_rss(folder):
         assert status_hash(rpe_model.run_packet(graph, data, epoch=epoch))[:2] == (1, RSS_PROFILE["ipv6"])
         stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
     stim.drain()
+
+    stim.comment("the same graph committed again, its profiles members of both epochs")
+    epoch = setup(stim, loader, graph)
+    for family, vectors in (("ipv4", RSS_IPV4), ("ipv6", RSS_IPV6)):
+        for dst, dport, src, sport, addr_hash, port_hash in vectors:
+            net = IP(src=src, dst=dst) if family == "ipv4" else IPv6(src=src, dst=dst)
+            data = pad_to(rng, ether(rng) / net / TCP(sport=sport, dport=dport), 64)
+            expect_hash(graph, data, 0, epoch, (1, RSS_PROFILE["tcp4" if family == "ipv4" else "tcp6"], port_hash))
+            stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+    data = pad_to(rng, ether(rng) / ipv4(rng) / ICMP(), 64)
+    expect_hash(graph, data, 0, epoch, (1, RSS_PROFILE["icmp"], 0))
+    stim.packet(data, [(graph, epoch)])
+    stim.drain()
     return stim.save(folder)
 
 

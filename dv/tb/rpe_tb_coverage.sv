@@ -59,6 +59,7 @@ module rpe_tb_coverage
   int hash_profile;
   int hash_area;
   int hash_depth;
+  bit hash_deeper;
 
   covergroup cg_framing;
     cp_side: coverpoint side {bins receive = {0}; bins transmit = {1};}
@@ -151,10 +152,10 @@ module rpe_tb_coverage
     x_area_lane: cross cp_area, cp_lane;
   endgroup
 
+  // a choosing depth above the final depth cannot occur, so the two are not crossed
   covergroup cg_hash_depth;
     cp_depth: coverpoint hash_depth {bins depth[] = {[0 : 2]};}
-    cp_final: coverpoint depth {bins depth[] = {[0 : 3]};}
-    x_depth_final: cross cp_depth, cp_final;
+    cp_deeper: coverpoint hash_deeper {bins same = {0}; bins deeper = {1};}
   endgroup
 
   cg_framing framing_cover = new;
@@ -242,6 +243,7 @@ module rpe_tb_coverage
     end
     if (hash_uses[id][epoch].current_depth != NO_VALUE) begin
       hash_depth = hash_uses[id][epoch].current_depth;
+      hash_deeper = depth > hash_depth;
       hash_depth_cover.sample();
     end
   endfunction
