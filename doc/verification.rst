@@ -1106,8 +1106,9 @@ and end with the statistics check.
        names no profile (ARP) and an ICMPv6 miss after IPv6, the
        ``VERSION`` and ``PARAMS`` registers and a ``READ`` of every
        profile. Then the graph is loaded and committed again, so that its
-       profiles are members of both epochs without a rewrite, and the TCP
-       examples are sent in the other epoch. 50 packets
+       profiles are members of both epochs without a rewrite, and every
+       example is sent once more with TCP and with UDP in the other epoch.
+       58 packets
    * - ``hash_areas``
      - graphs ``vxlan``, ``geneve`` and ``qinq`` with profiles that read
        the base, frames 0 to 2 and the current frame: outer, single and
