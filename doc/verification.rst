@@ -1115,9 +1115,10 @@ and end with the statistics check.
        double VXLAN, a third VXLAN over the encapsulation limit, inner
        frames without IP at depths 1 and 2, a failed VXLAN condition, an
        inner ICMP miss and a window cut, Geneve with inner Ethernet, IPv4
-       and IPv6, Geneve in Geneve, an unknown Geneve protocol, and QinQ with
-       one and two tags, a tag without IP and the counter limit, three
-       packets each. 60 packets
+       and IPv6, Geneve in Geneve, an unknown Geneve protocol, a malformed
+       Geneve option whose TLV exception ends the walk at Geneve after the
+       inner nodes named profiles, and QinQ with one and two tags, a tag
+       without IP and the counter limit, three packets each. 63 packets
    * - ``hash_tunnel``
      - graph ``hash_tunnel``: walks that stop after VXLAN, GRE or Geneve
        before an inner node names a profile (no transition for a non-IP
@@ -1269,7 +1270,8 @@ listed were not traced.
      - ``hash_rss``
    * - hash areas base, frames 0 to 2, and the current frame at depths 0 to 2
      - ``hash_areas``, ``random``
-   * - profile choice by the last passed node, its depth after its own raise
+   * - profile choice by the last passed node up to the stop point, TLV
+       stops included, its depth after its own raise
      - ``hash_areas``, ``hash_tunnel``, ``random``
    * - current frame of the choosing node's depth after a stop past it
      - ``hash_tunnel`` (no transition, head gap truncation, header and

@@ -3261,6 +3261,14 @@ def test_hash_areas(folder):
          lambda: ether(rng) / geneve_layers(rng, 0x1234, payload(rng, 20)), 128),
         ("outer only", lambda: ether(rng) / ipv6(rng) / udp(rng), 64),
     ])
+    stim.comment("a malformed geneve option ends the walk at geneve after the inner nodes named profiles")
+    for _ in range(3):
+        region = rng.randrange(65536).to_bytes(2, "big") + bytes([0x01, 5]) + bytes(rng.randrange(256) for _ in range(4))
+        data = pad_to(rng, ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, region) / inner_l4(), 128)
+        result = rpe_model.run_packet(geneve_graph, data, 0, epoch=epoch)
+        assert result.exception == rpe_model.TLV_LENGTH and len(result.trace) == 4, result.exception
+        assert status_hash(result)[1] == 7, status_hash(result)
+        stim.packet(data, [(geneve_graph, epoch)], seg=rng.choice(["a", 0, 1]))
 
     epoch = setup(stim, loader, qinq)
     area_traffic(stim, qinq, epoch, [
