@@ -3152,9 +3152,11 @@ def hash_spec(key, fields, index=None):
     return spec
 
 
-def with_hashes(case, name, specs, rules=None):
+def with_hashes(case, name, specs, rules=None, adjust=None):
     """A copy of a case graph with hash profiles and extra metadata rules on the named nodes."""
     source = copy.deepcopy(cpl.case(case).source)
+    if adjust is not None:
+        adjust(source)
     for node in source["parse-nodes"]:
         if node["name"] in specs:
             node["hash"] = specs[node["name"]]
@@ -3184,6 +3186,25 @@ def hash_area_graphs(rng):
         "geneve": hash_spec(keys[7], [("base", 0, 10), ("frame0", 0, 8), ("frame1", 0, 8)], 7),
     })
     keys = [random_key(rng) for _ in range(5)]
+
+    # a chain of at most three tags, so that the tables hold few stages
+    def bounded_tags(source):
+        nodes = source["parse-nodes"]
+        ctag = next(node for node in nodes if node["name"] == "ctag")
+        third = copy.deepcopy(ctag)
+        third["name"] = "third_tag"
+        third["next-proto"]["table"] = "ip_version_table"
+        nodes.insert(nodes.index(ctag) + 1, third)
+        for node in nodes:
+            if node["name"] in ("stag", "ctag"):
+                node["next-proto"]["table"] = f"{node['name']}_table"
+        ip_version = [{"key": "0x800", "node": "ipv4"}, {"key": "0x86dd", "node": "ipv6"}]
+        source["proto-tables"] += [
+            {"name": "stag_table", "ents": [{"key": "0x8100", "node": "ctag"}] + ip_version},
+            {"name": "ctag_table", "ents": [{"key": "0x8100", "node": "third_tag"}] + ip_version},
+            {"name": "ip_version_table", "ents": ip_version},
+        ]
+
     qinq = with_hashes("qinq", "qinq_hash", {
         "stag": hash_spec(keys[0], [("current", 16, 2), ("base", 0, 2)], 0),
         "ctag": hash_spec(keys[1], [("current", 18, 2), ("base", 2, 2), ("current", 16, 2)], 1),
@@ -3196,7 +3217,7 @@ def hash_area_graphs(rng):
         "ipv4": [{"name": "addrs_frame", "hdr-src-off": 12, "length": 8, "md-off": 0, "isframe": True}],
         "ipv6": [{"name": "src_frame", "hdr-src-off": 8, "length": 16, "md-off": 0, "isframe": True}],
         "l4": [{"name": "ports_frame", "hdr-src-off": 0, "length": 4, "md-off": 20, "isframe": True}],
-    })
+    }, bounded_tags)
     return vxlan, geneve_graph, qinq
 
 
