@@ -1094,7 +1094,6 @@ and end with the statistics check.
        leaf there or fail there, and register addresses with bits 1:0 set.
        The generator asserts each packet's exception against the rule it
        exercises.
-
    * - ``hash_rss``
      - graph ``hash_rss`` with the published receive-side scaling key on
        every profile: the five IPv4 and three IPv6 examples of *Verifying
@@ -1114,7 +1113,8 @@ and end with the statistics check.
        the base, frames 0 to 2 and the current frame: outer, single and
        double VXLAN, a third VXLAN over the encapsulation limit, inner
        frames without IP at depths 1 and 2, a failed VXLAN condition, an
-       inner ICMP miss and a window cut, Geneve with inner Ethernet, IPv4
+       inner ICMP miss, a window end inside the innermost TCP, Geneve with
+       inner Ethernet, IPv4
        and IPv6, Geneve in Geneve, an unknown Geneve protocol, a malformed
        Geneve option whose TLV exception ends the walk at Geneve after the
        inner nodes named profiles, and QinQ with one and two tags, a tag
