@@ -1114,11 +1114,11 @@ and end with the statistics check.
        double VXLAN, a third VXLAN over the encapsulation limit, inner
        frames without IP at depths 1 and 2, a failed VXLAN condition, an
        inner ICMP miss, a window end inside the innermost TCP, Geneve with
-       inner Ethernet, IPv4
-       and IPv6, Geneve in Geneve, an unknown Geneve protocol, a malformed
-       Geneve option whose TLV exception ends the walk at Geneve after the
-       inner nodes named profiles, and QinQ with one and two tags, a tag
-       without IP and the counter limit, three packets each. 63 packets
+       inner Ethernet, IPv4 and IPv6, Geneve in Geneve, an unknown Geneve
+       protocol, a malformed Geneve option whose TLV exception ends the
+       walk at Geneve after the inner nodes named profiles, and QinQ (its
+       tag chain bounded at three) with one and two tags, a tag without IP
+       and the counter limit, three packets each. 63 packets
    * - ``hash_tunnel``
      - graph ``hash_tunnel``: walks that stop after VXLAN, GRE or Geneve
        before an inner node names a profile (no transition for a non-IP
