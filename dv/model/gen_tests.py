@@ -27,7 +27,7 @@ import digest  # noqa: E402
 import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
 from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, table_command, CMD_CLEAR_IDLE, CMD_READ, CMD_WRITE,  # noqa: E402
-                      CMD_WRITE_BAD, STAGING_WORDS, TBL_HASH, TBL_MATCH, TBL_ROOT, parity)
+                      CMD_WRITE_BAD, STAGING_WORDS, TBL_HASH, TBL_MATCH, TBL_ROOT, hash_limit_broken, parity)
 
 REG_ID = 0x000
 REG_PARAMS = 0x004
@@ -3567,6 +3567,7 @@ def breaks_hash_limit(fields):
 def hash_write(stim, loader, index, key, fields, command=CMD_WRITE):
     """A table write of a hash profile image, refused with SLVERR when it breaks a limit or the entry is active."""
     image = hash_image_of(key, fields)
+    assert breaks_hash_limit(fields) == hash_limit_broken(image), f"model limit check of {fields}"
     entry = loader.entries[(TBL_HASH, 0, index)]
     refused = breaks_hash_limit(fields) or bool(entry.member[loader.active])
     loader.ops = []
