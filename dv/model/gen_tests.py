@@ -3284,7 +3284,8 @@ def test_hash_areas(folder):
     ])
     stim.comment("a malformed geneve option ends the walk at geneve after the inner nodes named profiles")
     for _ in range(3):
-        region = rng.randrange(65536).to_bytes(2, "big") + bytes([0x01, 5]) + bytes(rng.randrange(256) for _ in range(4))
+        # one option of two words whose length byte claims five
+        region = rng.randrange(65536).to_bytes(2, "big") + bytes([0x01, 5]) + payload(rng, 4).load
         data = pad_to(rng, ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, region) / inner_l4(), 128)
         result = rpe_model.run_packet(geneve_graph, data, 0, epoch=epoch)
         assert result.exception == rpe_model.TLV_LENGTH and len(result.trace) == 4, result.exception
