@@ -3284,7 +3284,7 @@ def test_hash_areas(folder):
     ])
     stim.comment("a malformed geneve option ends the walk at geneve after the inner nodes named profiles")
     for _ in range(3):
-        # one option of two words whose length byte claims five
+        # one two-word option whose length claims five data words
         region = rng.randrange(65536).to_bytes(2, "big") + bytes([0x01, 5]) + payload(rng, 4).load
         data = pad_to(rng, ether(rng) / ipv4(rng) / udp(rng, 6081) / geneve_raw(rng, 0x800, region) / inner_l4(), 128)
         result = rpe_model.run_packet(geneve_graph, data, 0, epoch=epoch)
