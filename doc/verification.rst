@@ -1123,12 +1123,13 @@ and end with the statistics check.
      - graph ``hash_tunnel``: walks that stop after VXLAN, GRE or Geneve
        before an inner node names a profile (no transition for a non-IP
        inner frame, ERSPAN and an unknown Geneve protocol, head gap
-       truncation in the inner IPv4, the header limit at the inner
+       truncation in the inner IPv4, a VXLAN packet without an end closed
+       by the next start inside the inner IPv4, the header limit at the inner
        Ethernet, VXLAN and GRE, and the counter limit at the inner
        Ethernet). The generator asserts that the outer node at depth 0
        chooses, that the final depth is 1 or more, and that the frame of
        the final depth would give another hash. Whole tunnel walks are
-       sent as the contrast. 78 packets
+       sent as the contrast. 84 packets
    * - ``hash_commit``
      - three ``five_tuple`` graphs whose profiles differ in key, fields,
        index and node, the second loaded and the third written over
@@ -1274,8 +1275,8 @@ listed were not traced.
        stops included, its depth after its own raise
      - ``hash_areas``, ``hash_tunnel``, ``random``
    * - current frame of the choosing node's depth after a stop past it
-     - ``hash_tunnel`` (no transition, head gap truncation, header and
-       counter limits)
+     - ``hash_tunnel`` (no transition, truncation by the head gap and by
+       the next start, header and counter limits)
    * - a profile without fields, a walk without a profile
      - ``hash_rss``
    * - hash profile parity and membership checked at its node

@@ -3340,6 +3340,9 @@ def test_hash_tunnel(folder):
         ("geneve cut by the head gap in the inner ipv4", 0, 1, 16,
          lambda: outer(True) / udp(rng, 6081) / geneve(rng, 0x6558, geneve_options(rng, 1)) / ether(rng)
          / ipv4(rng, option_words=10) / tcp(rng), 600),
+        ("vxlan without an end, closed by the next start inside the inner ipv4", 0, "a", "open",
+         lambda: outer(True) / udp(rng, 4789) / VXLAN(vni=5) / ether(rng) / ipv4(rng, option_words=10) / tcp(rng),
+         128),
         ("header limit at the inner ether", 8, "a", 0,
          lambda: outer() / udp(rng, 4789) / VXLAN(vni=9) / ether(rng) / inner_l4(), 128),
         ("header limit at vxlan", 9, "a", 0,
@@ -3355,9 +3358,12 @@ def test_hash_tunnel(folder):
     ]
     for title, port, seg, hold, build, size in stops:
         stim.comment(f"{title}, the outer fields hashed")
+        open_end = hold == "open"
+        hold = 0 if open_end else hold
         for _ in range(3):
-            data = pad_to(rng, build(), size)
-            result = rpe_model.run_packet(graph, data, port, seg=1 if seg == 1 else 0, hold=hold, epoch=epoch)
+            data = pad_to(rng, build(), size)[:size]
+            result = rpe_model.run_packet(graph, data, port, seg=1 if seg == 1 else 0, hold=hold, epoch=epoch,
+                                          open_end=open_end)
             choice = hash_choice(graph, result)
             final_depth = result.status >> 15 & 3
             assert choice is not None and choice[1] == 0 and final_depth >= 1, f"{title}: {choice}, {final_depth}"
@@ -3367,7 +3373,7 @@ def test_hash_tunnel(folder):
             wrong = rss_hash(choice[0].key, b"".join(frame[item.offset:item.offset + item.length]
                                                      for item in choice[0].fields if item.area == HASH_AREA_CURRENT))
             assert wrong != status_hash(result)[2], f"{title}: hash does not depend on the frame read"
-            stim.packet(data, [(graph, epoch)], port=port, seg=seg, hold=hold)
+            stim.packet(data, [(graph, epoch)], port=port, seg=seg, hold=hold, open_end=open_end)
             stim.packet(pad_to(rng, outer() / udp(rng), 64), [(graph, epoch)], port=rng.randrange(8))
 
     stim.comment("whole tunnel walks, the inner nodes choose")
