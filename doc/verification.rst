@@ -1151,7 +1151,10 @@ and end with the statistics check.
        with 36 and 37 input bytes, area codes 5 to 7, fields that end at
        and past byte 32 of their area, a disabled field that breaks every
        limit, no field, and writes to a profile of the active epoch, each
-       followed by a ``READ`` of the stored image. 48 packets
+       followed by a ``READ`` of the stored image. Last, the IPv6 profile,
+       still no member, is written with ``WRITE_BAD``, so that IPv6 walks
+       end with ``PARITY`` instead of ``CONFIG``, and ``PAR_STATUS`` and
+       ``PAR_COUNT`` are checked. 60 packets
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants all of them behind a run-time switch in one copy of

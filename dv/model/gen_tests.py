@@ -3640,6 +3640,21 @@ def test_hash_config(folder):
         for pkt in rss_candidates(rng):
             stim.packet(pad_to(rng, pkt, 64), [(graph, epoch)], port=rng.randrange(16))
     stim.drain()
+
+    stim.comment("the ipv6 profile, still no member, written with bad parity: PARITY instead of CONFIG")
+    par_reset(stim)
+    prof = graph.nodes["ipv6"].hash
+    index = graph.hash_profiles()[prof]
+    fields = [(1, item.area, item.offset, item.length) for item in prof.fields]
+    hash_write(stim, loader, index, prof.key, fields, CMD_WRITE_BAD)
+    # the loader lists bad entries of the epoch only, and a walk checks every profile it names
+    faults = counters.parity_faults(loader, epoch)
+    faults.profiles.add(prof)
+    faults.profile_index[prof] = index
+    for _ in range(2):
+        for pkt in rss_candidates(rng):
+            stim.packet(pad_to(rng, pkt, 64), [(graph, epoch)], port=rng.randrange(16), faults=faults)
+    par_check(stim)
     return stim.save(folder)
 
 
