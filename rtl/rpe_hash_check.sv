@@ -10,12 +10,15 @@ module rpe_hash_check
 
   // the check runs on the value each profile takes at the next edge, so the good bit changes
   // at the same edge as the entry and a walk never pairs a new entry with an old result
+  logic [HASH_PROFILES-1:0] parity_ok;
+  logic [HASH_PROFILES-1:0] copies_ok;
   logic [HASH_PROFILES-1:0] good_next;
 
   always_comb begin
     for (int i = 0; i < HASH_PROFILES; i++) begin
-      good_next[i] = ((^next[i].entry) == next[i].tag.parity) &&
-          (next[i].tag.member == next[i].tag.member_check);
+      parity_ok[i] = (^next[i].entry) == next[i].tag.parity;
+      copies_ok[i] = next[i].tag.member == next[i].tag.member_check;
+      good_next[i] = parity_ok[i] && copies_ok[i];
     end
   end
 
