@@ -33,13 +33,16 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tlv_bounds parity_tlv_stop par_clear epochs exception_lanes features rx_framing \
 	tbl_timing \
 	csum_layers csum_jumbo csum_placement csum_errors csum_overflow
+# top-level tests of the small configuration, run in the test stage as small_<test>
+SMALL_TESTS ?= five_tuple
+SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
 UNIT_TESTS := $(addprefix unit_,$(UNITS))
 PY_TESTS := model_selftest dissect_check
 HEADER_TESTS := regs_header regs_pkg
-ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS)
+ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS) $(SMALL_STAGE_TESTS)
 
 # Every Verilator build compiles through one ccache, mutant copies included. Unit
 # testbenches turn output grouping off and split files small, so that a change to
@@ -286,7 +289,6 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUI
 # small configuration, with its own stimulus and testbench build
 
 SMALL := $(BUILD)/small
-SMALL_TESTS ?= five_tuple
 SMALL_RUN := env RPE_CONFIG=small VERILATOR_JOBS=$(VERILATOR_JOBS) TB_BUILD=$(abspath $(SMALL)/top) \
 	STIM_DIR=$(abspath $(SMALL)/tests) sh dv/tb/run_top.sh
 
@@ -301,6 +303,29 @@ test-small:
 	@status=0; for test in $(SMALL_TESTS); do \
 		timeout $(TOP_TIMEOUT) $(SMALL_RUN) $$test $(SIM_SEED) || status=1; \
 	done; exit $$status
+
+$(SMALL)/top/build.stamp: FORCE
+	@mkdir -p $(SMALL)/top
+	@rm -f $@
+	@set +e; ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
+		timeout $(TOP_BUILD_TIMEOUT) $(SMALL_RUN) build ) > $(SMALL)/top/build.out 2>&1 && echo ok > $@ || echo failed > $@
+	@echo "small testbench build: $$(cat $@)"
+
+$(SMALL)/tests.stamp: FORCE
+	@rm -rf $(SMALL)/tests $@
+	@mkdir -p $(SMALL)/tests
+	@RPE_CONFIG=small $(PYTHON) dv/model/gen_tests.py --out $(SMALL)/tests $(addprefix --test ,$(SMALL_TESTS)) \
+		> $(SMALL)/gen_tests.log 2>&1 || { tail -20 $(SMALL)/gen_tests.log; echo "small stimulus FAILED"; exit 1; }
+	@touch $@
+
+$(addprefix $(RESULTS)/,$(addsuffix .log,$(SMALL_STAGE_TESTS))): $(RESULTS)/small_%.log: $(SMALL)/top/build.stamp \
+		$(SMALL)/tests.stamp FORCE | $(RESULTS)
+	@$(call record,small_$*,test "$$(cat $(SMALL)/top/build.stamp)" = ok \
+			|| { tail -40 $(SMALL)/top/build.out; echo "BUILD-ERROR small testbench"; false; }; \
+		test -f $(SMALL)/tests/$*.stim || { echo "missing stimulus $(SMALL)/tests/$*.stim"; false; }; \
+		timeout $(TOP_TIMEOUT) $(SMALL_RUN) $* $(SIM_SEED) small_$* \
+			|| { tail -40 $(SMALL)/top/logs/small_$*.log; false; })
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
 # proofs, every dv/formal/<proof>/<name>.sby run from its own folder into build/formal
 

@@ -150,6 +150,12 @@ run_row() {
       fi
       status=$?
       ;;
+    small_*)
+      (cd "$tree" && RPE_CONFIG=small TB_BUILD=$tree/build/small/top STIM_DIR=$tree/build/small/tests \
+        timeout "$limit" sh dv/tb/run_top.sh "${test#small_}" "$(make_value '$(SIM_SEED)')" "mutant_$id") > "$log" 2>&1
+      status=$?
+      cat "$tree/build/small/top/logs/mutant_$id.log" >> "$log" 2> /dev/null
+      ;;
     *)
       read -r name seed <<< "$(make_value "\$(or \$(TEST_OF_$test),$test) \$(or \$(SEED_OF_$test),\$(SIM_SEED))")"
       (cd "$tree" && TB_BUILD=$tree/build/top STIM_DIR=$tree/build/tests \
