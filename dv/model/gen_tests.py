@@ -1014,8 +1014,10 @@ def test_stats(folder):
     return stim.save(folder)
 
 
-DIGEST_GRAPHS = ["five_tuple", "random", "gre_ipv6_tcp", "qinq", "vxlan", "ipv6_ext", "tcp_options", "bounds",
-                 "exceptions", "geneve"]
+# The checks after the loop run on the last graph, so it is the one with the
+# fewest entries, to keep each of their digests and reloads short.
+DIGEST_GRAPHS = ["five_tuple", "random", "gre_ipv6_tcp", "qinq", "vxlan", "ipv6_ext", "bounds", "exceptions",
+                 "geneve", "tcp_options"]
 
 
 def digest_polls(loader):
