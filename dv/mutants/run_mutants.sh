@@ -134,7 +134,7 @@ row_result() {
 }
 
 run_row() {
-  local id=$1 number=$2 test=$3 log=$work/rows/$1.log start status unit
+  local id=$1 number=$2 test=$3 log=$work/rows/$1.log start status unit target vectors
   start=$(date +%s)
   rm -rf "$log" "$work/rows/$id.vectors"
   export SIM_PLUSARGS=+rpe_mutant=$number
@@ -143,8 +143,15 @@ run_row() {
     unit_*)
       unit=${test#unit_}
       if [ -f "$tree/dv/unit/$unit/Makefile" ]; then
-        timeout "$limit" make --no-print-directory -C "$tree/dv/unit/$unit" sim \
-          BUILD="$tree/build/unit/$unit" VECTORS="$work/rows/$id.vectors" > "$log" 2>&1
+        # a unit that can rerun reads the vectors of the copy's run with no row
+        target=sim
+        vectors=$work/rows/$id.vectors
+        if grep -q '^rerun:' "$tree/dv/unit/$unit/Makefile"; then
+          target=rerun
+          vectors=$tree/build/unit/$unit/vectors
+        fi
+        timeout "$limit" make --no-print-directory -C "$tree/dv/unit/$unit" "$target" \
+          BUILD="$tree/build/unit/$unit" VECTORS="$vectors" > "$log" 2>&1
       else
         (cd "$tree" && timeout "$limit" "build/unit/$unit/obj/Vtb_$unit" $sim_args $SIM_PLUSARGS) > "$log" 2>&1
       fi

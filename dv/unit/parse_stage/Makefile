@@ -4,7 +4,7 @@ BUILD ?= $(ROOT)/build/parse_stage
 VECTORS ?= $(BUILD)/vectors
 VERILATOR_JOBS ?= 2
 
-.PHONY: run build sim lint clean
+.PHONY: run build sim vectors rerun lint clean
 
 # build before sim, also under make -j
 .NOTPARALLEL:
@@ -16,8 +16,14 @@ build:
 	  --top-module tb_parse_stage \
 	  -Mdir $(BUILD)/obj -f dv/unit/parse_stage/files.f dv/unit/parse_stage/tb_parse_stage.sv
 
-sim:
+sim: vectors rerun
+
+vectors:
 	cd $(ROOT) && python3 dv/unit/parse_stage/stage_model.py --seed $(SIM_SEED) --out $(VECTORS)
+
+# the simulation alone, on vectors already written for the same seed
+rerun:
+	@test -f $(VECTORS)/count.txt || { echo "error: no vectors in $(VECTORS)"; exit 1; }
 	cd $(ROOT) && $(BUILD)/obj/Vtb_parse_stage +vectors=$(VECTORS) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED) +seed=$(SIM_SEED) $(SIM_PLUSARGS)
 
