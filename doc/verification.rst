@@ -358,6 +358,17 @@ after IPv4 with ``HEADER_LIMIT`` or ``NO_TRANSITION``, and the model
 predicts exactly that. The testbench is built with
 ``+define+RPE_CONFIG_SMALL``, which also sets its latency figure to 21.
 
+``make test`` runs each test of ``SMALL_TESTS`` (``five_tuple``) on the
+small configuration as ``small_<test>``, from its own build in
+``build/small/top`` and its own stimulus in ``build/small/tests``. The
+mutant rows m021, m024, m152, m153, m212 and m213, in ``rpe_match_bank``,
+``rpe_lane`` and ``rpe_top``, name ``small_five_tuple``, so the mutant copy
+needs no full-size top-level build. In that test m021 fails on the status
+words of lane 1, m153 on the staging words read back after ``READ`` while
+the tables are loaded, m213 on the statistics counters, and m024, m152 and
+m212 on the bound checkers (``rpe_parse_stage_checker``,
+``rpe_lane_checker`` and ``rpe_cfg_checker``).
+
 Proofs
 ======
 
@@ -1527,7 +1538,11 @@ selected, and it must pass, which checks the switches themselves. Every row
 is then a single run of the testbench already built, with ``+rpe_mutant=<N>``
 added through the ``SIM_PLUSARGS`` variable that the Makefile, the unit
 Makefiles and ``dv/tb/run_top.sh`` append to the simulator's arguments.
-``MUTANTS_JOBS`` rows run side by side, and no row builds anything.
+``MUTANTS_JOBS`` rows run side by side, and no row builds anything. A unit
+Makefile with a ``rerun`` target (``parse_stage``) runs its rows on the
+vectors that the copy's run with no row wrote, on the same seed, because its
+stage model takes about 22 s of CPU time per run. A row named
+``small_<test>`` runs the small configuration's testbench of the copy.
 
 The run ends with a table of the rows (test, result and seconds) and the
 line ``N caught, N waived, N survived``. A row is caught when its test
