@@ -54,10 +54,14 @@ CCACHE_NOHASHDIR ?= 1
 CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
 VERILATOR_SPLIT ?= --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
-export VERILATOR_SPLIT VERILATOR_JOBS
+# Unit testbenches compile their evaluation code at -O1 and their construction
+# code at -O0 instead of Verilator's -Os, as the top-level build does, because
+# their builds take longer than their runs.
+VERILATOR_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+export VERILATOR_SPLIT VERILATOR_OPT VERILATOR_JOBS
 
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
-	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT)
+	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) $(VERILATOR_OPT)
 seed_args = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+quiet +seed=$(1)
 # extra simulator arguments, empty unless set in the environment
 SIM_PLUSARGS ?=

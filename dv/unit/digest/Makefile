@@ -13,7 +13,7 @@ run: build sim
 
 build:
 	mkdir -p $(BUILD)
-	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal \
+	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) $(VERILATOR_OPT) -Wno-fatal \
 	  --x-assign unique --x-initial unique --top-module tb_digest \
 	  -Mdir $(BUILD)/obj -f dv/unit/digest/files.f dv/unit/digest/tb_digest.sv \
 	  > $(BUILD)/build.log 2>&1 || { tail -30 $(BUILD)/build.log; exit 1; }

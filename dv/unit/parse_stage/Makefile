@@ -12,7 +12,7 @@ VERILATOR_JOBS ?= 2
 run: build sim
 
 build:
-	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal --x-assign unique --x-initial unique \
+	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) $(VERILATOR_OPT) -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module tb_parse_stage \
 	  -Mdir $(BUILD)/obj -f dv/unit/parse_stage/files.f dv/unit/parse_stage/tb_parse_stage.sv
 

@@ -12,7 +12,7 @@ run: build sim
 
 build:
 	mkdir -p $(BUILD)/obj
-	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal --x-assign unique --x-initial unique \
+	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) $(VERILATOR_OPT) -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module tb_stats \
 	  -Mdir $(BUILD)/obj -f dv/unit/stats/files.f
 

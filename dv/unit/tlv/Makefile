@@ -13,7 +13,7 @@ run: build sim
 
 build:
 	mkdir -p $(BUILD)/obj
-	cd $(ROOT) && verilator --binary --assert --timing -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) -Wno-fatal --x-assign unique --x-initial unique \
+	cd $(ROOT) && verilator --binary --assert --timing -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) $(VERILATOR_OPT) -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module tb_tlv -Mdir $(BUILD)/obj -f $(RTL_F) rtl/rpe_tlv_checker.sv dv/unit/tlv/tb_tlv.sv
 
 sim:
