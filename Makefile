@@ -143,11 +143,16 @@ elab:
 
 # test
 
-# the top-level testbench build and the stimulus go first, because every top-level test waits for them
+# The top-level testbench build and the stimulus go first, because every top-level
+# test waits for them. The longest top-level tests follow, so that none of them is
+# left running alone at the end on few cores.
+TOP_TESTS_FIRST ?= digest epochs linerate overflow throughput stats hold
+TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_TESTS_FIRST)) $(filter-out $(TOP_TESTS_FIRST),$(ALL_TESTS))
+
 test:
 	@rm -rf $(RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log \
-		$(addprefix $(RESULTS)/,$(addsuffix .log,$(ALL_TESTS))) || true
+		$(addprefix $(RESULTS)/,$(addsuffix .log,$(filter-out gen_tests,$(TEST_ORDER)))) || true
 	@$(MAKE) --no-print-directory summary
 
 summary:
