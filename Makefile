@@ -146,7 +146,7 @@ elab:
 # The top-level testbench build and the stimulus go first, because every top-level
 # test waits for them. The longest top-level tests follow, so that none of them is
 # left running alone at the end on few cores.
-TOP_TESTS_FIRST ?= parity digest epochs parity_capture linerate overflow throughput stats hold
+TOP_TESTS_FIRST ?= parity digest epochs parity_capture linerate exception_lanes overflow throughput
 TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_TESTS_FIRST)) $(filter-out $(TOP_TESTS_FIRST),$(ALL_TESTS))
 
 test:
