@@ -1806,3 +1806,141 @@ Both runs miss their targets of 45 and 100 minutes. The CPU time of the
 minutes. The compiler cache served 4.6 % of the compiler runs of the
 8-core run, because a clean clone starts with an empty cache and the mutant
 copy differs from the product in every module that holds a row.
+
+Step figures
+~~~~~~~~~~~~
+
+The figures below were taken one step at a time on the tree with 109
+mutant rows, the six top-level rows on ``small_five_tuple``, the unit
+testbenches at ``-O1`` and ``-O0``, the ``digest`` test ending on
+``tcp_options`` and the parse stage rows on shared vectors. Each step ran
+alone at ``nice -n 5``, pinned to two cores with ``taskset``, and without
+the compiler cache, while other builds kept the machine at a load average
+of 12 to 19. Wall-clock times are therefore long, and the CPU time (user
+plus system) is the figure to compare. The elab figure is the sum of the
+Yosys logs of the stopped 2-core run above, whose elab input is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - step
+     - CPU s
+     - wall-clock
+   * - top-level testbench build, full size, two compiler jobs
+     - 2,445
+     - 44 min 41 s
+   * - top-level testbench build, small configuration, two compiler jobs
+     - 374
+     - 3 min 47 s
+   * - ``make lint``
+     - 242
+     - 10 min 19 s
+   * - ``make elab``, four jobs
+     - 841
+     - not comparable
+   * - ``gen_tests``, every stimulus of seed 1
+     - 70
+     - 1 min 22 s
+   * - ``model_selftest`` and ``dissect_check``
+     - 8
+     - 13 s
+   * - parse stage model, one run of ``stage_model.py``
+     - 23
+     - 38 s
+   * - the 40 top-level tests, seed 1, one after another
+     - 2,167
+     - not comparable
+
+Each unit testbench was built and run once through ``make
+build/results/unit_<unit>.log`` at Verilator's default ``-Os`` and again
+with ``VERILATOR_OPT`` as it now stands (``OPT_FAST=-O1``,
+``OPT_SLOW=-O0``, ``OPT_GLOBAL=-O1``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - unit testbench, build and run
+     - ``-Os``, CPU s
+     - ``-O1``, CPU s
+     - change
+   * - ``unit_cfg``
+     - 233
+     - 203
+     - -30
+   * - ``unit_csum_check``
+     - 60
+     - 58
+     - -2
+   * - ``unit_csum_window``
+     - 116
+     - 113
+     - -3
+   * - ``unit_digest``
+     - 81
+     - 79
+     - -3
+   * - ``unit_egress``
+     - 50
+     - 45
+     - -5
+   * - ``unit_ingress``
+     - 100
+     - 92
+     - -8
+   * - ``unit_md_assemble``
+     - 1,225
+     - 903
+     - -322
+   * - ``unit_parse_stage``
+     - 259
+     - 174
+     - -85
+   * - ``unit_root_lookup``
+     - 34
+     - 36
+     - +2
+   * - ``unit_stats``
+     - 69
+     - 63
+     - -6
+   * - ``unit_tlv``
+     - 153
+     - 151
+     - -2
+   * - ``unit_xmatch``
+     - 87
+     - 81
+     - -6
+   * - all twelve
+     - 2,467
+     - 1,997
+     - -471
+
+The top-level tests that took 60 s of CPU time or more on seed 1 were
+``parity`` (311 s), ``digest`` (214 s), ``epochs`` (196 s),
+``parity_capture`` (164 s), ``linerate`` (129 s), ``exception_lanes``
+(125 s), ``overflow`` (88 s), ``throughput`` (75 s), ``parity_tlv_stop``
+(71 s), ``features`` (63 s) and ``stats`` (63 s). The ``digest`` test took
+282 s with its graph list ending on ``geneve`` and 214 s ending on
+``tcp_options``, on the same build. The small configuration's
+``five_tuple`` takes about 1 s.
+
+In a run of ``make mutants`` on the parse stage rows m001, m004 and m017,
+each row took 7 to 8 s of wall-clock time on the shared vectors, against
+44 to 51 s per parse stage row in the 8-core run above. The six rows on
+``small_five_tuple`` were each caught within 1 s in a run of ``make
+mutants`` on those rows alone, in which the product's and the copy's small
+testbenches were built.
+
+From these figures, the changes take about 2,200 s of CPU time out of the
+mutant stage for the six top-level rows (the copy's full-size build of
+2,445 s, its runs of ``random``, ``five_tuple``, ``exceptions``,
+``epochs`` and ``stats`` with no row, 329 s, and the rows on full size,
+less two small builds of 374 s each), about 940 s for the unit builds of
+the test stage and of the copy, 460 s for the parse stage rows and 68 s for
+``digest``. This is an estimate from single steps, not a measured run. The
+sum of the steps above, with the seed 2 runs and the mutant rows added,
+comes to about 190 minutes of CPU time for a clean-clone run, against the
+aim of 150.
