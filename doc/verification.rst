@@ -1812,7 +1812,7 @@ Step figures
 
 The figures below were taken one step at a time on the tree with 109
 mutant rows, the six top-level rows on ``small_five_tuple``, the unit
-testbenches at ``-O1`` and ``-O0``, the ``digest`` test ending on
+testbenches at ``-O1`` (construction code at ``-O0``), the ``digest`` test ending on
 ``tcp_options`` and the parse stage rows on shared vectors. Each step ran
 alone at ``nice -n 5``, pinned to two cores with ``taskset``, and without
 the compiler cache, while other builds kept the machine at a load average
