@@ -56,12 +56,17 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
 VERILATOR_SPLIT ?= --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
 # Unit testbenches compile their evaluation code at -O1 and their construction
 # code at -O0 instead of Verilator's -Os, as the top-level build does, because
-# their builds take longer than their runs.
+# their builds take longer than their runs. The units in UNITS_O0 build far
+# longer than all of their runs take together, mutant rows included, so their
+# evaluation code is compiled at -O0 as well.
 VERILATOR_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+VERILATOR_OPT_O0 ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+UNITS_O0 ?= cfg md_assemble parse_stage tlv
+unit_opt = $(if $(filter $(1),$(UNITS_O0)),$(VERILATOR_OPT_O0),$(VERILATOR_OPT))
 export VERILATOR_SPLIT VERILATOR_OPT VERILATOR_JOBS
 
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
-	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) $(VERILATOR_OPT)
+	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT)
 seed_args = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+quiet +seed=$(1)
 # extra simulator arguments, empty unless set in the environment
 SIM_PLUSARGS ?=
@@ -244,7 +249,7 @@ $(RESULTS)/unit_%.log: FORCE | $(RESULTS)
 	@if test -f dv/unit/$*/Makefile; then \
 		$(call record,unit_$*,$(call need,verilator); \
 			timeout $(UNIT_TIMEOUT) $(SIDE_PRIORITY) $(MAKE) --no-print-directory -C dv/unit/$* run \
-				BUILD=$(abspath $(BUILD)/unit/$*)); \
+				BUILD=$(abspath $(BUILD)/unit/$*) VERILATOR_OPT="$(call unit_opt,$*)"); \
 	else \
 		$(call record,unit_$*,$(call unit_build,$*); \
 			timeout $(UNIT_TIMEOUT) $(SIDE_PRIORITY) $(BUILD)/unit/$*/obj/Vtb_$* $(SIM_ARGS)); \
@@ -260,7 +265,7 @@ unit_build = dir=dv/unit/$(1); log=$(or $(2),$(BUILD)/unit/$(1)/build.log); \
 	list="-F $$dir/files.f"; test -f "$$first" && list="-f $$dir/files.f"; \
 	extra=$$dir/tb_$(1).sv; grep -q "tb_$(1)\.sv" $$dir/files.f && extra=; \
 	$(call need,verilator); \
-	$(SIDE_PRIORITY) $(VERILATOR_SIM) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
+	$(SIDE_PRIORITY) $(VERILATOR_SIM) $(call unit_opt,$(1)) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
 		> $$log 2>&1 \
 		|| { tail -30 $$log; echo "BUILD-ERROR unit $(1)"; false; }
 
@@ -651,7 +656,7 @@ $(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
 	@set +e; ( set -e; \
 		if test -f dv/unit/$*/Makefile; then \
 			timeout $(UNIT_TIMEOUT) $(MAKE) --no-print-directory -C dv/unit/$* build \
-				BUILD=$(abspath $(BUILD)/unit/$*) > $(@D)/build.log 2>&1 \
+				BUILD=$(abspath $(BUILD)/unit/$*) VERILATOR_OPT="$(call unit_opt,$*)" > $(@D)/build.log 2>&1 \
 				|| { tail -30 $(@D)/build.log; echo "BUILD-ERROR unit $*"; false; }; \
 		else \
 			$(call unit_build,$*,$(@D)/build.log); \
