@@ -1812,7 +1812,8 @@ Step figures
 
 The figures below were taken one step at a time on the tree with 109
 mutant rows, the six top-level rows on ``small_five_tuple``, the unit
-testbenches at ``-O1`` (construction code at ``-O0``), the ``digest`` test ending on
+testbenches at ``-O1`` (construction code at ``-O0``, and every unit of
+``UNITS_O0`` wholly at ``-O0``), the ``digest`` test ending on
 ``tcp_options`` and the parse stage rows on shared vectors. Each step ran
 alone at ``nice -n 5``, pinned to two cores with ``taskset``, and without
 the compiler cache, while other builds kept the machine at a load average
@@ -1917,6 +1918,18 @@ with ``VERILATOR_OPT`` as it now stands (``OPT_FAST=-O1``,
      - 2,467
      - 1,997
      - -471
+
+The same builds with the evaluation code at ``-O0`` as well took 1,417 s
+for all twelve, and the simulations alone ran 1 to 14 times as long as at
+``-O1`` (``unit_csum_check`` 1.6 s and 19.3 s, ``unit_md_assemble`` 2.6 s
+and 17.6 s, ``unit_parse_stage`` 5.5 s both ways). A unit's simulation runs
+on seeds 1 and 2, in the copy with no row and once per mutant row, while
+its build is made twice (test stage and copy). Weighed that way, ``-O0``
+saves time only for ``unit_cfg`` (125 s against 203 s), ``unit_md_assemble``
+(581 s against 903 s), ``unit_parse_stage`` (83 s against 174 s) and
+``unit_tlv`` (68 s against 151 s), which are the units of ``UNITS_O0``.
+Together they save about 450 s per set of builds, less about 300 s of
+slower runs over both seeds and their 49 rows.
 
 The top-level tests that took 60 s of CPU time or more on seed 1 were
 ``parity`` (311 s), ``digest`` (214 s), ``epochs`` (196 s),
