@@ -1928,7 +1928,7 @@ its build is made twice (test stage and copy). Weighed that way, ``-O0``
 saves time only for ``unit_cfg`` (125 s against 203 s), ``unit_md_assemble``
 (581 s against 903 s), ``unit_parse_stage`` (83 s against 174 s) and
 ``unit_tlv`` (68 s against 151 s), which are the units of ``UNITS_O0``.
-Together they save about 450 s per set of builds, less about 300 s of
+Together they save about 550 s per set of builds, less about 300 s of
 slower runs over both seeds and their 49 rows.
 
 The top-level tests that took 60 s of CPU time or more on seed 1 were
