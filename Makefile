@@ -34,13 +34,16 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tbl_timing \
 	csum_layers csum_jumbo csum_placement csum_errors csum_overflow \
 	hash_rss hash_areas hash_tunnel hash_commit hash_parity hash_config
+# top-level tests of the small configuration, run in the test stage as small_<test>
+SMALL_TESTS ?= five_tuple
+SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
 UNIT_TESTS := $(addprefix unit_,$(UNITS))
 PY_TESTS := model_selftest dissect_check
 HEADER_TESTS := regs_header regs_pkg
-ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS)
+ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS) $(SMALL_STAGE_TESTS)
 
 # Every Verilator build compiles through one ccache, mutant copies included. Unit
 # testbenches turn output grouping off and split files small, so that a change to
@@ -52,7 +55,16 @@ CCACHE_NOHASHDIR ?= 1
 CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
 VERILATOR_SPLIT ?= --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
-export VERILATOR_SPLIT VERILATOR_JOBS
+# Unit testbenches compile their evaluation code at -O1 and their construction
+# code at -O0 instead of Verilator's -Os, as the top-level build does, because
+# their builds take longer than their runs. The units in UNITS_O0 build far
+# longer than all of their runs take together, mutant rows included, so their
+# evaluation code is compiled at -O0 as well.
+VERILATOR_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+VERILATOR_OPT_O0 ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+UNITS_O0 ?= cfg md_assemble parse_stage tlv
+unit_opt = $(if $(filter $(1),$(UNITS_O0)),$(VERILATOR_OPT_O0),$(VERILATOR_OPT))
+export VERILATOR_SPLIT VERILATOR_OPT VERILATOR_JOBS
 
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
 	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT)
@@ -137,11 +149,16 @@ elab:
 
 # test
 
-# the top-level testbench build and the stimulus go first, because every top-level test waits for them
+# The top-level testbench build and the stimulus go first, because every top-level
+# test waits for them. The longest top-level tests follow, so that none of them is
+# left running alone at the end on few cores.
+TOP_TESTS_FIRST ?= parity digest epochs parity_capture linerate exception_lanes overflow throughput
+TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_TESTS_FIRST)) $(filter-out $(TOP_TESTS_FIRST),$(ALL_TESTS))
+
 test:
 	@rm -rf $(RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log \
-		$(addprefix $(RESULTS)/,$(addsuffix .log,$(ALL_TESTS))) || true
+		$(addprefix $(RESULTS)/,$(addsuffix .log,$(filter-out gen_tests,$(TEST_ORDER)))) || true
 	@$(MAKE) --no-print-directory summary
 
 summary:
@@ -238,7 +255,7 @@ $(RESULTS)/unit_%.log: FORCE | $(RESULTS)
 	@if test -f dv/unit/$*/Makefile; then \
 		$(call record,unit_$*,$(call need,verilator); \
 			timeout $(UNIT_TIMEOUT) $(SIDE_PRIORITY) $(MAKE) --no-print-directory -C dv/unit/$* run \
-				BUILD=$(abspath $(BUILD)/unit/$*)); \
+				BUILD=$(abspath $(BUILD)/unit/$*) VERILATOR_OPT="$(call unit_opt,$*)"); \
 	else \
 		$(call record,unit_$*,$(call unit_build,$*); \
 			timeout $(UNIT_TIMEOUT) $(SIDE_PRIORITY) $(BUILD)/unit/$*/obj/Vtb_$* $(SIM_ARGS)); \
@@ -254,7 +271,7 @@ unit_build = dir=dv/unit/$(1); log=$(or $(2),$(BUILD)/unit/$(1)/build.log); \
 	list="-F $$dir/files.f"; test -f "$$first" && list="-f $$dir/files.f"; \
 	extra=$$dir/tb_$(1).sv; grep -q "tb_$(1)\.sv" $$dir/files.f && extra=; \
 	$(call need,verilator); \
-	$(SIDE_PRIORITY) $(VERILATOR_SIM) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
+	$(SIDE_PRIORITY) $(VERILATOR_SIM) $(call unit_opt,$(1)) --top-module tb_$(1) -Mdir $(BUILD)/unit/$(1)/obj $$list $$extra \
 		> $$log 2>&1 \
 		|| { tail -30 $$log; echo "BUILD-ERROR unit $(1)"; false; }
 
@@ -292,7 +309,6 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUI
 # small configuration, with its own stimulus and testbench build
 
 SMALL := $(BUILD)/small
-SMALL_TESTS ?= five_tuple
 SMALL_RUN := env RPE_CONFIG=small VERILATOR_JOBS=$(VERILATOR_JOBS) TB_BUILD=$(abspath $(SMALL)/top) \
 	STIM_DIR=$(abspath $(SMALL)/tests) sh dv/tb/run_top.sh
 
@@ -307,6 +323,29 @@ test-small:
 	@status=0; for test in $(SMALL_TESTS); do \
 		timeout $(TOP_TIMEOUT) $(SMALL_RUN) $$test $(SIM_SEED) || status=1; \
 	done; exit $$status
+
+$(SMALL)/top/build.stamp: FORCE
+	@mkdir -p $(SMALL)/top
+	@rm -f $@
+	@set +e; ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
+		timeout $(TOP_BUILD_TIMEOUT) $(SMALL_RUN) build ) > $(SMALL)/top/build.out 2>&1 && echo ok > $@ || echo failed > $@
+	@echo "small testbench build: $$(cat $@)"
+
+$(SMALL)/tests.stamp: FORCE
+	@rm -rf $(SMALL)/tests $@
+	@mkdir -p $(SMALL)/tests
+	@RPE_CONFIG=small $(PYTHON) dv/model/gen_tests.py --out $(SMALL)/tests $(addprefix --test ,$(SMALL_TESTS)) \
+		> $(SMALL)/gen_tests.log 2>&1 || { tail -20 $(SMALL)/gen_tests.log; echo "small stimulus FAILED"; exit 1; }
+	@touch $@
+
+$(addprefix $(RESULTS)/,$(addsuffix .log,$(SMALL_STAGE_TESTS))): $(RESULTS)/small_%.log: $(SMALL)/top/build.stamp \
+		$(SMALL)/tests.stamp FORCE | $(RESULTS)
+	@$(call record,small_$*,test "$$(cat $(SMALL)/top/build.stamp)" = ok \
+			|| { tail -40 $(SMALL)/top/build.out; echo "BUILD-ERROR small testbench"; false; }; \
+		test -f $(SMALL)/tests/$*.stim || { echo "missing stimulus $(SMALL)/tests/$*.stim"; false; }; \
+		timeout $(TOP_TIMEOUT) $(SMALL_RUN) $* $(SIM_SEED) small_$* \
+			|| { tail -40 $(SMALL)/top/logs/small_$*.log; false; })
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
 # proofs, every dv/formal/<proof>/<name>.sby run from its own folder into build/formal
 
@@ -624,7 +663,7 @@ $(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
 	@set +e; ( set -e; \
 		if test -f dv/unit/$*/Makefile; then \
 			timeout $(UNIT_TIMEOUT) $(MAKE) --no-print-directory -C dv/unit/$* build \
-				BUILD=$(abspath $(BUILD)/unit/$*) > $(@D)/build.log 2>&1 \
+				BUILD=$(abspath $(BUILD)/unit/$*) VERILATOR_OPT="$(call unit_opt,$*)" > $(@D)/build.log 2>&1 \
 				|| { tail -30 $(@D)/build.log; echo "BUILD-ERROR unit $*"; false; }; \
 		else \
 			$(call unit_build,$*,$(@D)/build.log); \

@@ -134,7 +134,7 @@ row_result() {
 }
 
 run_row() {
-  local id=$1 number=$2 test=$3 log=$work/rows/$1.log start status unit
+  local id=$1 number=$2 test=$3 log=$work/rows/$1.log start status unit target vectors
   start=$(date +%s)
   rm -rf "$log" "$work/rows/$id.vectors"
   export SIM_PLUSARGS=+rpe_mutant=$number
@@ -143,12 +143,25 @@ run_row() {
     unit_*)
       unit=${test#unit_}
       if [ -f "$tree/dv/unit/$unit/Makefile" ]; then
-        timeout "$limit" make --no-print-directory -C "$tree/dv/unit/$unit" sim \
-          BUILD="$tree/build/unit/$unit" VECTORS="$work/rows/$id.vectors" > "$log" 2>&1
+        # a unit that can rerun reads the vectors of the copy's run with no row
+        target=sim
+        vectors=$work/rows/$id.vectors
+        if grep -q '^rerun:' "$tree/dv/unit/$unit/Makefile"; then
+          target=rerun
+          vectors=$tree/build/unit/$unit/vectors
+        fi
+        timeout "$limit" make --no-print-directory -C "$tree/dv/unit/$unit" "$target" \
+          BUILD="$tree/build/unit/$unit" VECTORS="$vectors" > "$log" 2>&1
       else
         (cd "$tree" && timeout "$limit" "build/unit/$unit/obj/Vtb_$unit" $sim_args $SIM_PLUSARGS) > "$log" 2>&1
       fi
       status=$?
+      ;;
+    small_*)
+      (cd "$tree" && RPE_CONFIG=small TB_BUILD=$tree/build/small/top STIM_DIR=$tree/build/small/tests \
+        timeout "$limit" sh dv/tb/run_top.sh "${test#small_}" "$(make_value '$(SIM_SEED)')" "mutant_$id") > "$log" 2>&1
+      status=$?
+      cat "$tree/build/small/top/logs/mutant_$id.log" >> "$log" 2> /dev/null
       ;;
     *)
       read -r name seed <<< "$(make_value "\$(or \$(TEST_OF_$test),$test) \$(or \$(SEED_OF_$test),\$(SIM_SEED))")"
