@@ -785,8 +785,8 @@ and copies then agree, so ``hash_good`` resets to all ones.
 hash profiles after the TLV profiles, each sent as a header and 12 image
 words when it is a member of the idle epoch.
 
-The ``rpe_cfg`` figures under `Synthesis and timing`_ were measured before
-the hash profile table was added and have not been run again.
+The ``rpe_cfg`` figures under `Synthesis and timing`_ include the hash
+profile table and its check.
 
 Synthesis and timing
 ====================
@@ -989,14 +989,14 @@ and it leaves out the port budgets.
      - 1,205.0, depth 7 (``advance`` to the cycle 1 valid flag of
        ``rpe_seg_sum``)
    * - ``rpe_cfg``
-     - 111,924
-     - 17,204
-     - 15,376
-     - 921.4
+     - 142,792
+     - 23,585
+     - 18,432
+     - 900.3
      - 26
      - ``s_axil_araddr`` through the statistics read decode to the high
        half hold register
-     - 1,453.7, depth 23 (SHA-256 message schedule word 40 to word 511)
+     - 1,466.7, depth 22 (SHA-256 round register ``e`` to ``a``)
    * - ``rpe_top``
      - 397,364
      - 44,737
@@ -1007,15 +1007,13 @@ and it leaves out the port budgets.
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
 
-The rows of ``rpe_toeplitz``, ``rpe_lane_tail`` and ``rpe_parse_stage``
-were measured on the present tree with ``make synth SYNTH_UNITS=<unit>``.
-The row of ``rpe_csum_window`` was measured in release 1.1, before the
-steering hash, and those of ``rpe_egress`` and ``rpe_cfg`` with the
-checksum units in place. The ``rpe_cfg`` row was not run again after the
-hash profile table was added. The other rows are from release 1.0 and were
-not run again. The
-window is timed alone and inside the tail, and ``make synth`` without
-``SYNTH_UNITS`` reaches it only through the tail.
+The rows of ``rpe_toeplitz``, ``rpe_lane_tail``, ``rpe_parse_stage`` and
+``rpe_cfg`` were measured on the present tree with ``make synth
+SYNTH_UNITS=<unit>``. The row of ``rpe_csum_window`` was measured in
+release 1.1, before the steering hash, and the row of ``rpe_egress`` with
+the checksum units in place. The other rows are from release 1.0 and were
+not run again. The window is timed alone and inside the tail, and ``make
+synth`` without ``SYNTH_UNITS`` reaches it only through the tail.
 
 The ``rpe_parse_stage`` row includes the hash profile check. The same tree
 without that check gave +214.3 ps on the same path (103,200 cells), and
