@@ -1384,7 +1384,7 @@ exception code and the parity flag.
 
 A packet's report cycle is the unstalled cycle that lies two unstalled
 cycles before its start beat is first presented with ``m_axis_tvalid``
-(cycle w + 49 for window close w with ``m_axis_tready`` held high). Its
+(cycle w + 50 for window close w with ``m_axis_tready`` held high). Its
 report is taken in that cycle and shows in the registers and ``irq`` from
 the next cycle on. A report that arrives while ``PAR_STATUS`` bit 0 is
 clear sets bit 0 and latches its table, stage and index. A report that
