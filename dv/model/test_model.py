@@ -50,7 +50,11 @@ def five_tuple():
     assert status >> 37 & 0x1FF == 64
     assert status >> 64 & ((1 << 256) - 1) == 0
     # the header's checksum field is zero, so header check 0 is bad
-    assert status >> 320 == rpe_model.CSUM_BAD
+    assert status >> 320 & 0xF == rpe_model.CSUM_BAD
+    assert status >> 324 & ((1 << 24) - 1) == 0
+    # the ports node chooses profile 7, the four-tuple of the metadata
+    assert status >> 348 & 0xF == 1 | 7 << 1
+    assert status >> 352 == serial_toeplitz(RSS_KEY, md[4:16])
 
     frame[23] = 1
     result = rpe_model.run_packet(graph, bytes(frame), port=0, epoch=1)
