@@ -17,7 +17,7 @@ parses as the kernel would.
               ▼                   ▼                              ▼
           rpe_lane 0          rpe_lane 1                   payload delay
           12 x rpe_parse_stage, 2 x rpe_tlv,               line (SRAM)
-          rpe_lane_tail (rpe_csum_window)                        │
+          rpe_lane_tail (rpe_csum_window, rpe_toeplitz)          │
               │   ▲                │   ▲                         │
               │   └── rpe_match_bank (12 x rpe_xmatch) ──┘       ▼
               ├──────── metadata, status, L4 parts ───► rpe_egress ─► m_axis
@@ -77,7 +77,16 @@ parses as the kernel would.
   A result never changes the walk, the metadata or the latency. Three
   counters count packets with a bad IPv4 header, a bad L4 checksum and an
   unverified L4 checksum.
-- `ID` and `VERSION` registers, with `VERSION` reading 1.1 (0x00010001).
+- Steering hash, as receive-side scaling computes it: eight hash profiles
+  in a table of their own, each with a 40-byte key and up to four fields
+  (base, frame 0 to 2 or the current frame, an offset and 1 to 16 bytes,
+  36 bytes in all) taken from the final metadata block. A node descriptor
+  can name a profile, which is checked at its node like the other profiles,
+  and the last passing node that names one chooses the packet's profile and
+  the depth of its current frame. The 32-bit Toeplitz hash, its valid bit
+  and the profile index are in the status word extension. The hash adds one
+  cycle to the latency, for every packet alike.
+- `ID` and `VERSION` registers, with `VERSION` reading 1.2 (0x00010002).
 
 The specification is `doc/interface.rst`, the unit structure and timing
 `doc/design.rst`, the test plan `doc/verification.rst` and the review
@@ -118,10 +127,10 @@ out of time fails `make formal`.
 
 One configuration is chosen per build by a define, not by parameters at
 `rpe_top`. Without a define the package builds the full sizes (12 stages, 32
-entries per stage, 64-byte TLV regions, 51-cycle latency). Compiling
+entries per stage, 64-byte TLV regions, 52-cycle latency). Compiling
 `rtl/rpe_pkg.sv` with `RPE_CONFIG_SMALL` (Verilator `+define+RPE_CONFIG_SMALL`,
 slang and Yosys `-DRPE_CONFIG_SMALL`) builds 2 stages, 4 entries per stage and
-16-byte TLV regions, with the derived widths and a 21-cycle latency. The window
+16-byte TLV regions, with the derived widths and a 22-cycle latency. The window
 stays at 256 bytes in both, because it is made of two 128-byte segments. The
 model and stimulus generator take the same choice from `RPE_CONFIG=small`,
 and `dv/tb/run_top.sh` builds the testbench for it from the same variable.
@@ -135,14 +144,15 @@ the layout figures are from one unit routed at the small configuration.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, window close to metadata out | fixed, at most 56 cycles | 51 cycles in every packet of every top-level test, maximum minus minimum 0, with checksum validation on | `make test` |
+| latency, window close to metadata out | fixed, at most 56 cycles | 52 cycles in every packet of every top-level test, maximum minus minimum 0, with checksum validation and the steering hash on (51 in release 1.1) | `make test` |
 | checksum results | every result as the specification gives it | the five `csum_*` tests and every other top-level test compare the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge | `make test` |
+| steering hash | every hash as the specification gives it, and the published receive-side scaling examples | `hash_rss` passes the published key with its five IPv4 and three IPv6 examples (addresses alone and with ports), each checked against the published value when the stimulus is made and against the model in simulation. The other `hash_*` tests, `five_tuple` (which now hashes its four-tuple) and `random` (random profiles and keys on about five nodes in six) compare bits 348 to 383 of every status word with the model. `unit_toeplitz` checks 30,885 packets against a bit-serial model | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end | `make test` (`linerate`) |
 | randomized tests over seeds | every seed passes | Release 1.0 only: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Partial, `make coverage` of the present tree did not finish: on the data of the first 24 top-level tests of 40 and 11 unit testbenches of 12 (all but `unit_md_assemble`), line points 100.0% (557 of 557) and branches 99.4% (520 of 523), every file at 92.9% or more, 3 exclusions. The checksum files are at 100% of lines and branches: `rpe_csum_window` 40 and 30, `rpe_csum_range` 8 and 12, `rpe_csum_compress` 8 lines (2 excluded, no branch), `rpe_csum_capture` 6 and 14, `rpe_seg_sum` 27 and 14, `rpe_csum_check` 21 and 30. `rpe_csum_fields` has no point (continuous assignments only). 19 of 19 cover points hit, and 29 covergroup bins not yet hit in that partial data, one of them in `cg_checksum`. Release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) over 31 top-level tests and 10 unit testbenches | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.1 (before the steering hash), complete: over its 40 top-level tests and 12 unit testbenches, line points 100.0% (557 of 557) and branches 99.4% (520 of 523), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 291 of 291 covergroup bins hit. The checksum files are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). Release 1.2 was not measured (known issues). Release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) over 31 top-level tests and 10 unit testbenches | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage` (next-protocol key to `rpe_xmatch` within its 900 ps budget). With the checksum units, on the present tree: `rpe_parse_stage` +238.4 ps (103,594 cells), `rpe_lane_tail` with `rpe_csum_window` inside +296.8 ps (154,457 cells, `slot` to `engine_region` port to port), `rpe_csum_window` alone +730.1 ps (72,011 cells, an L4 `range_end` into its first carry-save registers), `rpe_egress` +775.7 ps and `rpe_cfg` +921.4 ps. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was in global routing when the figures were taken (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | missed. 8 cores: 77 min 23 s and 267 CPU minutes (1,672 s for lint, elab and the 57 tests, 136 s for seed 2, 2,827 s for the 107 mutant rows), on a machine shared with a coverage build, a layout run and the 2-core run, and before two changes that take about 24 minutes of simulation out of the mutant stage. 2 cores (`taskset -c 0,1`): stopped after 65 minutes, still in the test stage with 29 of 57 tests passed. Runs in `doc/verification.rst` | `.ci/run` |
