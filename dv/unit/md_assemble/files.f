@@ -7,5 +7,6 @@ rtl/rpe_tlv_merge.sv
 rtl/rpe_csum_compress.sv
 rtl/rpe_csum_range.sv
 rtl/rpe_csum_window.sv
+rtl/rpe_toeplitz.sv
 rtl/rpe_lane_tail.sv
 dv/unit/md_assemble/tb_md_assemble.sv

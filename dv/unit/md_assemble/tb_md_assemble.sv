@@ -2,7 +2,7 @@ module tb_md_assemble;
   timeunit 1ns; timeprecision 1ps;
   import rpe_pkg::*;
 
-  localparam int PIPE_LATENCY = LAT_TLV + LAT_ASSEMBLE;
+  localparam int PIPE_LATENCY = LAT_TLV + LAT_ASSEMBLE + LAT_HASH;
   localparam int RANDOM_PACKETS = 3000;
   localparam int WATCHDOG = 60000;
 
@@ -26,6 +26,7 @@ module tb_md_assemble;
       .slot         (stim),
       .engine_region(engine_region),
       .engine_result(engine_result),
+      .hash_prof    ('0),
       .out          (out),
       .report       (report)
   );

@@ -2,12 +2,12 @@ module tb_xmatch;
   import rpe_pkg::*;
 
   // match image as the interface document gives it
-  localparam int IMAGE_BITS = 388;
-  localparam int NODE_VALUE_LSB = 382;
-  localparam int NODE_MASK_LSB = 376;
-  localparam int KEY_VALUE_LSB = 344;
-  localparam int KEY_MASK_LSB = 312;
-  localparam int DESC_BITS = 312;
+  localparam int IMAGE_BITS = 392;
+  localparam int NODE_VALUE_LSB = 386;
+  localparam int NODE_MASK_LSB = 380;
+  localparam int KEY_VALUE_LSB = 348;
+  localparam int KEY_MASK_LSB = 316;
+  localparam int DESC_BITS = 316;
   localparam int TB_ENTRIES = ENTRIES;
   localparam int LANES = 2;
   localparam int SEED = 11;
