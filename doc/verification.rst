@@ -1509,30 +1509,37 @@ When any figure of the table above is not reached, it ends with
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 25 25 25 25
 
    * - figure
      - target
-     - ``make coverage``
+     - release 1.1
+     - release 1.0
    * - line points of ``rtl/``
      - 90% in total, 80% in every file
+     - 557 of 557 (100.0%), every file at 100%
      - 429 of 429 (100.0%), every file at 100%
    * - branch points of ``rtl/``
      - 90% in total, 80% in every file
-     - 408 of 411 (99.3%), lowest ``rpe_par_capture`` and
+     - 520 of 523 (99.4%), lowest ``rpe_par_capture`` and
        ``rpe_skid_fifo`` at 13 of 14 (92.9%)
+     - 408 of 411 (99.3%), the same lowest files
    * - exclusions
      - each with a reason
-     - 1 in this run, 3 in ``dv/coverage/exclusions.txt`` since
+     - 3
+     - 1
    * - modules with procedural code
      - every one elaborated
+     - every one
      - every one
    * - cover points
      - every one hit
      - 19 of 19
+     - 19 of 19
    * - covergroup bins
      - every one hit
-     - 267 of 267, no bin left unhit
+     - 291 of 291
+     - 267 of 267
 
 Three branch points are not reached. Two are the ``return`` arms of
 ``ptr_next`` in ``rpe_skid_fifo`` (line 139) and ``normalised_count`` in
@@ -1542,7 +1549,12 @@ above. The third is the saturation of ``PAR_COUNT`` in
 parity reports, and ``PAR_COUNT`` can only be written to zero, so no test
 reaches it and it is left in the figures as missed.
 
-On the loaded build machine the whole target took 78 minutes before
+The release 1.1 run covered its 40 top-level tests and 12 unit
+testbenches, all passing, and took 1 h 25 min on the loaded build machine,
+of which 1,613 s went to the top-level coverage build. Release 1.2, with
+the steering hash, has not been run through ``make coverage``.
+
+On the loaded build machine the release 1.0 target took 78 minutes before
 ``exception_lanes`` was added, and the top-level coverage build 1,438 s of
 it. Verilator itself took about 3
 minutes, and most of the rest went to the C++ compile of the construction
