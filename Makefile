@@ -61,7 +61,7 @@ VERILATOR_SPLIT ?= --output-groups 0 --output-split 4000 --output-split-cfuncs 4
 # evaluation code is compiled at -O0 as well.
 VERILATOR_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VERILATOR_OPT_O0 ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
-UNITS_O0 ?= cfg md_assemble parse_stage tlv
+UNITS_O0 ?= md_assemble parse_stage tlv
 unit_opt = $(if $(filter $(1),$(UNITS_O0)),$(VERILATOR_OPT_O0),$(VERILATOR_OPT))
 export VERILATOR_SPLIT VERILATOR_OPT VERILATOR_JOBS
 

@@ -1925,11 +1925,14 @@ for all twelve, and the simulations alone ran 1 to 14 times as long as at
 and 17.6 s, ``unit_parse_stage`` 5.5 s both ways). A unit's simulation runs
 on seeds 1 and 2, in the copy with no row and once per mutant row, while
 its build is made twice (test stage and copy). Weighed that way, ``-O0``
-saves time only for ``unit_cfg`` (125 s against 203 s), ``unit_md_assemble``
-(581 s against 903 s), ``unit_parse_stage`` (83 s against 174 s) and
-``unit_tlv`` (68 s against 151 s), which are the units of ``UNITS_O0``.
-Together they save about 550 s per set of builds, less about 300 s of
-slower runs over both seeds and their 49 rows.
+saves time for ``unit_md_assemble`` (581 s against 903 s),
+``unit_parse_stage`` (83 s against 174 s) and ``unit_tlv`` (68 s against
+151 s), which are the units of ``UNITS_O0``. ``unit_cfg`` builds in 125 s
+instead of 203 s at ``-O0``, but its rows m100 and m101 then took 159 s
+and 158 s each in a ``make mutants`` run, against 36 s and 37 s at ``-Os``,
+so it stays at ``-O1``. In that run, on the tree with ``unit_cfg`` at
+``-O0`` as well, all 109 rows were caught, and the twelve
+``unit_md_assemble`` rows took 20 to 30 s each.
 
 The top-level tests that took 60 s of CPU time or more on seed 1 were
 ``parity`` (311 s), ``digest`` (214 s), ``epochs`` (196 s),
