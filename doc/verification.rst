@@ -1955,8 +1955,11 @@ mutant stage for the six top-level rows (the copy's full-size build of
 2,445 s, its runs of ``random``, ``five_tuple``, ``exceptions``,
 ``epochs`` and ``stats`` with no row, 329 s, and the rows on full size,
 less two small builds of 374 s each), about 940 s for the unit builds of
-the test stage and of the copy, 460 s for the parse stage rows and 68 s for
-``digest``. This is an estimate from single steps, not a measured run. The
-sum of the steps above, with the seed 2 runs and the mutant rows added,
-comes to about 190 minutes of CPU time for a clean-clone run, against the
-aim of 150.
+the test stage and of the copy at ``-O1``, about 650 s more for the units
+of ``UNITS_O0``, 460 s for the parse stage rows and 68 s for ``digest``.
+This is an estimate from single steps, not a measured run. The sum of the
+steps above, with the seed 2 runs (about 570 s) and the mutant rows (about
+660 s) added, comes to about 185 minutes of CPU time for a clean-clone run,
+against the aim of 150. The largest parts are the full-size top-level build
+(2,445 s), the top-level tests (2,167 s), the unit builds of the test stage
+and of the copy (about 1,500 s each) and elab (841 s).
