@@ -1929,7 +1929,8 @@ saves time for ``unit_md_assemble`` (581 s against 903 s),
 ``unit_parse_stage`` (83 s against 174 s) and ``unit_tlv`` (68 s against
 151 s), which are the units of ``UNITS_O0``. ``unit_cfg`` builds in 125 s
 instead of 203 s at ``-O0``, but its rows m100 and m101 then took 159 s
-and 158 s each in a ``make mutants`` run, against 36 s and 37 s at ``-Os``,
+and 158 s each in a ``make mutants`` run (four rows at a time on six
+cores, wall-clock), against 36 s and 37 s at ``-Os`` in the 8-core run,
 so it stays at ``-O1``. In that run, on the tree with ``unit_cfg`` at
 ``-O0`` as well, all 109 rows were caught, and the twelve
 ``unit_md_assemble`` rows took 20 to 30 s each.
