@@ -90,7 +90,7 @@ record `doc/design_review.rst`. Software sees the block through
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, in the full and the small configuration |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests, each ending with the statistics counters read and compared with the model |
+| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests (with `five_tuple` also at the small configuration, as `small_five_tuple`), each ending with the statistics counters read and compared with the model |
 | `make mutants` | the planted-fault table in `dv/mutants` |
 | `make test-small` | the small configuration's top-level test (`five_tuple`), with its own stimulus and expected values from the model at the same sizes |
 | `make formal` | every SymbiYosys proof under `dv/formal`, printing each result and depth |
