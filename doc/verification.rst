@@ -2055,11 +2055,15 @@ for all twelve, and the simulations alone ran 1 to 14 times as long as at
 and 17.6 s, ``unit_parse_stage`` 5.5 s both ways). A unit's simulation runs
 on seeds 1 and 2, in the copy with no row and once per mutant row, while
 its build is made twice (test stage and copy). Weighed that way, ``-O0``
-saves time only for ``unit_cfg`` (125 s against 203 s), ``unit_md_assemble``
-(581 s against 903 s), ``unit_parse_stage`` (83 s against 174 s) and
-``unit_tlv`` (68 s against 151 s), which are the units of ``UNITS_O0``.
-Together they save about 550 s per set of builds, less about 300 s of
-slower runs over both seeds and their 49 rows.
+saves time for ``unit_md_assemble`` (581 s against 903 s),
+``unit_parse_stage`` (83 s against 174 s) and ``unit_tlv`` (68 s against
+151 s), which are the units of ``UNITS_O0``. ``unit_cfg`` builds in 125 s
+instead of 203 s at ``-O0``, but its rows m100 and m101 then took 159 s
+and 158 s each in a ``make mutants`` run (four rows at a time on six
+cores, wall-clock), against 36 s and 37 s at ``-Os`` in the 8-core run,
+so it stays at ``-O1``. In that run, on the tree with ``unit_cfg`` at
+``-O0`` as well, all 109 rows were caught, and the twelve
+``unit_md_assemble`` rows took 20 to 30 s each.
 
 The top-level tests that took 60 s of CPU time or more on seed 1 were
 ``parity`` (311 s), ``digest`` (214 s), ``epochs`` (196 s),
@@ -2082,8 +2086,11 @@ mutant stage for the six top-level rows (the copy's full-size build of
 2,445 s, its runs of ``random``, ``five_tuple``, ``exceptions``,
 ``epochs`` and ``stats`` with no row, 329 s, and the rows on full size,
 less two small builds of 374 s each), about 940 s for the unit builds of
-the test stage and of the copy, 460 s for the parse stage rows and 68 s for
-``digest``. This is an estimate from single steps, not a measured run. The
-sum of the steps above, with the seed 2 runs and the mutant rows added,
-comes to about 190 minutes of CPU time for a clean-clone run, against the
-aim of 150.
+the test stage and of the copy at ``-O1``, about 650 s more for the units
+of ``UNITS_O0``, 460 s for the parse stage rows and 68 s for ``digest``.
+This is an estimate from single steps, not a measured run. The sum of the
+steps above, with the seed 2 runs (about 570 s) and the mutant rows (about
+660 s) added, comes to about 185 minutes of CPU time for a clean-clone run,
+against the aim of 150. The largest parts are the full-size top-level build
+(2,445 s), the top-level tests (2,167 s), the unit builds of the test stage
+and of the copy (about 1,500 s each) and elab (841 s).
