@@ -153,7 +153,7 @@ the layout figures are from one unit routed at the small configuration.
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.1 (before the steering hash), complete: over its 40 top-level tests and 12 unit testbenches, line points 100.0% (557 of 557) and branches 99.4% (520 of 523), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 291 of 291 covergroup bins hit. The checksum files are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). Release 1.2 was not measured (known issues). Release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) over 31 top-level tests and 10 unit testbenches | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was in global routing when the figures were taken (known issues) | `make pnr` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was resumed from its clock tree result: global routing finished after 1 h 52 min with 76,361 instances, 1,837 more hold buffers, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report, and detailed routing reached 10 % with 0 violations before it was stopped at 16 GB of memory (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | missed. 8 cores: 77 min 23 s and 267 CPU minutes (1,672 s for lint, elab and the 57 tests, 136 s for seed 2, 2,827 s for the 107 mutant rows), on a machine shared with a coverage build, a layout run and the 2-core run, and before two changes that take about 24 minutes of simulation out of the mutant stage. 2 cores (`taskset -c 0,1`): stopped after 65 minutes, still in the test stage with 29 of 57 tests passed. Runs in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.1: passes with `fakeregfile_64x64` models (240 packets, latency 51, every statistics counter as the model gives it). Not run on release 1.2, whose RAMs are unchanged | `make macro-test` |
@@ -167,7 +167,7 @@ the layout figures are from one unit routed at the small configuration.
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
-| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A fourth clean run of the present tree at 30 % utilisation and placement density 0.50 (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=4`, at `nice -n 15` beside other builds) took 37 min in global placement, which converged to an overflow of 0.10, reached +714.6 ps of setup slack at WC after detailed placement, and passed clock tree synthesis in 11 min with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC. It was in global routing when the work was submitted, so no unit with SRAM macros has a routed figure yet. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
+| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A fourth clean run of the present tree at 30 % utilisation and placement density 0.50 (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=4`, at `nice -n 15` beside other builds) took 37 min in global placement, which converged to an overflow of 0.10, reached +714.6 ps of setup slack at WC after detailed placement, and passed clock tree synthesis in 11 min with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC. It was resumed from its clock tree result in the next round of work (on the release 1.1 tree). Global routing finished after 1 h 52 min with 76,361 instances including 32 macros, 1,837 more hold buffers from its timing repair, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report. Detailed routing reached 10 % with 0 violations after 5 min 35 s, but its memory grew to 16 GB of the machine's 24 GB while the tests ran beside it, and it was stopped, so no unit with SRAM macros has a routed figure yet. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
