@@ -167,7 +167,7 @@ the layout figures are from one unit routed at the small configuration.
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
-| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A fourth clean run of the present tree at 30 % utilisation and placement density 0.50 (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=4`, at `nice -n 15` beside other builds) took 37 min in global placement, which converged to an overflow of 0.10, reached +714.6 ps of setup slack at WC after detailed placement, and passed clock tree synthesis in 11 min with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC. It was resumed from its clock tree result in the next round of work (on the release 1.1 tree). Global routing finished after 1 h 52 min with 76,361 instances including 32 macros, 1,837 more hold buffers from its timing repair, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report. Detailed routing reached 10 % with 0 violations after 5 min 35 s, but its memory grew to 16 GB of the machine's 24 GB while the tests ran beside it, and it was stopped, so no unit with SRAM macros has a routed figure yet. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
+| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A fourth clean run of the present tree at 30 % utilisation and placement density 0.50 (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=4`, at `nice -n 15` beside other builds) took 37 min in global placement, which converged to an overflow of 0.10, reached +714.6 ps of setup slack at WC after detailed placement, and passed clock tree synthesis in 11 min with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC. It was later resumed from its clock tree result, on the same release 1.1 tree. Global routing finished after 1 h 52 min with 76,361 instances including 32 macros, 1,837 more hold buffers from its timing repair, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report. Detailed routing reached 10 % with 0 violations after 5 min 35 s, but its memory grew to 16 GB of the machine's 24 GB while the tests ran beside it, and it was stopped, so no unit with SRAM macros has a routed figure yet. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
