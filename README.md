@@ -173,6 +173,6 @@ the layout figures are from one unit routed at the small configuration.
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
-| steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants` and `make synth` of the changed units, but `make coverage` was not run on it, so `rpe_toeplitz` and `rpe_hash_check` have no coverage figure yet, and `make macro-test`, `make formal` and `make pnr` were not run on it either. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
+| steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants` and `make synth` of the changed units, but `make coverage` was not run on it, so the block's figures are those of release 1.1, and the new files have figures only from the coverage builds of their unit testbenches, merged by hand (100 % of lines and branches in `rpe_toeplitz`, `rpe_hash_check` and `rpe_table_ctrl`). The changed lines of `rpe_parse_stage` and `rpe_lane_tail` have no coverage figure. `make macro-test`, `make formal` and `make pnr` were not run on it either. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
 | CI time on 2 cores | `.ci/run` misses its 2-core target of 100 minutes. The six top-level mutant rows now run on the small configuration's `five_tuple`, so the mutant copy has no full-size top-level build, the unit testbenches compile at `-O1` (three of them at `-O0`), and the parse stage rows share one vector set, which brings the estimated CPU time from 267 to about 185 minutes, but that leaves no margin on two cores. The largest remaining costs are the full-size top-level build (about 41 CPU minutes), the top-level tests (about 36), and the unit builds, made once for the test stage and again in the mutant copy, whose row switch defeats the compiler cache. No 2-core run has been taken on a quiet machine. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
