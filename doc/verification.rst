@@ -1937,6 +1937,20 @@ minutes. The compiler cache served 4.6 % of the compiler runs of the
 8-core run, because a clean clone starts with an empty cache and the mutant
 copy differs from the product in every module that holds a row.
 
+The clean-clone run that landed release 1.1 (the tree of the 8-core run
+above with the two changes to the mutant stage) passed in 2,322 s on 8
+cores on an otherwise idle machine, which meets the 8-core target. Its CPU
+time was not recorded.
+
+A second 2-core run, of the release 1.1 tree with the six top-level rows on
+``small_five_tuple``, the unit testbenches at ``-O1`` and the shortened
+``digest`` test, but before the ``-O0`` units and the test order below, ran
+pinned with ``taskset -c 0,1`` on a machine that other builds kept busy.
+Lint, elab and its 58 tests took 4,824 s, all passing, seed 2 took 293 s
+with 19 of 19 passing, and the run was still in its mutant stage after 103
+minutes, so it misses the 2-core target. The release 1.2 tree has not been
+timed on a clean clone.
+
 Step figures
 ~~~~~~~~~~~~
 
