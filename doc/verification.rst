@@ -1947,8 +1947,9 @@ A second 2-core run, of the release 1.1 tree with the six top-level rows on
 ``digest`` test, but before the ``-O0`` units and the test order below, ran
 pinned with ``taskset -c 0,1`` on a machine that other builds kept busy.
 Lint, elab and its 58 tests took 4,824 s, all passing, seed 2 took 293 s
-with 19 of 19 passing, and the run was still in its mutant stage after 103
-minutes, so it misses the 2-core target. The release 1.2 tree has not been
+with 19 of 19 passing, so those two stages alone took 85 minutes. The run
+ended without a summary early in its mutant stage, whose builds and 109
+rows cannot fit in the 15 minutes left, so it misses the 2-core target. The release 1.2 tree has not been
 timed on a clean clone.
 
 Step figures

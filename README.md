@@ -155,7 +155,7 @@ the layout figures are from one unit routed at the small configuration.
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was resumed from its clock tree result: global routing finished after 1 h 52 min with 76,361 instances, 1,837 more hold buffers, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report, and detailed routing reached 10 % with 0 violations before it was stopped at 16 GB of memory (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
-| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met on release 1.1, whose clean-clone landing run passed in 2,322 s (38 min 42 s). 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, and was still in its mutant stage after 103 minutes. Summed one step at a time, a clean-clone run of that tree with the later `-O0` units needs about 185 CPU minutes. Release 1.2 has not been timed on a clean clone. Runs and step figures in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met on release 1.1, whose clean-clone landing run passed in 2,322 s (38 min 42 s). 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, 85 minutes before its mutant stage, and ended without a summary early in that stage. Summed one step at a time, a clean-clone run of that tree with the later `-O0` units needs about 185 CPU minutes. Release 1.2 has not been timed on a clean clone. Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.1: passes with `fakeregfile_64x64` models (240 packets, latency 51, every statistics counter as the model gives it). Not run on release 1.2, whose RAMs are unchanged | `make macro-test` |
 | planted faults | every row caught, at most two waived | 127 of 127 caught, none waived, at least two rows in every RTL module with logic, 18 of them in the steering hash logic (`rpe_toeplitz`, `rpe_hash_check`, the hash profile limits of `rpe_table_ctrl`, the profile check and choice of `rpe_parse_stage`, the choice in `rpe_lane_tail`, the digest scan). One hash row was equivalent and was replaced (`dv/mutants/equivalent.rst`) | `make mutants` |
 
