@@ -1949,8 +1949,17 @@ pinned with ``taskset -c 0,1`` on a machine that other builds kept busy.
 Lint, elab and its 58 tests took 4,824 s, all passing, seed 2 took 293 s
 with 19 of 19 passing, so those two stages alone took 85 minutes. The run
 ended without a summary early in its mutant stage, whose builds and 109
-rows cannot fit in the 15 minutes left, so it misses the 2-core target. The release 1.2 tree has not been
-timed on a clean clone.
+rows cannot fit in the 15 minutes left, so it misses the 2-core target.
+
+A clean-clone run of release 1.2 (with every change above and the
+steering hash tests and rows) on 8 cores, on a machine with nothing else
+running, passed in 27 min 00 s and 191.6 CPU minutes (10,977 s user and
+519 s system): 1,009 s for lint, elab and the 65 tests, 179 s for seed 2
+(20 of 20) and 423 s for the mutant stage (127 of 127 caught). The compiler
+cache served 6.0 % of the compiler runs, and the largest process held
+4.8 GB. That meets the 8-core target. On two cores the same CPU time needs
+at least 96 minutes with both cores busy throughout, so the 2-core target
+has no margin, and no 2-core run of release 1.2 was taken.
 
 Step figures
 ~~~~~~~~~~~~
