@@ -1182,7 +1182,9 @@ The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants all of them behind a run-time switch in one copy of
 the tree and runs the test named in each row with that row selected, and a
 mutant counts as caught only when that test fails or its cycle watchdog
-fires.
+fires. A row whose test is ``equiv`` is a fault that cannot change an
+output of its module, and the same run proves that with Yosys and ABC
+instead (``dv/mutants/equivalent.rst``).
 
 Specification cross-reference
 =============================
@@ -1674,14 +1676,23 @@ vectors that the copy's run with no row wrote, on the same seed, because its
 stage model takes about 22 s of CPU time per run. A row named
 ``small_<test>`` runs the small configuration's testbench of the copy.
 
+Rows whose test is ``equiv`` are not switched. ``dv/mutants/prove_row.py``
+proves each of them at the full and the small configuration, ``MUTANTS_JOBS``
+at a time beside the builds and simulations, as ``dv/mutants/equivalent.rst``
+describes, and writes its logs to ``build/mutants/proofs``. The same run
+checks the caught row m016 that way and stops unless the check finds that it
+differs.
+
 The run ends with a table of the rows (test, result and seconds) and the
-line ``N caught, N waived, N survived``. A row is caught when its test
-reports a failure, an assertion fails or the cycle watchdog fires. A
-surviving row listed in ``dv/mutants/waivers.txt`` (at most two, each with
-its reason) is waived. Every other row counts as survived, including a
-wall-clock time-out, a run that leaves no log and a log whose result cannot
-be read, and ``make mutants`` fails unless that count is zero. ``.ci/run``
-fails when the line is missing.
+line ``N caught, N proved, N waived, N survived``. A row is caught when its
+test reports a failure, an assertion fails or the cycle watchdog fires, and
+proved when its equivalence is proved at every parameter set of both
+configurations. A surviving row listed in ``dv/mutants/waivers.txt`` (at
+most two, each with its reason) is waived. Every other row counts as
+survived, including a wall-clock time-out, a run that leaves no log, a log
+whose result cannot be read, and a proof that finds a difference, fails or
+gets no verdict, and ``make mutants`` fails unless that count is zero.
+``.ci/run`` fails when the line is missing.
 
 Run time
 --------

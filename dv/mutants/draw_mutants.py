@@ -14,7 +14,8 @@ import switch_rows  # noqa: E402
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEADER = (
     "# Deliberate test bugs. run_mutants.sh plants each one in a copy under build/mutants "
-    "to check that its test fails. They are never applied to rtl/.\n"
+    "to check that its test fails, or, for a row whose test is equiv, proves with yosys and ABC that the "
+    "fault cannot change an output. They are never applied to rtl/.\n"
 )
 COLUMNS = ["id", "file", "line", "old", "new", "test"]
 

@@ -9,6 +9,7 @@ baseline=${MUTANTS_BASELINE:-$root/build/results}
 jobs=${MUTANTS_JOBS:-2}
 default_test=${MUTANTS_DEFAULT_TEST:-random}
 limit=${MUTANTS_TIMEOUT:-1800}
+control=${MUTANTS_PROOF_CONTROL:-m016}
 build_limit=${MUTANTS_BUILD_TIMEOUT:-3600}
 build_jobs=${MUTANTS_VERILATOR_JOBS:-2}
 apply_only=0
@@ -26,7 +27,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 
-for tool in rsync make verilator slang python3 timeout; do
+for tool in rsync make verilator slang python3 timeout yosys yosys-abc; do
   command -v "$tool" > /dev/null || { echo "error: $tool not found"; exit 1; }
 done
 test -f "$table" || { echo "error: $table missing"; exit 1; }
@@ -40,14 +41,28 @@ fi
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 unset SIM_PLUSARGS
 
-# one copy, every row behind its switch
+# rows whose test is "equiv" are proved equivalent with a tool, the others are switched
+mkdir -p "$work/rows" "$work/proofs"
+switched_table=$work/switched.tsv
+awk -F'\t' '$6 != "equiv"' "$table" > "$switched_table"
+proof_rows=$(awk -F'\t' '$6 == "equiv" { print $1 }' "$table")
+proofs=
+switched=
+for id in "$@"; do
+  if grep -q -x -F "$id" <<< "$proof_rows"; then proofs="$proofs $id"; else switched="$switched $id"; fi
+done
+if [ $# -eq 0 ]; then
+  proofs=$proof_rows
+fi
+
+# one copy, every switched row behind its switch
 tree=$work/tree
-mkdir -p "$tree" "$work/rows"
+mkdir -p "$tree"
 rsync -a --delete --exclude=/build --exclude=/.git "$root/" "$tree/"
 jobs_file=$work/jobs.tsv
 rm -f "$jobs_file"
 if ! python3 "$root/dv/mutants/switch_rows.py" --jobs "$jobs_file" --default-test "$default_test" \
-  "$table" "$tree" "$@" > "$work/switch.log" 2>&1; then
+  "$switched_table" "$tree" $switched > "$work/switch.log" 2>&1; then
   cat "$work/switch.log"
   echo "error: the rows above do not switch, rewrite them in $table"
   exit 1
@@ -57,7 +72,26 @@ if [ "$apply_only" = 1 ]; then
   exit 0
 fi
 tail -1 "$work/switch.log"
+if [ $# -gt 0 ] && [ -z "$switched" ]; then
+  : > "$jobs_file"
+fi
 tests=$(cut -f3 "$jobs_file" | sort -u)
+
+# every proof at both configurations, beside the simulations
+prove() {
+  local id=$1 config=$2
+  python3 "$root/dv/mutants/prove_row.py" --work "$work/proofs" --timeout "$limit" \
+    "$table" "$id" "$config" > "$work/proofs/$id.$config.log" 2>&1 || true
+}
+export root table work limit
+export -f prove
+proof_start=$(date +%s)
+{
+  [ -z "$proofs" ] || echo "$control full"
+  for id in $proofs; do printf '%s full\n%s small\n' "$id" "$id"; done
+} | xargs -r -n 2 -P "$jobs" nice -n 5 bash -c 'prove "$@"' _ &
+proof_pid=$!
+trap 'kill "$proof_pid" 2> /dev/null || true' EXIT
 
 # pass, fail, build-error or timeout from a test log
 verdict() {
@@ -103,7 +137,7 @@ done
 # each test built once in the copy, and passing with no row selected
 start=$(date +%s)
 for test in $tests; do rm -f "$tree/build/results/$test.log"; done
-make_tests "$tree" "$work/copy.log" $tests
+[ -z "$tests" ] || make_tests "$tree" "$work/copy.log" $tests
 for test in $tests; do
   result=$(verdict "$tree/build/results/$test.log")
   echo "switched copy, no row, $test: $result"
@@ -186,14 +220,46 @@ start=$(date +%s)
 {
   awk -F'\t' '$3 !~ /^unit_/ { print $1, $2, $3 }' "$jobs_file"
   awk -F'\t' '$3 ~ /^unit_/ { print $1, $2, $3 }' "$jobs_file"
-} | xargs -n 3 -P "$jobs" bash -c 'run_row "$@"' _
+} | xargs -r -n 3 -P "$jobs" bash -c 'run_row "$@"' _
 echo "rows run in $(($(date +%s) - start)) s"
+
+# a row is proved when both configurations are, and differs when either differs
+wait "$proof_pid"
+echo "proofs run in $(($(date +%s) - proof_start)) s"
+
+# a caught row must come out of the same check as differing, or no proof counts
+if [ -n "$proofs" ]; then
+  if grep -q -x "RESULT differs full [0-9]*" "$work/proofs/$control.full.log" 2> /dev/null; then
+    echo "equivalence check of the caught row $control: differs, as it must"
+  else
+    echo "error: the equivalence check did not find the fault of the caught row $control, see $work/proofs/$control.full.log"
+    exit 1
+  fi
+fi
+for id in $proofs; do
+  result=proved
+  seconds=0
+  for config in full small; do
+    line=$(grep -E '^RESULT ' "$work/proofs/$id.$config.log" 2> /dev/null | tail -1)
+    read -r _ verdict _ took <<< "${line:-RESULT undecided $config 0}"
+    seconds=$((seconds + took))
+    if [ "$verdict" = differs ]; then
+      result=differs
+    elif [ "$verdict" != proved ] && [ "$result" = proved ]; then
+      result=undecided
+    fi
+  done
+  printf '%s\tequiv\t%s\t%s\n' "$id" "$result" "$seconds" > "$work/rows/$id.tsv"
+done
 
 results=$work/results.tsv
 printf 'id\ttest\tresult\tseconds\n' > "$results"
-while IFS=$'\t' read -r id _ test _; do
-  cat "$work/rows/$id.tsv" 2> /dev/null || printf '%s\t%s\tno-result\t0\n' "$id" "$test"
-done < "$jobs_file" >> "$results"
+{
+  while IFS=$'\t' read -r id _ test _; do
+    cat "$work/rows/$id.tsv" 2> /dev/null || printf '%s\t%s\tno-result\t0\n' "$id" "$test"
+  done < "$jobs_file"
+  for id in $proofs; do cat "$work/rows/$id.tsv"; done
+} | sort -t m -k 2 -n >> "$results"
 column -t -s $'\t' "$results"
 
 # at most two survivors may be waived, each with a reason
@@ -208,12 +274,18 @@ fi
 [ "$(wc -w <<< "$waived")" -le 2 ] || { echo "error: more than two waived mutants in $waivers"; exit 1; }
 
 caught=0
+proved=0
 waived_count=0
 survived=0
 while IFS=$'\t' read -r id test result _; do
   [ "$id" = id ] && continue
   if [ "$result" = caught ]; then
     caught=$((caught + 1))
+  elif [ "$result" = proved ] && [ "$test" = equiv ]; then
+    proved=$((proved + 1))
+  elif [ "$test" = equiv ]; then
+    echo "$id: $result, see $work/proofs/$id.full.log and $work/proofs/$id.small.log"
+    survived=$((survived + 1))
   elif [ "$result" = survived ] && [[ "$waived" == *" $id "* ]]; then
     echo "waived $id"
     waived_count=$((waived_count + 1))
@@ -222,5 +294,5 @@ while IFS=$'\t' read -r id test result _; do
     survived=$((survived + 1))
   fi
 done < "$results"
-echo "$caught caught, $waived_count waived, $survived survived"
+echo "$caught caught, $proved proved, $waived_count waived, $survived survived"
 [ "$survived" -eq 0 ]

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Equivalence check of one row of mutants.tsv against the product.
+
+The row's fault is planted in a copy of its file whose module is renamed
+<module>_mutant. For every distinct set of parameter values that the
+module's instances take in rpe_top (read from slang's AST), yosys reads the
+product's module and the copy with read_slang, flattens each, and builds a
+miter of the two (every input shared, every output compared), which it
+writes as an AIG. ABC's dprove then proves that the miter's output never
+rises, or finds an input sequence that raises it.
+
+Both copies start from the same state, every register zero, and the 'x
+constants of the front end are tied to zero in both alike. The proof then
+holds for every input sequence from that state, reset included.
+
+Prints one line "RESULT <proved|differs|undecided> <config> <seconds>" and
+exits 0 only when the row is proved equivalent.
+"""
+import argparse
+import json
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+from switch_rows import RowError, locate, read_table  # noqa: E402
+
+CONFIGS = {"full": [], "small": ["-DRPE_CONFIG_SMALL"]}
+
+# the front end's 'x constants go to zero before any optimization can pick a value for them
+READ = """\
+read_slang {defines} {overrides} -f rtl/rpe.f {gate} --top {top}
+hierarchy -top {top}
+proc
+flatten
+hierarchy -top {top}
+setundef -zero
+opt -full
+write_rtlil {rtlil}
+"""
+
+MITER = """\
+read_rtlil {gold}
+read_rtlil {gate}
+miter -equiv -flatten {module} {module}_mutant miter
+hierarchy -top miter
+flatten
+opt -full
+memory_map
+opt -fast
+async2sync
+setundef -zero -init
+techmap
+opt -fast -nodffe -nosdff
+dffunmap
+aigmap
+opt_clean
+stat
+write_aiger -zinit {aig}
+"""
+
+
+def plant(root, row, out):
+    source = (root / row["file"]).read_text()
+    lines = source.split("\n")
+    index = locate(lines, row)
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    module = pathlib.Path(row["file"]).stem
+    text, count = re.subn(rf"^module\s+{module}\b", f"module {module}_mutant", "\n".join(lines),
+                          count=1, flags=re.M)
+    if count != 1:
+        raise RowError(f"{row['id']}: no module {module} in {row['file']}")
+    out.write_text(text)
+    return module, index + 1
+
+
+# parameter values of every instance of the module in the product, one entry per distinct set
+def instance_parameters(root, module, defines, scratch):
+    dump = scratch / "top.json"
+    subprocess.run(["slang", "--top", "rpe_top", "-q", *defines, "-f", "rtl/rpe.f", "--ast-json", str(dump)],
+                   cwd=root, check=True, capture_output=True, timeout=600)
+    found = []
+
+    def walk(node):
+        if isinstance(node, list):
+            for item in node:
+                walk(item)
+            return
+        if not isinstance(node, dict):
+            return
+        body = node.get("body")
+        if node.get("kind") == "Instance" and isinstance(body, dict) and body.get("name") == module:
+            values = tuple(sorted(
+                (member["name"], member["value"]) for member in body.get("members", [])
+                if isinstance(member, dict) and member.get("kind") == "Parameter" and member.get("isPort")))
+            if values not in found:
+                found.append(values)
+        for value in node.values():
+            if isinstance(value, (dict, list)):
+                walk(value)
+
+    walk(json.loads(dump.read_text()))
+    dump.unlink()
+    return found
+
+
+def run(command, cwd, log, limit):
+    try:
+        with open(log, "w") as handle:
+            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=limit).returncode == 0
+    except subprocess.TimeoutExpired:
+        return False
+
+
+def prove(root, work, module, gate, defines, overrides, limit):
+    start = time.time()
+    work.mkdir(parents=True, exist_ok=True)
+    aig = work / "miter.aig"
+    aig.unlink(missing_ok=True)
+
+    # product and copy read side by side, because the front end takes most of the time
+    readers = []
+    for side, top in (("gold", module), ("gate", f"{module}_mutant")):
+        (work / f"{side}.ys").write_text(READ.format(
+            defines=" ".join(defines), overrides=overrides, gate=gate if side == "gate" else "",
+            top=top, rtlil=work / f"{side}.il"))
+        command = ["timeout", str(max(1, limit)), "yosys", "-q", "-l", str(work / f"{side}.log"),
+                   "-s", str(work / f"{side}.ys")]
+        readers.append(subprocess.Popen(command, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT))
+    codes = [reader.wait() for reader in readers]
+    if any(code == 124 for code in codes):
+        print("yosys ran out of time reading the modules")
+        return "undecided"
+    if any(codes):
+        print(f"yosys failed reading the modules, see {work}/gold.log and {work}/gate.log")
+        return "undecided"
+
+    (work / "miter.ys").write_text(MITER.format(
+        gold=work / "gold.il", gate=work / "gate.il", module=module, aig=aig))
+    left = limit - int(time.time() - start)
+    if left <= 0 or not run(["yosys", "-q", "-l", str(work / "miter.log"), "-s", str(work / "miter.ys")],
+                            root, work / "miter.out", left):
+        print(f"yosys failed or ran out of time building the miter, see {work}/miter.log")
+        return "undecided"
+    if not aig.is_file() or not aig.read_bytes().startswith(b"aig "):
+        print("no miter written")
+        return "undecided"
+    header = aig.read_bytes().split(b"\n", 1)[0].decode()
+    print(f"miter: {header} (aig M I L O A), written in {int(time.time() - start)} s")
+    if header.split()[4] != "1":
+        print("the miter has not exactly one output")
+        return "undecided"
+
+    left = max(60, limit - int(time.time() - start))
+    try:
+        abc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; dprove"],
+                             capture_output=True, text=True, timeout=left)
+    except subprocess.TimeoutExpired:
+        print(f"dprove ran past {left} s")
+        return "undecided"
+    (work / "abc.log").write_text(abc.stdout + abc.stderr)
+    print("\n".join([line for line in abc.stdout.split("\n") if line.strip()][-2:]))
+
+    # a miter without registers goes to a combinational check, which answers in SAT terms
+    if abc.returncode == 0 and re.search(r"^(Networks are equivalent\.|UNSATISFIABLE\b)", abc.stdout, re.M):
+        return "proved"
+    if re.search(r"^(Networks are not equivalent\.|SATISFIABLE\b)", abc.stdout, re.M):
+        return "differs"
+    print("dprove gave no verdict")
+    return "undecided"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("table", type=pathlib.Path)
+    parser.add_argument("id")
+    parser.add_argument("config", choices=sorted(CONFIGS))
+    parser.add_argument("--work", type=pathlib.Path, required=True)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+    root = HERE.parent.parent
+    work = args.work.resolve() / f"{args.id}.{args.config}"
+    work.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+
+    def finish(result, note):
+        print(note)
+        print(f"RESULT {result} {args.config} {int(time.time() - start)}")
+        return 0 if result == "proved" else 1
+
+    try:
+        rows = [row for row in read_table(args.table, root, [args.id]) if row["selected"]]
+        module, line = plant(root, rows[0], work / "gate.sv")
+    except RowError as error:
+        return finish("undecided", f"error: {error}")
+    print(f"{args.id}: {rows[0]['file']}:{line} planted as {rows[0]['new']!r} in {module}_mutant")
+
+    defines = CONFIGS[args.config]
+    try:
+        sets = instance_parameters(root, module, defines, work)
+    except (subprocess.SubprocessError, OSError, ValueError) as error:
+        return finish("undecided", f"instances of {module} not found: {error}")
+    if not sets:
+        return finish("undecided", f"no instance of {module} in rpe_top")
+
+    # every distinct parameter set is one miter, and the row stands only when all are proved
+    verdicts = []
+    for number, values in enumerate(sets):
+        overrides = " ".join(f"-G {name}={value}" for name, value in values)
+        print(f"instance parameters {number}: {overrides or 'none'}")
+        verdicts.append(prove(root, work / f"set{number}", module, work / "gate.sv", defines, overrides,
+                              args.timeout - int(time.time() - start)))
+    if "differs" in verdicts:
+        return finish("differs", "a parameter set differs")
+    if all(verdict == "proved" for verdict in verdicts):
+        return finish("proved", f"{len(verdicts)} parameter sets proved")
+    return finish("undecided", "a parameter set is undecided")
+
+
+if __name__ == "__main__":
+    sys.exit(main())

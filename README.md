@@ -116,8 +116,11 @@ randomized tests on a second seed, and then `make mutants`, which must catch eve
 row of the table. The rows are drawn by `dv/mutants/draw_mutants.py`, at
 least two in every RTL module, and all of them are planted in one copy of the
 tree, each behind a run-time row select that exists only in that copy, so
-each test is built once and each row costs one simulation. An equivalent row
-is replaced rather than waived, and the rows replaced so far are listed in
+each test is built once and each row costs one simulation. A row whose fault
+cannot change an output of its module is proved equivalent in the same run,
+with Yosys and ABC on a miter of the module and its faulty copy at every
+parameter set it takes in the block, at both configurations. The proved and
+waived rows, and every row that has left or changed, are listed in
 `dv/mutants/equivalent.rst`. `make formal`,
 `make test-small`, `make coverage`, `make synth`, `make pnr` and `make regress`
 on other seeds run outside CI. A proof that fails, is undecided or runs
@@ -157,13 +160,14 @@ the layout figures are from one unit routed at the small configuration.
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone run of release 1.2 on an otherwise idle machine passed in 27 min 00 s and 191.6 CPU minutes (1,009 s for lint, elab and the 65 tests, 179 s for seed 2, 423 s for the 127 mutant rows), and the landing run of release 1.1 took 2,322 s. 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, 85 minutes before its mutant stage, and ended without a summary early in that stage. The 191.6 CPU minutes of the release 1.2 run above would need at least 96 minutes on two cores with both kept busy throughout. Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.1: passes with `fakeregfile_64x64` models (240 packets, latency 51, every statistics counter as the model gives it). Not run on release 1.2, whose RAMs are unchanged | `make macro-test` |
-| planted faults | every row caught, at most two waived | 127 of 127 caught, none waived, at least two rows in every RTL module with logic, 18 of them in the steering hash logic (`rpe_toeplitz`, `rpe_hash_check`, the hash profile limits of `rpe_table_ctrl`, the profile check and choice of `rpe_parse_stage`, the choice in `rpe_lane_tail`, the digest scan). One hash row was equivalent and was replaced (`dv/mutants/equivalent.rst`) | `make mutants` |
+| planted faults | every row caught, at most two waived | 138 rows: 127 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`). At least two rows in every RTL module with logic, 18 caught rows in the steering hash logic (`rpe_toeplitz`, `rpe_hash_check`, the hash profile limits of `rpe_table_ctrl`, the profile check and choice of `rpe_parse_stage`, the choice in `rpe_lane_tail`, the digest scan). The rows once replaced as equivalent are back in the table (`dv/mutants/equivalent.rst`) | `make mutants` |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. Under a load average of 15 to 36 with the memory full, `frame/order` passed after 2,861 s and `frame/latency` after 2,328 s of wall-clock time, nearly all of it in Yosys, so the 15-minute limit of `make formal` (`FORMAL_TIMEOUT`, in seconds) can cut the framing proofs off on a loaded machine. The 15 TLV runs passed with `sby` in 1,710 s together, the longest being `records` at 795 s. |
+| waived mutants | Two rows of the mutant table survive their tests and are waived, the limit. m232 (the area select of `rpe_toeplitz`) and m242 (the read select of `rpe_match_bank`) change the output only for an area index or a stage that other units never pass to them, the table command's limits and the walk's depth limit. The unit's own ports take those values, so the module proof of `make mutants` cannot show them equivalent, and no proof over the units together was made. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
