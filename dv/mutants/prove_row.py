@@ -32,7 +32,7 @@ CONFIGS = {"full": [], "small": ["-DRPE_CONFIG_SMALL"]}
 
 # the front end's 'x constants go to zero before any optimization can pick a value for them
 READ = """\
-read_slang {defines} {overrides} -f rtl/rpe.f {gate} --top {top}
+read_slang {defines} {overrides} -f rtl/rpe.f {files} --top {top}
 hierarchy -top {top}
 proc
 flatten
@@ -45,7 +45,7 @@ write_rtlil {rtlil}
 MITER = """\
 read_rtlil {gold}
 read_rtlil {gate}
-miter -equiv -flatten {module} {module}_mutant miter
+miter -equiv -flatten {top} {top}_mutant miter
 hierarchy -top miter
 flatten
 opt -full
@@ -117,7 +117,7 @@ def run(command, cwd, log, limit):
         return False
 
 
-def prove(root, work, module, gate, defines, overrides, limit):
+def prove(root, work, top, files, defines, overrides, limit):
     start = time.time()
     work.mkdir(parents=True, exist_ok=True)
     aig = work / "miter.aig"
@@ -125,10 +125,10 @@ def prove(root, work, module, gate, defines, overrides, limit):
 
     # product and copy read side by side, because the front end takes most of the time
     readers = []
-    for side, top in (("gold", module), ("gate", f"{module}_mutant")):
+    for side, name in (("gold", top), ("gate", f"{top}_mutant")):
         (work / f"{side}.ys").write_text(READ.format(
-            defines=" ".join(defines), overrides=overrides, gate=gate if side == "gate" else "",
-            top=top, rtlil=work / f"{side}.il"))
+            defines=" ".join(defines), overrides=overrides, files=" ".join(str(file) for file in files[side]),
+            top=name, rtlil=work / f"{side}.il"))
         command = ["timeout", str(max(1, limit)), "yosys", "-q", "-l", str(work / f"{side}.log"),
                    "-s", str(work / f"{side}.ys")]
         readers.append(subprocess.Popen(command, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT))
@@ -141,7 +141,7 @@ def prove(root, work, module, gate, defines, overrides, limit):
         return "undecided"
 
     (work / "miter.ys").write_text(MITER.format(
-        gold=work / "gold.il", gate=work / "gate.il", module=module, aig=aig))
+        gold=work / "gold.il", gate=work / "gate.il", top=top, aig=aig))
     left = limit - int(time.time() - start)
     if left <= 0 or not run(["yosys", "-q", "-l", str(work / "miter.log"), "-s", str(work / "miter.ys")],
                             root, work / "miter.out", left):
@@ -201,6 +201,8 @@ def main():
     print(f"{args.id}: {rows[0]['file']}:{line} planted as {rows[0]['new']!r} in {module}_mutant")
 
     defines = CONFIGS[args.config]
+    top = module
+    files = {"gold": [], "gate": [work / "gate.sv"]}
     try:
         sets = instance_parameters(root, module, defines, work)
     except (subprocess.SubprocessError, OSError, ValueError) as error:
@@ -213,7 +215,7 @@ def main():
     for number, values in enumerate(sets):
         overrides = " ".join(f"-G {name}={value}" for name, value in values)
         print(f"instance parameters {number}: {overrides or 'none'}")
-        verdicts.append(prove(root, work / f"set{number}", module, work / "gate.sv", defines, overrides,
+        verdicts.append(prove(root, work / f"set{number}", top, files, defines, overrides,
                               args.timeout - int(time.time() - start)))
     if "differs" in verdicts:
         return finish("differs", "a parameter set differs")
