@@ -1043,7 +1043,9 @@ and end with the statistics check.
        image (FIPS 180-4) for the empty table and for every graph, loaded
        in turn under traffic, a one-bit change in one entry, inverted
        parity, valid cleared by a start, a table write, a membership command
-       and a commit but not by ``READ``, a commit, table commands and a
+       and a commit but not by ``READ``, every match-table command at
+       stages 12 to 15 refused with the staging registers, ``TBL_TAG`` and
+       the digest unchanged, a commit, table commands and a
        second start refused during a digest, a start refused during a drain,
        and reset in the middle of a digest followed by an access in the
        first cycle
@@ -1176,7 +1178,8 @@ and end with the statistics check.
        followed by a ``READ`` of the stored image. Last, the IPv6 profile,
        still no member, is written with ``WRITE_BAD``, so that IPv6 walks
        end with ``PARITY`` instead of ``CONFIG``, and ``PAR_STATUS`` and
-       ``PAR_COUNT`` are checked. 60 packets
+       ``PAR_COUNT`` are checked. After a commit, IPv4 names a profile
+       whose two disabled fields hold area codes 5 and 7. 84 packets
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants all of them behind a run-time switch in one copy of
@@ -1281,7 +1284,7 @@ listed were not traced.
    * - address bits 1:0 and ``wstrb`` ignored
      - ``features`` (address bits), every top-level test (random ``wstrb``)
    * - table commands out of range, ``WRITE`` on an active member
-     - ``unit_cfg``
+     - ``unit_cfg``, ``digest`` (match stages 12 to 15)
    * - commit at c+4, both packets of a beat in one epoch
      - ``unit_cfg``, ``commit``, ``commit_offsets``
    * - drain responses
@@ -1307,7 +1310,7 @@ listed were not traced.
    * - hash profile parity and membership checked at its node
      - ``hash_parity``, ``hash_config``
    * - hash profile limits refused with ``SLVERR``, disabled fields not
-       checked
+       checked and not hashed
      - ``hash_config``
    * - hash profiles across a commit
      - ``hash_commit``

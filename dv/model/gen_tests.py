@@ -26,8 +26,9 @@ import cpl  # noqa: E402
 import digest  # noqa: E402
 import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
-from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, table_command, CMD_CLEAR_IDLE, CMD_READ, CMD_WRITE,  # noqa: E402
-                      CMD_WRITE_BAD, STAGING_WORDS, TBL_HASH, TBL_MATCH, TBL_ROOT, hash_limit_broken, parity)
+from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, REG_TBL_TAG, table_command, CMD_CLEAR_IDLE,  # noqa: E402
+                      CMD_READ, CMD_SET_IDLE, CMD_WRITE, CMD_WRITE_BAD, STAGING_WORDS, TBL_HASH, TBL_MATCH, TBL_ROOT,
+                      hash_limit_broken, parity)
 
 REG_ID = 0x000
 REG_PARAMS = 0x004
@@ -1226,6 +1227,18 @@ def test_digest(folder):
 
     stim.comment("READ leaves the digest valid")
     stim.ops(loader.readback(*key))
+    stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_VALID, 3)
+    stim.ops(digest.reads(after))
+
+    stim.comment(f"match commands at stages {rpe_config.STAGES} to 15 are refused")
+    for stage in range(rpe_config.STAGES, 16):
+        for command in (CMD_READ, CMD_WRITE, CMD_WRITE_BAD, CMD_SET_IDLE, CMD_CLEAR_IDLE):
+            stim.write(REG_TBL_CMD, table_command(command, TBL_MATCH, stage, 31 if stage % 2 else 0), 2)
+    for word, value in enumerate(loader.staging):
+        stim.read(REG_TBL_DATA + 4 * word, value)
+    entry = loader.entries[key]
+    member = entry.member[0] | entry.member[1] << 1
+    stim.read(REG_TBL_TAG, member | member << 2 | (parity(entry.image) ^ entry.bad) << 4, 0x1F)
     stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_VALID, 3)
     stim.ops(digest.reads(after))
 
@@ -3619,6 +3632,7 @@ def test_hash_config(folder):
         ("area 5", [(1, 5, 0, 4)]),
         ("area 6 after a good field", [(1, base, 0, 4), (1, 6, 0, 4)]),
         ("area 7", [(1, base, 0, 4), (1, frame2, 0, 4), (1, 7, 8, 2)]),
+        ("area 7, bad parity", [(1, frame0, 0, 4), (1, 7, 0, 4)], CMD_WRITE_BAD),
         ("offset 17 and 16 bytes", [(1, base, 17, 16)]),
         ("offset 31 and 2 bytes", [(1, frame1, 0, 4), (1, frame2, 31, 2)]),
         ("offset 31 and 1 byte", [(1, frame2, 31, 1), (1, current, 0, 16)]),
@@ -3657,6 +3671,26 @@ def test_hash_config(folder):
         for pkt in rss_candidates(rng):
             stim.packet(pad_to(rng, pkt, 64), [(graph, epoch)], port=rng.randrange(16), faults=faults)
     par_check(stim)
+
+    stim.comment("ipv4 names profile 6, whose disabled fields hold area codes 5 and 7")
+    source = copy.deepcopy(cpl.case("hash_rss").source)
+    ipv4 = next(node for node in source["parse-nodes"] if node["name"] == "ipv4")
+    ipv4["hash"] = hash_spec(key, [("base", 0, 8), ("current", 0, 5)], 6)
+    graph = cpl.load_graph(source, "hash_rss_disabled_areas")
+    stim.ops(loader.load(graph))
+    hash_write(stim, loader, 6, key, [(0, 5, 0, 16), (1, base, 0, 8), (0, 7, 16, 16), (1, current, 0, 5)])
+    stim.ops(loader.commit())
+    stim.wait(8)
+    epoch = loader.active
+    chosen = 0
+    for _ in range(4):
+        for pkt in rss_candidates(rng):
+            data = pad_to(rng, pkt, rng.choice([64, 200]))
+            choice = hash_choice(graph, rpe_model.run_packet(graph, data, 0, epoch=epoch))
+            chosen += choice is not None and choice[0] is graph.nodes["ipv4"].hash
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+    assert chosen >= 4, chosen
+    stim.drain()
     return stim.save(folder)
 
 
