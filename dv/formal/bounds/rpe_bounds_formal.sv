@@ -54,6 +54,10 @@ module rpe_bounds_formal
       slot_in.desc.len_bytes
   )) <= 9'(slot_in.desc.min_len)));
 
+  // hash profiles pass their parity and membership checks, which come before the bounds
+  assume property (@(posedge clk) hash_good == '1);
+  assume property (@(posedge clk) hash_member == '1);
+
   function automatic int unsigned length_bytes(logic [2:0] field_bytes);
     if (field_bytes == 3'd0) return 1;
     if (field_bytes > 3'd4) return 4;
