@@ -159,7 +159,7 @@ the layout figures are from one unit routed at the small configuration.
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was resumed from its clock tree result: global routing finished after 1 h 52 min with 76,361 instances, 1,837 more hold buffers, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report, and detailed routing reached 10 % with 0 violations before it was stopped at 16 GB of memory (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone run of release 1.2 on an otherwise idle machine passed in 27 min 00 s and 191.6 CPU minutes (1,009 s for lint, elab and the 65 tests, 179 s for seed 2, 423 s for the 127 mutant rows), and the landing run of release 1.1 took 2,322 s. 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, 85 minutes before its mutant stage, and ended without a summary early in that stage. The 191.6 CPU minutes of the release 1.2 run above would need at least 96 minutes on two cores with both kept busy throughout. Runs and step figures in `doc/verification.rst` | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.1: passes with `fakeregfile_64x64` models (240 packets, latency 51, every statistics counter as the model gives it). Not run on release 1.2, whose RAMs are unchanged | `make macro-test` |
+| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.2: passes with `fakeregfile_64x64` models (240 packets, latency 52, every statistics counter as the model gives it) | `make macro-test` |
 | planted faults | every row caught, at most two waived | 138 rows: 127 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`). At least two rows in every RTL module with logic, 18 caught rows in the steering hash logic (`rpe_toeplitz`, `rpe_hash_check`, the hash profile limits of `rpe_table_ctrl`, the profile check and choice of `rpe_parse_stage`, the choice in `rpe_lane_tail`, the digest scan). The rows once replaced as equivalent are back in the table (`dv/mutants/equivalent.rst`) | `make mutants` |
 
 ## Known issues
@@ -177,6 +177,6 @@ the layout figures are from one unit routed at the small configuration.
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
-| steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants` and `make synth` of the changed units, but `make coverage` was not run on it, so the block's figures are those of release 1.1, and the new files have figures only from the coverage builds of their unit testbenches, merged by hand (100 % of lines and branches in `rpe_toeplitz`, `rpe_hash_check` and `rpe_table_ctrl`). The changed lines of `rpe_parse_stage` and `rpe_lane_tail` have no coverage figure. `make macro-test`, `make formal` and `make pnr` were not run on it either. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
+| steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants` and `make synth` of the changed units, but `make coverage` was not run on it, so the block's figures are those of release 1.1, and the new files have figures only from the coverage builds of their unit testbenches, merged by hand (100 % of lines and branches in `rpe_toeplitz`, `rpe_hash_check` and `rpe_table_ctrl`). The changed lines of `rpe_parse_stage` and `rpe_lane_tail` have no coverage figure. `make pnr` was not run on it either. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
 | CI time on 2 cores | `.ci/run` misses its 2-core target of 100 minutes. The six top-level mutant rows now run on the small configuration's `five_tuple`, so the mutant copy has no full-size top-level build, the unit testbenches compile at `-O1` (three of them at `-O0`), and the parse stage rows share one vector set, which brings the CPU time of a clean-clone run from 267 minutes to 191.6 (release 1.2, with its new tests and rows), but that leaves no margin on two cores. The largest remaining costs are the full-size top-level build (about 41 CPU minutes), the top-level tests (about 36), and the unit builds, made once for the test stage and again in the mutant copy, whose row switch defeats the compiler cache. No 2-core run has been taken on a quiet machine. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
