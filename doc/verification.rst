@@ -1514,35 +1514,42 @@ When any figure of the table above is not reached, it ends with
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 20 20 20 20 20
 
    * - figure
      - target
+     - release 1.2
      - release 1.1
      - release 1.0
    * - line points of ``rtl/``
      - 90% in total, 80% in every file
+     - 604 of 604 (100.0%), every file at 100%
      - 557 of 557 (100.0%), every file at 100%
      - 429 of 429 (100.0%), every file at 100%
    * - branch points of ``rtl/``
      - 90% in total, 80% in every file
-     - 520 of 523 (99.4%), lowest ``rpe_par_capture`` and
+     - 556 of 559 (99.5%), lowest ``rpe_par_capture`` and
        ``rpe_skid_fifo`` at 13 of 14 (92.9%)
+     - 520 of 523 (99.4%), the same lowest files
      - 408 of 411 (99.3%), the same lowest files
    * - exclusions
      - each with a reason
+     - 3
      - 3
      - 1
    * - modules with procedural code
      - every one elaborated
      - every one
      - every one
+     - every one
    * - cover points
      - every one hit
      - 19 of 19
      - 19 of 19
+     - 19 of 19
    * - covergroup bins
      - every one hit
+     - 353 of 353
      - 291 of 291
      - 267 of 267
 
@@ -1556,8 +1563,10 @@ reaches it and it is left in the figures as missed.
 
 The release 1.1 run covered its 40 top-level tests and 12 unit
 testbenches, all passing, and took 1 h 25 min on the loaded build machine,
-of which 1,613 s went to the top-level coverage build. Release 1.2, with
-the steering hash, has not been run through ``make coverage``.
+of which 1,613 s went to the top-level coverage build. The release 1.2
+run covered its 46 top-level tests and 13 unit testbenches, all passing,
+and took 1 h 35 min beside other builds and proofs, of which 1,807 s went
+to the top-level coverage build.
 
 On the loaded build machine the release 1.0 target took 78 minutes before
 ``exception_lanes`` was added, and the top-level coverage build 1,438 s of

@@ -153,7 +153,7 @@ the layout figures are from one unit routed at the small configuration.
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum | `make test` (`throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end | `make test` (`linerate`) |
 | randomized tests over seeds | every seed passes | Release 1.2: seed 2 passes, 20 of 20 runs (the randomized top-level tests and every unit testbench). Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.1 (before the steering hash), complete: over its 40 top-level tests and 12 unit testbenches, line points 100.0% (557 of 557) and branches 99.4% (520 of 523), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 291 of 291 covergroup bins hit. The checksum files are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). Release 1.2: `make coverage` was not run. The unit coverage builds of `unit_toeplitz` and `unit_cfg` alone give `rpe_toeplitz` 19 of 19 lines and 16 of 16 branches, `rpe_hash_check` 3 of 3 and 2 of 2 and `rpe_table_ctrl` 32 of 32 and 20 of 20 (known issues). Release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) over 31 top-level tests and 10 unit testbenches | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.2, complete: over its 46 top-level tests and 13 unit testbenches, line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins hit. The steering hash files (`rpe_toeplitz`, `rpe_hash_check`, `rpe_table_ctrl`) and the changed `rpe_parse_stage` and `rpe_lane_tail` are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). The run took 1 h 35 min on a machine shared with other builds. Release 1.1: 100.0% (557 of 557) and 99.4% (520 of 523); release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was resumed from its clock tree result: global routing finished after 1 h 52 min with 76,361 instances, 1,837 more hold buffers, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report, and detailed routing reached 10 % with 0 violations before it was stopped at 16 GB of memory (known issues) | `make pnr` |
@@ -177,6 +177,6 @@ the layout figures are from one unit routed at the small configuration.
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
-| steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants` and `make synth` of the changed units, but `make coverage` was not run on it, so the block's figures are those of release 1.1, and the new files have figures only from the coverage builds of their unit testbenches, merged by hand (100 % of lines and branches in `rpe_toeplitz`, `rpe_hash_check` and `rpe_table_ctrl`). The changed lines of `rpe_parse_stage` and `rpe_lane_tail` have no coverage figure. `make pnr` was not run on it either. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
+| steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants`, `make coverage`, `make macro-test` and `make synth` of the changed units. `make pnr` was not run on it. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
 | CI time on 2 cores | `.ci/run` misses its 2-core target of 100 minutes. The six top-level mutant rows now run on the small configuration's `five_tuple`, so the mutant copy has no full-size top-level build, the unit testbenches compile at `-O1` (three of them at `-O0`), and the parse stage rows share one vector set, which brings the CPU time of a clean-clone run from 267 minutes to 191.6 (release 1.2, with its new tests and rows), but that leaves no margin on two cores. The largest remaining costs are the full-size top-level build (about 41 CPU minutes), the top-level tests (about 36), and the unit builds, made once for the test stage and again in the mutant copy, whose row switch defeats the compiler cache. No 2-core run has been taken on a quiet machine. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
