@@ -719,7 +719,8 @@ The bounded harnesses abstract the design as follows.
   to reach the stage with the cursor inside the window, as the header
   lemmas show the stage before leaves them, and the length field inside
   the minimum length, as the driver must keep it. Flag-field and TLV nodes
-  are left out.
+  are left out, and every hash profile passes its parity and membership
+  checks, which the stage makes before the bounds.
 
 A depth of N cycles covers reset in the first cycle and every input
 sequence over the next N - 1 cycles. At depth 30 the framing proofs see
