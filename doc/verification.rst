@@ -1985,6 +1985,19 @@ cache served 6.0 % of the compiler runs, and the largest process held
 at least 96 minutes with both cores busy throughout, so the 2-core target
 has no margin, and no 2-core run of release 1.2 was taken.
 
+With the 138-row table, whose nine equivalent rows are proved in the
+mutant stage, and the match-table commands past the last stage added to
+``digest``, a clean-clone run on 8 cores passed in 39 min 19 s and 218.9
+CPU minutes (12,584 s user and 547 s system): 1,100 s for lint, elab and
+the 65 tests, 122 s for seed 2 (20 of 20) and 1,130 s for the mutant stage
+(127 caught, 9 proved, 2 waived). A coverage run beside it ended during
+its first 15 minutes. In the mutant stage the copy's builds and runs took
+598 s and the proofs 1,127 s, nearly all of it the proof of m038 at the
+full configuration (1,819 s for both configurations together), whose two
+reads of ``rpe_md_assemble`` shared the machine with the copy's builds.
+That meets the 8-core target with about 6 minutes to spare. The 2-core
+target would need at least 110 minutes with both cores busy throughout.
+
 Step figures
 ~~~~~~~~~~~~
 

@@ -158,7 +158,7 @@ the layout figures are from one unit routed at the small configuration.
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was resumed from its clock tree result: global routing finished after 1 h 52 min with 76,361 instances, 1,837 more hold buffers, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report, and detailed routing reached 10 % with 0 violations before it was stopped at 16 GB of memory (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
-| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone run of release 1.2 on an otherwise idle machine passed in 27 min 00 s and 191.6 CPU minutes (1,009 s for lint, elab and the 65 tests, 179 s for seed 2, 423 s for the 127 mutant rows), and the landing run of release 1.1 took 2,322 s. 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, 85 minutes before its mutant stage, and ended without a summary early in that stage. The 191.6 CPU minutes of the release 1.2 run above would need at least 96 minutes on two cores with both kept busy throughout. Runs and step figures in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone run of release 1.2 with the 138-row mutant table passed in 39 min 19 s and 218.9 CPU minutes (1,100 s for lint, elab and the 65 tests, 122 s for seed 2, 1,130 s for the mutant stage, of which 1,127 s were proofs, mostly that of m038 in `rpe_md_assemble`). Before the proved rows the same run took 27 min 00 s and 191.6 CPU minutes. 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, 85 minutes before its mutant stage, and ended without a summary early in that stage. The 218.9 CPU minutes of the release 1.2 run above would need at least 110 minutes on two cores with both kept busy throughout. Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.2: passes with `fakeregfile_64x64` models (240 packets, latency 52, every statistics counter as the model gives it) | `make macro-test` |
 | planted faults | every row caught, at most two waived | 138 rows: 127 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`). At least two rows in every RTL module with logic, 18 caught rows in the steering hash logic (`rpe_toeplitz`, `rpe_hash_check`, the hash profile limits of `rpe_table_ctrl`, the profile check and choice of `rpe_parse_stage`, the choice in `rpe_lane_tail`, the digest scan). The rows once replaced as equivalent are back in the table (`dv/mutants/equivalent.rst`) | `make mutants` |
 
@@ -178,5 +178,5 @@ the layout figures are from one unit routed at the small configuration.
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants`, `make coverage`, `make macro-test` and `make synth` of the changed units. `make pnr` was not run on it. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
-| CI time on 2 cores | `.ci/run` misses its 2-core target of 100 minutes. The six top-level mutant rows now run on the small configuration's `five_tuple`, so the mutant copy has no full-size top-level build, the unit testbenches compile at `-O1` (three of them at `-O0`), and the parse stage rows share one vector set, which brings the CPU time of a clean-clone run from 267 minutes to 191.6 (release 1.2, with its new tests and rows), but that leaves no margin on two cores. The largest remaining costs are the full-size top-level build (about 41 CPU minutes), the top-level tests (about 36), and the unit builds, made once for the test stage and again in the mutant copy, whose row switch defeats the compiler cache. No 2-core run has been taken on a quiet machine. |
+| CI time on 2 cores | `.ci/run` misses its 2-core target of 100 minutes. The six top-level mutant rows now run on the small configuration's `five_tuple`, so the mutant copy has no full-size top-level build, the unit testbenches compile at `-O1` (three of them at `-O0`), and the parse stage rows share one vector set, which brought the CPU time of a clean-clone run from 267 minutes to 191.6 (release 1.2, with its new tests and rows). The equivalence proofs of the mutant table then added about 27 CPU minutes (218.9 in all), more than two cores can give in 100 minutes. The largest remaining costs are the full-size top-level build (about 41 CPU minutes), the top-level tests (about 36), and the unit builds, made once for the test stage and again in the mutant copy, whose row switch defeats the compiler cache. No 2-core run has been taken on a quiet machine. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
