@@ -685,7 +685,14 @@ which spent about 700 s of each run in the two ``splitcells`` passes and
 both at the 900 s limit on that machine. A first ``frame/latency`` run was
 stopped by hand while still in Yosys, to free a slot for other runs.
 ``epoch/epoch`` passed in 73 s, ``bounds/minimum`` in 23 s and
-``bounds/window`` in 21 s. Two copies made for the purpose fail where they
+``bounds/window`` in 21 s. On release 1.2, a ``make formal`` run beside a
+coverage run passed every proof but three. ``bounds/minimum`` failed at
+step 5 with both a hash profile's good bit and its membership low, because
+the profile checks come before the bounds and the harness did not yet
+assume them to pass. With that assumption it passes in 19 s. Both framing
+proofs reached the 900 s limit in Yosys, and run again with ``sby`` alone,
+two at a time on an otherwise idle machine, ``frame/latency`` passed in
+1,068 s and ``frame/order`` in 1,092 s. Two copies made for the purpose fail where they
 should, so neither new proof holds vacuously: a design whose normalisation
 keeps counts above 128 fails ``bounds/window`` (a bounded run of 8 cycles
 stores such a count in the FIFO), and a ``walk`` lemma that asks for one

@@ -166,7 +166,7 @@ the layout figures are from one unit routed at the small configuration.
 
 | issue | reason |
 |---|---|
-| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. Under a load average of 15 to 36 with the memory full, `frame/order` passed after 2,861 s and `frame/latency` after 2,328 s of wall-clock time, nearly all of it in Yosys, so the 15-minute limit of `make formal` (`FORMAL_TIMEOUT`, in seconds) can cut the framing proofs off on a loaded machine. The 15 TLV runs passed with `sby` in 1,710 s together, the longest being `records` at 795 s. |
+| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. Under a load average of 15 to 36 with the memory full, `frame/order` passed after 2,861 s and `frame/latency` after 2,328 s of wall-clock time, nearly all of it in Yosys, so the 15-minute limit of `make formal` (`FORMAL_TIMEOUT`, in seconds) can cut the framing proofs off on a loaded machine. On release 1.2, `make formal` beside a coverage run passed every proof but three: `bounds/minimum` failed because its harness let a hash profile fail its checks, which the stage makes before the bounds (the harness now assumes they pass, and the proof passes in 19 s), and both framing proofs reached the 15-minute limit in Yosys. Run again with `sby` alone, two at a time on a quiet machine, `frame/latency` passed in 1,068 s and `frame/order` in 1,092 s. The 15 TLV runs passed with `sby` in 1,710 s together, the longest being `records` at 795 s. |
 | waived mutants | Two rows of the mutant table survive their tests and are waived, the limit. m232 (the area select of `rpe_toeplitz`) and m242 (the read select of `rpe_match_bank`) change the output only for an area index or a stage that other units never pass to them, the table command's limits and the walk's depth limit. The unit's own ports take those values, so the module proof of `make mutants` cannot show them equivalent. A proof of m242 over `rpe_cfg` and `rpe_match_bank` joined as `rpe_top` joins them was tried by hand and stopped when Yosys, building the miter (341,601 flip-flops once the tables were mapped to registers), reached 21 GB of memory. No proof over the units around `rpe_toeplitz` was tried, because its inputs come from the whole lane. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
