@@ -284,11 +284,24 @@ Status word
      - at least one region slot below is valid
    * - 36:28
      - stop cursor
-     - window offset of the last node the walk processed
+     - bits 8:0 of the packet offset of the last node the walk processed
+       (bit 9 is bit 60)
    * - 45:37
      - window length
-     - packet bytes in the window, 0 to 256
-   * - 63:46
+     - packet bytes in the head window, 0 to 256
+   * - 46
+     - resumed
+     - the walk was handed over to the second pass, see `Second pass`_
+   * - 50:47
+     - resume stage
+     - stage j of the handover, 0 without a resume
+   * - 59:51
+     - resume cursor
+     - cursor c of the handover, 0 to 256, 0 without a resume
+   * - 60
+     - stop cursor bit 9
+     - set only for a stop at packet offset 512
+   * - 63:61
      - reserved
      - zero
    * - 75:64
@@ -299,11 +312,15 @@ Status word
      - zero
    * - 80+20k+7 : 80+20k
      - region k offset
-     - window offset of the TLV region of the node at stage k (k = 0 to 11)
+     - bits 7:0 of the packet offset of the TLV region of the node at
+       stage k (k = 0 to 11)
    * - 80+20k+16 : 80+20k+8
      - region k length
      - its length in bytes
-   * - 80+20k+19 : 80+20k+17
+   * - 80+20k+17
+     - region k offset bit 8
+     - set only for a region of the second pass past byte 255
+   * - 80+20k+19 : 80+20k+18
      - reserved
      - zero
    * - 321:320
@@ -837,6 +854,126 @@ destination address 161.142.100.80, source port 2794 and destination port
 addresses alone to 0x323e8fc2. A profile without an enabled field hashes to
 zero with the valid bit set.
 
+Second pass
+===========
+
+A header that begins inside the head window but ends past it, and the
+headers after it, can be parsed by a second pass over a second window of
+256 bytes. The second pass is off after reset, and the block then behaves
+exactly as described in the sections above. It is turned on with
+``PASS_CTRL`` bit 0.
+
+Mode
+----
+
+The mode bit can be written only while ``PASS_STATUS`` bit 0 (empty) is
+set in the cycle in which the write is accepted. The block is empty when
+the skid FIFO is empty, no packet is open at the receive side (a start
+received without its end), and no packet or beat is anywhere behind the
+FIFO: in capture, a lane, the second pass, the payload delay line or the
+output buffer. A write while the block is not empty answers ``SLVERR`` and
+changes nothing. An accepted write, even one that leaves the bit as it was,
+also clears the framing of the payload delay line, the lane output delays
+and the egress state of the open packet, as reset does.
+
+A new mode governs every packet whose start beat is received in the cycle
+of the accepted write or later. A beat received in that cycle is already
+in the skid FIFO when the mode changes, and leaves it under the new mode.
+The mode belongs to no epoch, is not in the digest and is not changed by a
+commit.
+
+Latency
+-------
+
+With the second pass on, every packet leaves at the latency L2, whether
+its walk resumes or not. L2 is
+
+   L2 = 38 + W + 2 + 48 + 2, with W = max(0, 2 × ``HOLD_WAIT`` + 4 - 38)
+
+where 38 covers the window close, root lookup and the twelve stages, W is
+the wait of a handed-over walk for its deep bytes, 2 is the window shift,
+48 is a lane's stages, TLV engines, assembly and hash, and 2 is the
+egress. With the default ``HOLD_WAIT`` of 16, W is 0 and L2 is 90. In the
+small configuration (two stages, see the configurations in the design
+document) the stage terms are 8 and 18 instead of 38 and 48, so W is 28
+and L2 is 58. ``PASS_STATUS`` bits 15:8 read L2. The definition of L in
+`Latency`_ holds with L2 in place of L, and so does every cycle given as an
+offset from the window close (w + 50 becomes w + L2 - 2).
+
+Resume
+------
+
+With the second pass on, a node whose minimum bound (step 3 of `Node
+processing`_) or header bound (step 6, flag fields included) fails with
+``TRUNCATED`` because its end passes byte 256 of a packet with the full
+window flag does not end the walk, when the packet has no head gap and the
+walk has not resumed before. The walk is handed over at that node, at
+stage j and cursor c (0 to 256). The node writes nothing, registers no
+region, changes no counter and is not counted as a visit. It runs again
+from stage j in the second pass, with the same descriptor, counters,
+depth, header count and checksum layer, against the second window. Every
+exception that ranks before the failing bound check at that node (parity,
+configuration, and ``LENGTH`` of the length function) ends the walk as
+before, and so does every exception of a packet without the full window
+flag, of a head gap packet, and of the second pass.
+
+A walk resumes at most once. Stage j of the second pass is the same stage
+j, with the same transition table, so a resumed walk has at most twelve
+nodes in all, and the header limit, the encapsulation limit, the counters
+and their limits run on from the first pass.
+
+Second window
+-------------
+
+The second window holds packet bytes c to c + 255. Bytes past the packet's
+end, or past the end that the block gave a truncated packet, read as zero.
+Its length n2 is the number of packet bytes in it. The packet is held whole
+in the second window when its end lies at or before byte c + 256 and it was
+not truncated by the block.
+
+In the second pass, the node at cursor p (a packet offset) reads its header
+view from the second window at p - c, and a bound check on an end e passes
+when e <= c + n2. When it fails, the code is ``LENGTH`` if the packet is
+held whole in the second window and ``TRUNCATED`` otherwise. A header that
+passes the end of the second window therefore ends the walk with
+``TRUNCATED``, or with ``LENGTH`` when the packet ends inside the second
+window.
+
+Every cursor of the second pass is a packet offset from 0 to 512. The stop
+cursor, ``OFFSET`` records, region offsets and checksum ranges are packet
+offsets. ``HEADER`` and ``FLAG`` records and TLV records read packet bytes
+through the second window.
+
+Results
+-------
+
+The outcome of a resumed walk is that of one walk over both windows. The
+records of the first pass and of the second pass are merged in walk order
+into one block, so a later record still wins. The first two TLV regions
+over both passes are parsed, and every later region is reported in its
+slot. A TLV exception in a region of a first-pass node (below stage j)
+ends the walk at that node as in `TLV regions`_, and the second pass is
+then discarded: the packet's status word shows no resume. Node visits
+count both passes, with the handover node counted once, and the exception
+of the walk is counted once.
+
+The steering hash is formed from the merged block, and the choosing node
+is the last passing node that names a profile over both passes.
+
+The IPv4 header checks and L4 checks are those of the first two counting
+nodes over both passes. A check of a second-pass node is summed from the
+second window, with the pseudo-header of its paired IP layer wherever that
+layer lies. Rule 3 of `L4 check`_ for such a check uses the capacity
+c + 256 in place of 256, so it passes when n = r, or when
+r <= n <= c + 256. A range that runs past the second window is completed
+from the packet's later segments as for the head window. A check of a
+first-pass node keeps the capacity of the head window.
+
+The status word of a resumed packet sets the resumed flag and holds j
+and c. The window length, truncated, MAC error, head gap and full window
+flags are those of the head window. ``RESUMED`` counts the packets that
+leave with the resumed flag.
+
 Tables
 ======
 
@@ -1092,6 +1229,15 @@ and ``wstrb`` are ignored, and every write is a full word.
      - WO
      - writing 1 in bit 0 commits the idle epoch, and a write with bit 0
        clear answers ``OKAY`` and has no effect
+   * - 0x018
+     - ``PASS_CTRL``
+     - RW
+     - 0 second pass on, written only while the block is empty, otherwise
+       ``SLVERR`` and no change, see `Second pass`_
+   * - 0x01c
+     - ``PASS_STATUS``
+     - RO
+     - 0 empty (the block holds no packet), 15:8 latency L2
    * - 0x020
      - ``TBL_CMD``
      - WO
@@ -1167,6 +1313,10 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``L4_UNVERIFIED``
      - RO
      - packets with an unverified L4 check, low and high word
+   * - 0x4a8, 0x4ac
+     - ``RESUMED``
+     - RO
+     - packets that left with the resumed flag, low and high word
    * - 0x500 + 8c, +4
      - ``EXC[c]``
      - RO
@@ -1443,6 +1593,9 @@ the hold register unchanged.
    * - ``L4_UNVERIFIED``
      - end segments accepted on the transmit port whose packet has at
        least one unverified L4 check
+   * - ``RESUMED``
+     - packets whose status word carries the resumed flag, counted once
+       per packet in its report cycle
 
 A walk visits every node it processed up to and including its stop node.
 The stop node counts even when it failed its checks. After a TLV exception

@@ -103,6 +103,40 @@ package rpe_pkg;
   localparam int DEFAULT_SKID_DEPTH = CONFIG_SKID_DEPTH;
   localparam int DEFAULT_HOLD_WAIT = 16;
 
+  // second pass: bytes 256 to 511 of every packet that extends past the head window are kept in
+  // a deep capture entry, and a walk handed over at the head window's end runs again over a
+  // second window of 256 bytes from the resuming node's cursor
+  localparam int DEEP_BYTES = WINDOW_BYTES;
+  localparam int DEEP_W = DEEP_BYTES * 8;
+  localparam int DEEP_ENTRIES = 32;
+  localparam int DEEP_IDX_W = $clog2(DEEP_ENTRIES);
+  localparam int DEEP_LEN_W = $clog2(DEEP_BYTES + 1);
+  // packet offsets inside the head window and the deep bytes, 0 to 512
+  localparam int PKT_CURSOR_W = CURSOR_W + 1;
+
+  // unstalled cycles from window close until every deep byte of a packet can be read
+  localparam int DEEP_MARGIN = 4;
+
+  function automatic int deep_bound(int hold_wait);
+    return 2 * hold_wait + DEEP_MARGIN;
+  endfunction
+
+  // handed-over slots wait until the deep bytes are in, then the window shift takes two cycles
+  localparam int LAT_SHIFT = 2;
+
+  function automatic int pass_wait(int hold_wait);
+    int wait_cycles;
+    wait_cycles = deep_bound(hold_wait) - (LAT_HEAD + LAT_WALK);
+    return (wait_cycles > 0) ? wait_cycles : 0;
+  endfunction
+
+  // latency with the second pass on, for every packet whether it resumes or not
+  function automatic int pass_latency(int hold_wait);
+    return LAT_HEAD + LAT_WALK + pass_wait(hold_wait) + LAT_SHIFT + LAT_LANE + LAT_EGRESS;
+  endfunction
+
+  localparam int LATENCY2 = pass_latency(DEFAULT_HOLD_WAIT);
+
   // exception codes, listed in the order a node checks them
   typedef enum logic [4:0] {
     EXC_NONE          = 5'd0,
@@ -377,6 +411,7 @@ package rpe_pkg;
     logic                 root_parity_err;
     logic [ROOT_IDX_W-1:0] root_par_index;
     root_entry_t          root;
+    logic [DEEP_IDX_W-1:0] deep_index;
   } head_t;
 
   // records and regions
@@ -416,6 +451,10 @@ package rpe_pkg;
   } par_report_t;
 
   // checksum state of a walk
+  // cursor, start, stop and ip_cursor are offsets in the slot's window, ip_end and range_end are
+  // packet offsets, and a packet offset is the slot's base plus its window offset
+  // an ip layer passed before a handover lies outside the second window, so its pseudo-header
+  // address sum is formed at the handover and travels as addr_sum with before_base set
   typedef struct packed {
     logic                valid;
     logic                ipv6;
@@ -423,6 +462,8 @@ package rpe_pkg;
     logic                unverifiable;
     logic [CURSOR_W-1:0] cursor;
     logic [IP_END_W-1:0] ip_end;
+    logic                before_base;
+    logic [CSUM_W-1:0]   addr_sum;
   } ip_layer_t;
 
   typedef struct packed {
@@ -445,6 +486,8 @@ package rpe_pkg;
     logic                ip_valid;
     logic                ipv6;
     logic [CURSOR_W-1:0] ip_cursor;
+    logic                ip_before_base;
+    logic [CSUM_W-1:0]   ip_addr_sum;
   } l4_check_t;
 
   typedef struct packed {
@@ -481,6 +524,11 @@ package rpe_pkg;
     logic                               mac_err;
     logic [PORT_W-1:0]                  port;
     logic                               epoch;
+    logic                               lane;
+    logic [DEEP_IDX_W-1:0]              deep_index;
+    logic                               resumed;
+    logic [STAGE_W-1:0]                 resume_stage;
+    logic [CURSOR_W-1:0]                base;
     logic                               running;
     exc_e                               exc;
     logic [3:0]                         cond_code;
@@ -509,8 +557,11 @@ package rpe_pkg;
   // slots of stages that are not built read as zero
   localparam int STATUS_REGIONS = 12;
 
+  // offset bit 8 sits in a bit that was reserved before the second pass, so the slot layout of
+  // earlier releases holds
   typedef struct packed {
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    logic       offset_hi;
     logic [8:0] length;
     logic [7:0] offset;
   } region_slot_t;
@@ -528,7 +579,11 @@ package rpe_pkg;
     region_slot_t [STATUS_REGIONS-1:0] region;
     logic [3:0]                reserved_hi;
     logic [STATUS_REGIONS-1:0] region_valid;
-    logic [17:0]               reserved;
+    logic [2:0]                reserved;
+    logic                      stop_cursor_hi;
+    logic [CURSOR_W-1:0]       resume_cursor;
+    logic [STAGE_W-1:0]        resume_stage;
+    logic                      resumed;
     logic [WIN_LEN_W-1:0]      win_len;
     logic [CURSOR_W-1:0]       stop_cursor;
     logic                      tlv_unparsed;
@@ -630,6 +685,8 @@ package rpe_pkg;
   localparam logic [11:0] REG_VERSION = 12'h008;
   localparam logic [11:0] REG_EPOCH = 12'h010;
   localparam logic [11:0] REG_COMMIT = 12'h014;
+  localparam logic [11:0] REG_PASS_CTRL = 12'h018;
+  localparam logic [11:0] REG_PASS_STATUS = 12'h01c;
   localparam logic [11:0] REG_TBL_CMD = 12'h020;
   localparam logic [11:0] REG_TBL_TAG = 12'h024;
   localparam logic [11:0] REG_TBL_DATA = 12'h040;
@@ -648,6 +705,7 @@ package rpe_pkg;
   localparam logic [11:0] REG_STATS_IP4_BAD = 12'h490;
   localparam logic [11:0] REG_STATS_L4_BAD = 12'h498;
   localparam logic [11:0] REG_STATS_L4_UNVERIFIED = 12'h4a0;
+  localparam logic [11:0] REG_STATS_RESUMED = 12'h4a8;
   localparam logic [11:0] REG_STATS_EXC = 12'h500;
   localparam logic [11:0] REG_STATS_NODE = 12'h600;
 
