@@ -33,9 +33,11 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tlv_bounds parity_tlv_stop par_clear epochs exception_lanes features rx_framing \
 	tbl_timing \
 	csum_layers csum_jumbo csum_placement csum_errors csum_overflow \
-	hash_rss hash_areas hash_tunnel hash_commit hash_parity hash_config
+	hash_rss hash_areas hash_tunnel hash_commit hash_parity hash_config \
+	pass_ipv6_ext pass_bounds pass_tunnels pass_csum pass_tlv pass_limits pass_parity pass_mode \
+	pass_gaps pass_throughput random_pass
 # top-level tests of the small configuration, run in the test stage as small_<test>
-SMALL_TESTS ?= five_tuple
+SMALL_TESTS ?= five_tuple pass_gaps
 SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 
 # units with a testbench directory holding any file
@@ -152,7 +154,8 @@ elab:
 # The top-level testbench build and the stimulus go first, because every top-level
 # test waits for them. The longest top-level tests follow, so that none of them is
 # left running alone at the end on few cores.
-TOP_TESTS_FIRST ?= parity digest epochs parity_capture linerate exception_lanes overflow throughput
+TOP_TESTS_FIRST ?= parity digest epochs parity_capture linerate exception_lanes overflow throughput \
+	pass_throughput random_pass pass_bounds
 TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_TESTS_FIRST)) $(filter-out $(TOP_TESTS_FIRST),$(ALL_TESTS))
 
 test:
@@ -347,45 +350,62 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(SMALL_STAGE_TESTS))): $(RESULTS)/smal
 			|| { tail -40 $(SMALL)/top/logs/small_$*.log; false; })
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
-# proofs, every dv/formal/<proof>/<name>.sby run from its own folder into build/formal
+# proofs, every dv/formal/<proof>/<name>.sby and each of its tasks run from its own folder
+# into build/formal, FORMAL_JOBS at a time
 
 FORMAL_SBY := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_TIMEOUT ?= 900
 FORMAL_MEMORY_KB ?= 6000000
+FORMAL_JOBS ?= 2
+FORMAL := $(BUILD)/formal
 
 formal:
-	@$(call need,sby yosys yosys-smtbmc yices-smt2 bitwuzla)
+	@$(call need,sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout)
 	@test -n "$(FORMAL_SBY)" || { echo "error: no proofs under dv/formal"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@status=0; total=0; begin=$$(date +%s); \
+	@rm -rf $(FORMAL)/runs
+	@mkdir -p $(FORMAL)/runs
+	@begin=$$(date +%s); runs=; \
 	for file in $(FORMAL_SBY); do \
-		proof=$$(basename $$(dirname $$file))_$$(basename $$file .sby); \
+		proof=$${file#dv/formal/}; proof=$${proof%.sby}; \
 		tasks=$$(sby --dumptasks $$file); \
-		for task in $${tasks:-.}; do \
-			if test "$$task" = .; then name=$$proof; task=; else name=$${proof}_$$task; fi; \
-			work=$(abspath $(BUILD)/formal)/$$name; \
-			start=$$(date +%s); \
-			( cd $$(dirname $$file) && ulimit -v $(FORMAL_MEMORY_KB) \
-				&& timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$file) $$task ) > $(BUILD)/formal/$$name.log 2>&1 \
-				|| true; \
-			result=$$(grep -o -E 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(BUILD)/formal/$$name.log | tail -1 | cut -c7- || true); \
-			config=$$(sby --dumpcfg $$file $$task); \
-			mode=$$(echo "$$config" | awk '$$1 == "mode" { print $$2; exit }'); \
-			depth=$$(echo "$$config" | awk '$$1 == "depth" { print $$2; exit }'); \
-			case "$$mode" in bmc) bound="bounded, depth $$depth";; prove) bound="unbounded";; cover) bound="cover, depth $$depth";; *) bound="$$mode";; esac; \
-			seconds=$$(( $$(date +%s) - start )); \
-			total=$$(( total + 1 )); \
-			if test "$$result" = PASS; then \
-				echo "formal: $$name PASS ($$bound, $$seconds s)"; \
-			else \
-				echo "formal: $$name FAILED ($${result:-no result}, $$bound, $$seconds s), see $(BUILD)/formal/$$name.log"; \
-				grep -E 'Assert failed|summary|counterexample' $(BUILD)/formal/$$name.log | head -10 || true; \
-				status=1; \
-			fi; \
-		done; \
+		if test -z "$$tasks"; then runs="$$runs $(FORMAL)/runs/$$proof.result"; fi; \
+		for task in $$tasks; do runs="$$runs $(FORMAL)/runs/$$proof@$$task.result"; done; \
 	done; \
-	echo "formal: $$total runs in $$(( $$(date +%s) - begin )) s"; \
+	$(MAKE) --no-print-directory --output-sync=target -k -j $(FORMAL_JOBS) $$runs || true; \
+	status=0; total=0; passed=0; \
+	for run in $$runs; do \
+		total=$$(( total + 1 )); \
+		if grep -q '^PASS$$' $$run 2> /dev/null; then passed=$$(( passed + 1 )); else status=1; fi; \
+	done; \
+	echo "formal: $$passed of $$total runs passed in $$(( $$(date +%s) - begin )) s"; \
 	exit $$status
+
+# one run, named <proof>_<name> or <proof>_<name>_<task>
+$(FORMAL)/runs/%.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@stem=$*; file=dv/formal/$${stem%@*}.sby; task=; \
+	case "$$stem" in *@*) task=$${stem##*@};; esac; \
+	name=$(subst /,_,$(subst @,_,$*)); \
+	work=$(abspath $(FORMAL))/$$name; \
+	start=$$(date +%s); \
+	( cd $$(dirname $$file) && ulimit -v $(FORMAL_MEMORY_KB) \
+		&& timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$file) $$task ) > $(FORMAL)/$$name.log 2>&1 \
+		|| true; \
+	result=$$(grep -o -E 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' $(FORMAL)/$$name.log | tail -1 | cut -c7- || true); \
+	config=$$(sby --dumpcfg $$file $$task); \
+	mode=$$(echo "$$config" | awk '$$1 == "mode" { print $$2; exit }'); \
+	depth=$$(echo "$$config" | awk '$$1 == "depth" { print $$2; exit }'); \
+	case "$$mode" in bmc) bound="bounded, depth $$depth";; prove) bound="unbounded, induction depth $$depth";; \
+		cover) bound="cover, depth $$depth";; *) bound="$$mode";; esac; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if test "$$result" = PASS; then \
+		echo "formal: $$name PASS ($$bound, $$seconds s)"; \
+	else \
+		echo "formal: $$name FAILED ($${result:-no result}, $$bound, $$seconds s), see $(FORMAL)/$$name.log"; \
+		grep -E 'Assert failed|summary|counterexample|error' $(FORMAL)/$$name.log | head -10 || true; \
+	fi; \
+	echo "$${result:-NONE}" > $@
 
 # synthesis at the ASAP7 slow corner and timing at 384 MHz, each unit alone at
 # full size and the top with its units as black boxes

@@ -68,8 +68,9 @@ packet commands is therefore issued while those packets are in flight.
        the next free segment, which packs packets back to back. ``hold``
        is a decimal count of idle cycles inserted right after the packet's
        first beat, for the head gap and missing next beat cases, or
-       ``n@b`` for n idle cycles after its beat b. ``bytes`` are the
-       packet bytes, byte 0 first.
+       ``n@b`` for n idle cycles after its beat b, where ``n@0`` inserts
+       them after every beat of the packet. ``bytes`` are the packet
+       bytes, byte 0 first.
    * - ``E <id> <length> <trunc> <md> <status> <l4>``
      - Expected output of packet ``id``: its length in bytes on the
        transmit port (decimal), whether its end carries ``m_axis_ttrunc``
@@ -90,6 +91,12 @@ packet commands is therefore issued while those packets are in flight.
        FIFO after that many bytes. ``ip4`` is 1 when an IPv4 header check
        of the walk is bad, and ``l4`` the L4 results of the packet with
        that cut, coded as in the ``E`` line.
+   * - ``C <id> <epoch> <cut> <md> <status> <l4>``
+     - Whole expected output of packet ``id`` in that epoch when the skid
+       FIFO cuts it after ``cut`` bytes (decimal, 384 or more), coded as
+       the ``E`` line. It is given for second pass traffic, where the cut
+       changes the second window, and comes with an ``N`` line of the same
+       cut.
    * - ``V <id> <epoch> <gre> <region0> <region1>``
      - Features of the same walk that the ports do not show, read only by
        the covergroups. ``gre`` is the C, K and S flags of the first GRE
@@ -110,6 +117,13 @@ packet commands is therefore issued while those packets are in flight.
        cycles (decimal).
    * - ``D``
      - Waits until every expected packet has left the transmit port.
+   * - ``J <n>``
+     - Waits ``n`` cycles (decimal) while the driver goes on sending, to
+       place the next command inside the traffic.
+   * - ``Y <label>``
+     - Waits as ``D``, then prints the rate of the packets sent since the
+       previous ``Y`` (see `Rate tests`_) and fails unless all of them
+       left.
    * - ``K``
      - Waits as ``D``, then 8 cycles, and checks every statistics counter
        as at the end of a test.
@@ -197,8 +211,16 @@ is first presented, it takes the oldest admission of that segment, which
 pairs admissions with packets without any knowledge of drops. The latency
 is the number of unstalled cycles after the admission cycle up to and
 including that presentation, and every packet must show exactly L, taken
-from ``LATENCY`` in ``rpe_pkg`` (52, or 22 in the small configuration). Each
-run prints ``latency min <n> max <n> cycles``.
+from ``LATENCY`` in ``rpe_pkg`` (52, or 22 in the small configuration), or
+L2 when the second pass governs it. L2 is built in ``rpe_tb_pkg`` from the
+terms of the specification (90, or 58 in the small configuration, at the
+default ``HOLD_WAIT``). A ``PASS_CTRL`` write is recorded like a commit,
+and a packet admitted in or after the cycle of an accepted write takes its
+mode, because the block is empty when such a write is accepted. Each run
+prints ``latency min <n> max <n> cycles`` for the packets with the second
+pass off, which must not exceed 56, and the same line ending ``with the
+second pass`` for the others. Each mode fails on its own when its minimum
+and maximum differ.
 
 A commit is recorded in cycle c, the cycle in which the later of its
 address and data handshakes completes, and removed again if it is not
@@ -234,7 +256,9 @@ exception, to ``NODE`` of every node id in it, and to ``IP4_BAD`` when an
 IPv4 header check is bad. Its expected L4 results add one to ``L4_BAD``
 when a check is bad and to ``L4_UNVERIFIED`` when a check is unverified.
 A packet cut inside its window by a skid FIFO overflow takes the walk of
-its cut length. Reset
+its cut length, and so does a packet with a ``C`` line for its cut. A
+packet whose expected status word carries the resumed flag adds one to
+``RESUMED``, which is read in every test that writes ``PASS_CTRL``. Reset
 clears the totals, and so does a write of 1 to ``STATS_CTRL``, which the
 stimulus only issues on an idle link. At the end of every test, after the
 checks above, the testbench reads ``PKT_IN``, ``PKT_OUT``, ``IP4_BAD``,
@@ -250,7 +274,10 @@ Mpps at 384 MHz`` over the cycles from the first to the last accepted
 receive beat, and the rate from the first beat in to the last beat out.
 ``linerate`` prints the offered rate, counting 20 bytes of preamble and
 gap per packet. Both fail on any packet dropped or truncated, including a
-nonzero ``RX_DROPPED`` or ``RX_TRUNCATED``.
+nonzero ``RX_DROPPED`` or ``RX_TRUNCATED``. ``pass_throughput`` prints
+one line per ``Y`` phase, with the packet rate and the offered rate over
+the cycles from the phase's first to its last accepted receive beat, and
+fails on the same drops and truncations.
 
 Directed tests
 --------------
@@ -381,12 +408,15 @@ Proofs
 
 ``make formal`` runs every ``dv/formal/<proof>/<name>.sby`` with
 SymbiYosys, each from its own folder into ``build/formal``, and each task of
-a file as its own run. It prints one line per run with its result, its
-depth or ``unbounded``, and its wall-clock time, and at the end the time of
-the whole target. A failed or undecided run, a missing tool and a run past
-``FORMAL_TIMEOUT`` (900 s) or ``FORMAL_MEMORY_KB`` (6 GB) all fail the
-target. The proofs build the small configuration (``-DRPE_CONFIG_SMALL``),
-except ``bounds/window``, which builds the ingress at its full size.
+a file as its own run, ``FORMAL_JOBS`` (2) runs at a time. It prints one
+line per run with its result, its depth (or ``unbounded`` and the induction
+depth), and its wall-clock time, and at the end the number of runs that
+passed and the time of the whole target. A failed or undecided run, a
+missing tool and a run past ``FORMAL_TIMEOUT`` (900 s) or
+``FORMAL_MEMORY_KB`` (6 GB) all fail the target. Every run has the same
+limit. The proofs build the small configuration (``-DRPE_CONFIG_SMALL``),
+except ``bounds/window`` and ``ingress/full_head``, which build the ingress
+at its full size.
 Their properties are written as immediate assertions or as one-expression
 ``assert property``, which is what Yosys reads. The concurrent form of each
 property is in the bound checkers in ``rtl/``, which run in every
@@ -398,9 +428,9 @@ have not yet been run in a top-level test. ``a_table_rises`` and
 ``a_collect_input`` of the TLV checker pass in ``unit_tlv``.
 
 The framing, epoch and minimum-length proofs are bounded checks of a
-harness around whole units. The window proof is an unbounded proof by
-induction of depth 2 (SymbiYosys ``mode prove``) of the whole ingress,
-with its inductive invariants written out as assertions. The header and
+harness around whole units. The window and full-window head proofs are
+unbounded proofs by induction of depth 2 (SymbiYosys ``mode prove``) of the
+whole ingress, with their inductive invariants written out as assertions. The header and
 TLV proofs are split into lemmas. A cycle lemma covers one pipeline cycle:
 the registers in front of its cycle are left free, constrained only by the lemma's assumptions, and
 the lemma asserts what the cycle's combinational logic makes of them. It is
@@ -442,7 +472,7 @@ runs several times longer, so it is not run.
        arrived
      - harness below, no whole-packet drop
      - bounded, 30 cycles
-     - 2,861 s
+     - 221 s
      - ``a_start_is_due_packet``, ``a_start_once``,
        ``a_admission_leaves``
    * - ``frame/latency``
@@ -451,7 +481,7 @@ runs several times longer, so it is not run.
        close, with ``m_axis_tready`` free
      - harness below
      - bounded, 28 cycles
-     - 2,328 s
+     - 208 s
      - ``a_start_at_latency``, ``a_admission_leaves``
    * - ``epoch/epoch``
      - a table store never changes an entry, or its membership or parity,
@@ -459,7 +489,7 @@ runs several times longer, so it is not run.
        register's active epoch, across commits and table commands
      - harness below
      - bounded, 16 cycles
-     - 73 s
+     - 41 s
      - ``a_epoch_entry_stable``
    * - ``bounds/minimum``
      - a node whose minimum length passes the window of a packet not held
@@ -467,7 +497,7 @@ runs several times longer, so it is not run.
        of a packet held whole gets ``LENGTH``
      - harness below
      - bounded, 6 cycles
-     - 23 s
+     - 11 s
      - ``a_minimum_past_window``, ``a_whole_minimum_length``
    * - ``bounds/window``
      - every valid head that leaves the ingress has a window length of at
@@ -475,8 +505,16 @@ runs several times longer, so it is not run.
        128
      - free inputs, see `Header bound`_
      - unbounded, induction depth 2
-     - 21 s
+     - 8 s
      - none
+   * - ``ingress/full_head``
+     - the two heads that the ingress hands to lanes 0 and 1 in one cycle
+       are never both valid with the full-window flag (``full``, the packet
+       extends past its 256-byte window)
+     - free inputs, see `Full-window heads`_
+     - unbounded, induction depth 2
+     - 7 s
+     - ``a_one_full_head``
    * - ``bounds/header``, task ``entry``
      - the slot that the lane builds from a head holds what stage 0
        assumes of its input slot: a window length of at most 256, a
@@ -484,7 +522,7 @@ runs several times longer, so it is not run.
      - the head's window length is at most 256, as ``bounds/window``
        proves
      - cycle, depth 1
-     - 5 s
+     - 2 s
      - ``a_slot_in_held``
    * - ``bounds/header``, task ``view``
      - stage cycle 1: every view byte is the window byte at the cursor plus
@@ -492,14 +530,14 @@ runs several times longer, so it is not run.
        index of the lowest set bit of ``len_mask``
      - nothing
      - cycle, depth 1
-     - 55 s
+     - 30 s
      - none
    * - ``bounds/header``, task ``carry_1``
      - the cycle 1 registers hold the node, a running flag that matches it,
        its mask shift and the window byte at the probe
      - slot in as below, ``view`` lemma
      - carry, depth 2
-     - 506 s
+     - 52 s
      - none
    * - ``bounds/header``, task ``length``
      - stage cycle 2: the partial products and the saturation flag give the
@@ -509,7 +547,7 @@ runs several times longer, so it is not run.
        and ``tlv_off``
      - the mask shift
      - cycle, depth 1
-     - 372 s
+     - 24 s
      - none
    * - ``bounds/header``, task ``flags``
      - stage cycle 2: the carry-save pair of flag sizes adds up, without a
@@ -517,21 +555,21 @@ runs several times longer, so it is not run.
        and to zero for a node without flag fields
      - nothing
      - cycle, depth 1
-     - 174 s
+     - 40 s
      - ``a_flag_length``
    * - ``bounds/header``, task ``carry_2``
      - the cycle 2 registers hold the node, the terms above and the
        header and flag lengths of the specification for that node
      - ``carry_1`` invariant, ``length`` and ``flags`` lemmas
      - carry, depth 2
-     - 731 s
+     - 96 s
      - none
    * - ``bounds/header``, task ``sums``
      - stage cycle 3: every carry-save sum of the node checks equals the
        plain sum of the same terms, modulo 2\ :sup:`15`
      - nothing
      - cycle, depth 1
-     - 233 s
+     - 7 s
      - none
    * - ``bounds/header``, tasks ``checks_bound``, ``checks_region`` and
        ``checks_slot``, and the same three ending in ``_last``
@@ -545,7 +583,7 @@ runs several times longer, so it is not run.
        the window (``checks_slot``).
      - ``carry_2`` invariant, ``sums`` lemma
      - cycle, depth 1
-     - 35 s, 24 s, 80 s, and 43 s, 26 s, 496 s
+     - 9 s, 6 s, 18 s, and 8 s, 6 s, 19 s
      - ``a_header_past_window``, ``a_passed_inside_window``,
        ``a_slot_out_held``
    * - ``bounds/header``, tasks ``carry_out`` and ``carry_out_last``
@@ -553,13 +591,13 @@ runs several times longer, so it is not run.
        assumes of the slot it takes in
      - ``checks_slot`` lemma
      - carry, depth 2
-     - 12 s, 112 s
+     - 3 s, 3 s
      - ``a_slot_out_held``
    * - ``tlv/tlv``, task ``feed``
      - the lane tail hands each engine a region of 1 to 16 bytes
      - the slot leaves the last stage as ``checks_slot`` gives it
      - cycle, depth 1
-     - 12 s
+     - 7 s
      - ``a_region_size``
    * - ``tlv/tlv``, task ``fetch``
      - cycle 1: the fetched bytes are the window bytes from the region
@@ -568,7 +606,7 @@ runs several times longer, so it is not run.
        the specification
      - a region of at most 16 bytes
      - cycle, depth 1
-     - 9 s
+     - 5 s
      - none
    * - ``tlv/tlv``, tasks ``position_0``, ``position_4``, ``position_8``
        and ``position_12``
@@ -581,7 +619,7 @@ runs several times longer, so it is not run.
        longer on all sixteen at once.
      - the cycle 1 fields as ``fetch`` gives them
      - cycle, depth 1
-     - 44 s, 46 s, 37 s, 35 s
+     - 21 s, 23 s, 17 s, 18 s
      - ``a_starts_in_region``, ``a_record_fields``, ``a_record_source``
    * - ``tlv/tlv``, task ``step_2``
      - cycle 3: the table is four serial steps of the position table and
@@ -589,7 +627,7 @@ runs several times longer, so it is not run.
        first four steps
      - a rising table
      - cycle, depth 1
-     - 25 s
+     - 12 s
      - ``a_table_rises``
    * - ``tlv/tlv``, task ``step_8``
      - cycle 4: the table is four serial steps of the table taken in and
@@ -597,13 +635,13 @@ runs several times longer, so it is not run.
        of that table and then by two
      - a rising table
      - cycle, depth 1
-     - 350 s
+     - 48 s
      - ``a_table_rises``
    * - ``tlv/tlv``, task ``step_32``
      - cycle 5: the reached set is widened in the same way
      - a rising table
      - cycle, depth 1
-     - 8 s
+     - 4 s
      - none
    * - ``tlv/tlv``, task ``collect``
      - cycle 6: starts and exception are those of a walk over the reached
@@ -611,14 +649,14 @@ runs several times longer, so it is not run.
        the count limit
      - a count limit of 1 to 16
      - cycle, depth 1
-     - 17 s
+     - 7 s
      - ``a_exc_code``, ``a_limit``, ``a_collect_input``
    * - ``tlv/tlv``, task ``records``
      - cycle 6: the record in an output slot chosen freely by the solver is
        the one that walk gives that slot
      - as ``collect``, and no record at a failing TLV
      - cycle, depth 1
-     - 795 s
+     - 39 s
      - ``a_record_rank``
    * - ``tlv/tlv``, task ``carry``
      - the registers of cycles 1 to 5 hold what the lemmas of cycles 2 to
@@ -628,7 +666,7 @@ runs several times longer, so it is not run.
      - a region of 1 to 16 bytes, ``fetch``, ``position``, ``step_2`` and
        ``step_8`` lemmas
      - carry, depth 2
-     - 6 s
+     - 4 s
      - ``a_region_length``, ``a_table_rises``, ``a_collect_input``
    * - ``tlv/tlv``, task ``walk``
      - the reached set of cycle 5 holds exactly the positions of the walk
@@ -638,21 +676,21 @@ runs several times longer, so it is not run.
      - ``carry`` invariants, ``step_2``, ``step_8`` and ``step_32``
        lemmas
      - carry, depth 2
-     - 251 s
+     - 60 s
      - none
    * - ``tlv/tlv``, task ``timing``
      - no result leaves before the first region taken after reset, and
        that region leaves exactly six advancing cycles after it was taken
      - a region of 1 to 16 bytes
      - bounded, 8 cycles
-     - 25 s
+     - 12 s
      - ``a_latency``, ``a_idle_zero``
    * - ``tlv/tlv``, task ``cover``
      - a result with each exception code is reached, and one held through
        a stall
      - a region of 1 to 16 bytes
      - cover, 8 cycles
-     - 50 s
+     - 19 s
      - none
 
 Every run uses smtbmc with yices except ``step_32`` and ``walk``, which
@@ -660,40 +698,36 @@ use bitwuzla. Yices did not finish ``step_32`` in 10 minutes, and bitwuzla
 takes seconds. A ``walk`` run with yices was stopped undecided after
 636 s, and bitwuzla passed it in 251 s of wall-clock time and 136 s of
 processor time.
-The header times above were measured with ``sby`` as ``make formal``
-runs it, task by task and two at a time, on the shared machine under a
-load average of 30 to 50, so they are several times those of a quiet
-machine. The TLV times are from a later run of all 15 tasks in the same
-way, under a load average of 15 to 36, and they vary as widely: the
-``fetch`` lemma passed in 9 s there and in 566 s in an earlier run, and
-``records`` took 795 s there and 120 s before. The ``length`` lemma, for example, took 33 s in an earlier
-run and 372 s here, with the flag sizes now in a lemma of their own. The three ``checks``
-lemmas, run as one task with the carry-save sums in place, reached the
-900 s limit, and a first ``carry_1`` run reached it while Yosys was still
-reading the design, with the machine out of free memory. A first ``view``
-run reached the limit at a load average of about 50, and a second passed
-in 55 s.
 
-The ``frame``, ``epoch``, ``bounds/minimum`` and ``bounds/window``
-figures are from runs on the present design, with ``m_axis_tl4``
-connected in the frame harness, made with ``sby`` two at a time under a load average of 15 to 36 and with the
-machine's memory full. ``frame/order`` passed after 2,861 s of wall-clock
-time and 1,354 s of processor time, and ``frame/latency`` after 2,328 s
-and 1,380 s. Their solvers took 94 s and 251 s. The rest went to Yosys,
-which spent about 700 s of each run in the two ``splitcells`` passes and
-300 s to 460 s in ``read_slang``, so ``make formal`` would have stopped
-both at the 900 s limit on that machine. A first ``frame/latency`` run was
-stopped by hand while still in Yosys, to free a slot for other runs.
-``epoch/epoch`` passed in 73 s, ``bounds/minimum`` in 23 s and
-``bounds/window`` in 21 s. On release 1.2, a ``make formal`` run beside a
-coverage run passed every proof but three. ``bounds/minimum`` failed at
-step 5 with both a hash profile's good bit and its membership low, because
-the profile checks come before the bounds and the harness did not yet
-assume them to pass. With that assumption it passes in 19 s. Both framing
-proofs reached the 900 s limit in Yosys, and run again with ``sby`` alone,
-two at a time on an otherwise idle machine, ``frame/latency`` passed in
-1,068 s and ``frame/order`` in 1,092 s. Two copies made for the purpose fail where they
-should, so neither new proof holds vacuously: a design whose normalisation
+The times in the table are from one ``make formal`` run of the present
+design, with the second pass, in which all 36 runs passed in 570 s, two
+at a time, on a machine shared with other builds at a load average of
+about 20. Earlier runs under heavier load took several times as long
+(``records`` 795 s, ``carry_2`` 731 s), and runs at a load average of
+about 50 with the memory full reached the 900 s limit, so the times vary
+widely with the load. The three ``checks`` lemmas, run as one task with
+the carry-save sums in place, reached the 900 s limit.
+
+Before the cuts described below, the framing proofs spent nearly all
+their time in Yosys. On release 1.2 a ``make formal`` run stopped both at
+the 900 s limit while Yosys was still preparing the model, and ``sby``
+alone, two at a time on an otherwise idle machine, passed
+``frame/latency`` in 1,068 s and ``frame/order`` in 1,092 s. Preparing
+the order harness of that release without the cuts, under a load average
+of about 20, took 630 s, of which the two ``splitcells`` passes took
+349 s and ``read_slang`` 99 s. With the cuts the steps after
+``read_slang`` took 13 s, and both preparations gave a model of 3,428
+register bits and the same two memories. In the run of the table, Yosys
+spent 137 s of each framing run in ``read_slang`` and about 30 s in the
+other steps, and the solver took 21 s (``frame/order``) and 10 s
+(``frame/latency``). On release 1.2, ``bounds/minimum`` failed in a
+``make formal`` run at step 5 with both a hash profile's good bit and its
+membership low, because the profile checks come before the bounds and
+the harness did not yet assume them to pass. With that assumption it
+passes.
+
+Two copies made for the purpose fail where they should, so neither
+proof holds vacuously: a design whose normalisation
 keeps counts above 128 fails ``bounds/window`` (a bounded run of 8 cycles
 stores such a count in the FIFO), and a ``walk`` lemma that asks for one
 position fewer than the whole walk fails in 97 s.
@@ -706,11 +740,35 @@ The bounded harnesses abstract the design as follows.
   free in every cycle. Count, MAC error and port are held at zero, because
   they do not steer framing. The data is zero except the first byte of
   each start segment, which carries the packet's arrival number, and the
-  register port is idle. Yosys removes the logic that reaches only the
-  metadata, status and L4 result outputs, so the lanes and the register
-  block are cut out. The order proof leaves out traces in which normalisation rule
-  3 drops a packet whole (``RX_DROPPED`` stays zero), because such a drop
-  is specified. Truncation by rules 2 to 4 remains.
+  register port is idle, so the second pass stays off. The order proof
+  leaves out traces in which normalisation rule 3 drops a packet whole
+  (``RX_DROPPED`` stays zero), because such a drop is specified.
+  Truncation by rules 2 to 4 remains.
+
+  Right after ``read_slang`` the harness cuts twelve nets free
+  (``dv/formal/frame/cuts.ys``), so that Yosys removes the logic behind
+  them before it splits the wide struct registers, which otherwise takes
+  most of the run. The nets are the results and walk reports that reach
+  the egress from the lane delays and the second-pass lane
+  (``delayed_out_0``, ``delayed_out_1``, ``lane_out_2``,
+  ``delayed_report_0``, ``delayed_report_1``, ``report_if_2``), the L4
+  results of ``rpe_csum_check`` in the egress (``u_egress.l4``), the root
+  table and active epoch that the ingress takes from the register block
+  (``prof_if.root``, ``epoch_if.active``), the deep capture reads of the
+  handover (``deep_if.read``, ``deep_if.index``) and the drain flag of
+  the register block (``u_cfg.block_empty``). What remains is the
+  ingress without its root lookup and deep capture, the egress without
+  its metadata, status and checksum paths, and the ``PASS_CTRL`` write
+  path of the register block, which drives ``pass_enable`` and
+  ``pass_clear``. The three lanes, the lane delays, the handover, the
+  match bank and the rest of the register block are removed. The drain
+  flag is the only cut value left in the model, and it gates nothing
+  but a ``PASS_CTRL`` write, which the idle register port never makes.
+  Every run checks after ``prep`` that no other cut value is left and
+  stops with an error otherwise. The model is therefore the one that
+  Yosys would prepare without the cuts, apart from that flag, and a
+  change of the design that made framing depend on a cut net fails the
+  run instead of weakening the proof.
 - ``epoch``: ``rpe_cfg`` and ``rpe_match_bank`` at the small sizes. The
   register port is driven by a master that holds each write until it is
   accepted and writes only ``COMMIT``, ``TBL_CMD`` (any command word) and
@@ -794,6 +852,34 @@ the capture's read registers hold such counts once they have been loaded
 after reset, that a valid start in the capture's lookup registers has a
 window length of at most 256, and that so has every valid head leaving
 the ingress. The heads of ``rpe_ingress`` go to the lanes unchanged.
+
+Full-window heads
+-----------------
+
+A packet that extends past its 256-byte window fills at least three
+128-byte segments, and a beat carries two. A beat that starts a packet in
+each segment must therefore end the first one in segment 0, and at most
+one of the two heads taken from it has the full-window flag. The second
+pass takes one deep capture entry per beat on this rule.
+
+``ingress/full_head`` proves it on ``rpe_ingress`` at full size. The harness
+(``dv/formal/ingress/rpe_full_head_formal.sv``) leaves the receive stream,
+``advance``, the root table, the active epoch and the deep capture reads
+free, resets in the first cycle and frees the reset after that, and cuts
+out the RAMs, as ``bounds/window`` does. Its inductive invariants follow a
+beat from the skid FIFO to the heads:
+
+- every FIFO entry with a start in both segments has an end in segment 0;
+- so has the capture's read register while it holds a popped beat;
+- a lookup register with both starts valid has the end of segment 0;
+- two valid heads never have ``full`` set on head 0.
+
+The property itself, that the heads of one cycle are never both valid with
+``full`` set, follows from the last invariant. A copy of the design whose
+normalisation does not end the open packet when segment 1 starts fails the
+induction, and a bounded run of 12 cycles on it, with the invariants left
+out, reaches two full heads in one cycle. ``a_one_full_head`` in the
+ingress checker states the property for simulation.
 
 TLV engine
 ----------
@@ -1188,6 +1274,92 @@ and end with the statistics check.
        end with ``PARITY`` instead of ``CONFIG``, and ``PAR_STATUS`` and
        ``PAR_COUNT`` are checked. After a commit, IPv4 names a profile
        whose two disabled fields hold area codes 5 and 7. 84 packets
+   * - ``pass_ipv6_ext``
+     - graph ``random`` with the second pass on: IPv6 with a hop-by-hop
+       header of 104 to 248 bytes, then destination options of 8 to 64 or
+       104 to 248 bytes and routing headers in seven orders, and TCP or
+       UDP past byte 256, so that the long region takes a slot and a
+       short one is parsed in the second window. Pad1 and PadN beside an
+       empty option end a destination region that starts at 198 to 310.
+       Header offsets and checksum verdicts are compared with scapy and
+       tshark. 295 packets
+   * - ``pass_bounds``
+     - graph ``bounds``: a blob crossing byte 256 from every cursor c of
+       200 to 256, with ``end``, ``tail`` and ``far`` after it, a blob
+       ending at 256 followed by a node at 256, one ending at 257, nodes
+       ending at c + 256 and c + 257 (the resumed node and a later one),
+       and packets ending one byte before, at and after each of these and
+       at c + 256 and c + 257, so that both ``LENGTH`` and ``TRUNCATED``
+       stop the second pass. The generator asserts the handover cursor of
+       every crossing. 1,424 packets
+   * - ``pass_tunnels``
+     - graph ``random`` with hash profiles on the inner IP and L4 nodes and
+       on VXLAN: GRE to IPv6 and a long hop-by-hop header, two GRE levels
+       behind long IPv4 headers, VXLAN, Geneve and VXLAN in VXLAN behind a
+       hop-by-hop header, and Geneve options that cross byte 256, so that
+       frame records and the hash come from inner nodes of the second
+       pass. The generator asserts at least 40 hashes chosen there.
+       Offsets and checksums are compared with scapy and tshark. 240
+       packets
+   * - ``pass_csum``
+     - graph ``csum``: TCP over IPv6 and TCP and UDP over IPv4 in IPv6
+       behind a hop-by-hop header of 176 to 1,000 bytes, so that the L4
+       node lies below and above byte 256 and the IPv4 header check runs
+       in the second pass, in frames of up to 9,216 bytes with a good
+       checksum, a spoiled field or a flipped byte near the end, and
+       trailers that end inside and past the second window. The
+       generator checks the model against the results each frame was
+       built to carry, and tshark's verdicts where it judges. 180 packets,
+       half of them under each of two backpressure settings
+   * - ``pass_tlv``
+     - graph ``random``: a TLV length or limit error in a first-pass
+       hop-by-hop region before the node that resumes (no resume shown),
+       regions over both passes with the third and later in slots past
+       byte 255, region errors in the second pass, and TCP options and a
+       Geneve region in the second window. 240 packets
+   * - ``pass_limits``
+     - graph ``random`` on its two parsers: a resume at stage 11 (nine
+       tags) and at stage 10, the header limit of 8, the tag counter limit
+       of 1 and the encapsulation limits of 1 and 2 reached in the second
+       pass, and tag counters carried into it. The generator asserts each
+       exception among resumed walks. 168 packets
+   * - ``pass_parity``
+     - a cut-down ``random`` graph that fits both epochs: ``WRITE_BAD`` in
+       the stage 2 extension header transitions, the stage 3 UDP
+       transitions, the stage 5 inner Ethernet transitions and the Geneve
+       TLV profile, each read in the second pass, with ``PAR_STATUS`` and
+       ``PAR_COUNT`` checked. Then four commits while resumed packets are
+       in their second pass, each followed by an ``EPOCH`` read that must
+       show the drain, a poll until it ends and at once a load of another
+       graph into the old epoch, which a walk still in its second pass
+       would see
+   * - ``pass_mode``
+     - traffic with the second pass off, on, off and on again, each
+       switch written on an idle link with ``PASS_STATUS`` read before,
+       the bit written twice and a commit after it, and a ``PASS_CTRL``
+       write in each traffic phase that must answer ``SLVERR`` with
+       ``PASS_STATUS`` bit 0 clear. Then a packet cut by the hold wait
+       whose remainder is still to come, which keeps the block from being
+       empty. Packets, latency per mode and the counters are checked after
+       every phase
+   * - ``pass_gaps``
+     - graph ``bounds``, in both configurations (``small_pass_gaps``): head
+       gap packets with holds of 15 to 30 cycles, later beats held past
+       the hold wait so that the second window misses bytes, every beat at
+       the longest allowed gap of 15 cycles, and then the skid FIFO
+       overflow rounds of ``overflow`` on back-to-back packets whose cuts
+       past the window have ``C`` lines
+   * - ``pass_throughput``
+     - graph ``csum`` with the second pass on: 20,000 64-byte frames back
+       to back, 600 frames of 64 to 9,216 bytes at 400 Gb/s, and 2,000
+       frames of 257 to 600 bytes back to back that all resume, with no
+       drop and no truncation
+   * - ``random_pass``
+     - like ``random`` with the second pass on: random hash profiles and
+       2,500 random stacks with extension headers of up to 400 bytes,
+       IPv4 options and Geneve options of up to 252 bytes, cut at random
+       lengths, in either segment, with MAC errors and holds of 15 and 16
+       cycles. The generator asserts at least 300 resumed walks
 
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants all of them behind a run-time switch in one copy of

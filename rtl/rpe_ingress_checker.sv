@@ -246,6 +246,10 @@ module rpe_ingress_checker
     cover property (@(posedge clk) disable iff (!rst_n) advance && head_valid[s]);
   end
 
+  // a head past its window fills at least three segments, so a beat starts at most one
+  a_one_full_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !(&(head_valid & head_full)));
+
   c_look :
   cover property (@(posedge clk) disable iff (!rst_n) rd_en && !rd_pop);
 

@@ -31,6 +31,7 @@ module rpe_bounds_formal
       .clk      (clk),
       .rst_n    (rst_n),
       .advance  (advance),
+      .pass_enable(1'b0),
       .slot_in  (slot_in),
       .slot_out (slot_out),
       .match_req(match_req),

@@ -14,9 +14,11 @@ module rpe_window_formal
     input logic [            SEGMENTS-1:0] s_axis_terr,
     input logic [     SEGMENTS*PORT_W-1:0] s_axis_tport,
 
-    // tables and epoch, free
-    input root_store_t [ROOTS-1:0] root_prof,
-    input logic                    epoch_active
+    // tables, epoch and deep reads, free
+    input root_store_t [     ROOTS-1:0] root_prof,
+    input logic                         epoch_active,
+    input logic                         deep_read,
+    input logic        [DEEP_IDX_W-1:0] deep_index
 );
 
   // reset in the first cycle, free afterwards
@@ -32,15 +34,19 @@ module rpe_window_formal
   rpe_head_if  head_if_1 ();
   rpe_prof_if  prof_if ();
   rpe_epoch_if epoch_if ();
+  rpe_deep_if  deep_if ();
 
   logic                s_axis_tready;
   logic [SEGMENTS-1:0] admit;
+  logic                empty;
   logic [        31:0] rx_dropped;
   logic [        31:0] rx_truncated;
   logic [        31:0] rx_stray;
 
   assign prof_if.root     = root_prof;
   assign epoch_if.active  = epoch_active;
+  assign deep_if.read     = deep_read;
+  assign deep_if.index    = deep_index;
 
   rpe_ingress dut (
       .clk          (clk),
@@ -59,7 +65,9 @@ module rpe_window_formal
       .head_1       (head_if_1.source),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
+      .deep         (deep_if.capture),
       .admit        (admit),
+      .empty        (empty),
       .rx_dropped   (rx_dropped),
       .rx_truncated (rx_truncated),
       .rx_stray     (rx_stray)

@@ -65,6 +65,7 @@ module rpe_epoch_formal
   rpe_epoch_if epoch_if ();
   rpe_match_if match_if_0 ();
   rpe_match_if match_if_1 ();
+  rpe_match_if match_if_2 ();
   rpe_report_if report_if_0 ();
   rpe_report_if report_if_1 ();
 
@@ -85,6 +86,7 @@ module rpe_epoch_formal
 
   assign match_if_0.req        = '0;
   assign match_if_1.req        = '0;
+  assign match_if_2.req        = '0;
   assign report_if_0.report    = '0;
   assign report_if_1.report    = '0;
 
@@ -133,7 +135,8 @@ module rpe_epoch_formal
       .rst_n (rst_n),
       .tbl   (tbl_if.bank),
       .lane_0(match_if_0.bank),
-      .lane_1(match_if_1.bank)
+      .lane_1(match_if_1.bank),
+      .lane_2(match_if_2.bank)
   );
 
   // an epoch is in use while it has packets in the lanes, admits or is about to admit

@@ -8,6 +8,7 @@ smtbmc yices
 [script]
 read_slang -D RPE_CONFIG_SMALL -D RPE_PROVE_ORDER -f rtl/rpe.f rpe_frame_formal.sv --top rpe_frame_formal
 hierarchy -top rpe_frame_formal
+script cuts.ys
 proc
 opt_clean
 splitcells
@@ -20,6 +21,11 @@ opt_mem
 opt_clean
 prep -top rpe_frame_formal
 
+# only the drain flag may stay free, and it gates nothing but a PASS_CTRL write,
+# which the idle register port never makes
+select -assert-none t:$anyseq %co:+[Y] t:$anyseq %d w:dut.u_cfg.block_empty %d
+
 [files]
 rtl ../../../rtl
 rpe_frame_formal.sv
+cuts.ys

@@ -1,0 +1,94 @@
+module rpe_full_head_formal
+  import rpe_pkg::*;
+(
+    input logic clk,
+    input logic reset_in,
+    input logic advance,
+
+    // receive stream, free
+    input logic                            s_axis_tvalid,
+    input logic [              BEAT_W-1:0] s_axis_tdata,
+    input logic [            SEGMENTS-1:0] s_axis_tsop,
+    input logic [            SEGMENTS-1:0] s_axis_teop,
+    input logic [SEGMENTS*SEG_COUNT_W-1:0] s_axis_tcount,
+    input logic [            SEGMENTS-1:0] s_axis_terr,
+    input logic [     SEGMENTS*PORT_W-1:0] s_axis_tport,
+
+    // tables, epoch and deep reads, free
+    input root_store_t [     ROOTS-1:0] root_prof,
+    input logic                         epoch_active,
+    input logic                         deep_read,
+    input logic        [DEEP_IDX_W-1:0] deep_index
+);
+
+  // reset in the first cycle, free afterwards
+  logic started = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  assign rst_n = started && !reset_in;
+
+  rpe_beat_if beat_if ();
+  rpe_head_if head_if_0 ();
+  rpe_head_if head_if_1 ();
+  rpe_prof_if prof_if ();
+  rpe_epoch_if epoch_if ();
+  rpe_deep_if deep_if ();
+
+  logic                s_axis_tready;
+  logic [SEGMENTS-1:0] admit;
+  logic                empty;
+  logic [        31:0] rx_dropped;
+  logic [        31:0] rx_truncated;
+  logic [        31:0] rx_stray;
+
+  assign prof_if.root    = root_prof;
+  assign epoch_if.active = epoch_active;
+  assign deep_if.read    = deep_read;
+  assign deep_if.index   = deep_index;
+
+  rpe_ingress dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .advance      (advance),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tsop  (s_axis_tsop),
+      .s_axis_teop  (s_axis_teop),
+      .s_axis_tcount(s_axis_tcount),
+      .s_axis_terr  (s_axis_terr),
+      .s_axis_tport (s_axis_tport),
+      .beat_out     (beat_if.source),
+      .head_0       (head_if_0.source),
+      .head_1       (head_if_1.source),
+      .prof         (prof_if.ingress),
+      .epoch        (epoch_if.ingress),
+      .deep         (deep_if.capture),
+      .admit        (admit),
+      .empty        (empty),
+      .rx_dropped   (rx_dropped),
+      .rx_truncated (rx_truncated),
+      .rx_stray     (rx_stray)
+  );
+
+  // a beat that starts two packets ends the first in segment 0, from the fifo entry
+  // through the read and lookup registers to the heads
+  always_comb begin
+    if (started) begin
+      for (int e = 0; e < DEFAULT_SKID_DEPTH; e++) begin
+        if (dut.u_fifo.sop_q[e] == '1) assert (dut.u_fifo.eop_q[e][0]);
+      end
+
+      if (dut.u_capture.p1_pop && (dut.u_capture.p1_sop == '1)) assert (dut.u_capture.p1_eop[0]);
+      if (dut.u_capture.p2_valid == '1) assert (dut.u_capture.p2_end[0]);
+      if (head_if_0.head.valid && head_if_1.head.valid) assert (!head_if_0.head.full);
+
+      // at most one head of a cycle extends past its window
+      assert (!(head_if_0.head.valid && head_if_0.head.full &&
+                head_if_1.head.valid && head_if_1.head.full));
+    end
+  end
+
+endmodule
