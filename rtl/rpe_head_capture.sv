@@ -38,7 +38,12 @@ module rpe_head_capture
 
     input logic [ROOT_IDX_W-1:0] root_par_index,
 
-    output head_t [SEGMENTS-1:0] head
+    // deep capture entry of a head with the full window flag
+    output logic                  deep_allocate,
+    input  logic [DEEP_IDX_W-1:0] deep_index,
+
+    output head_t [SEGMENTS-1:0] head,
+    output logic                 busy
 );
 
   localparam int SEG_W = SEG_BYTES * 8;
@@ -214,6 +219,10 @@ module rpe_head_capture
   assign lookup_port  = p2_port;
   assign lookup_epoch = p2_epoch;
 
+  // at most one head of a beat has the full flag, because a packet starting in segment 1 ends
+  // the one in segment 0 within the beat
+  assign deep_allocate = (p2_valid & ~win_end) != '0;
+
   // head register, two cycles after admission
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -236,8 +245,11 @@ module rpe_head_capture
         head[s].root_parity_err <= root_parity_err;
         head[s].root_par_index  <= root_par_index;
         head[s].root            <= root_entry[s];
+        head[s].deep_index      <= deep_index;
       end
     end
   end
+
+  assign busy = p1_pop || (p2_valid != '0) || head[0].valid || head[1].valid;
 
 endmodule

@@ -23,8 +23,10 @@ module rpe_ingress
     rpe_head_if.source   head_1,
     rpe_prof_if.ingress  prof,
     rpe_epoch_if.ingress epoch,
+    rpe_deep_if.capture  deep,
 
     output logic [SEGMENTS-1:0] admit,
+    output logic                empty,
 
     output logic [31:0] rx_dropped,
     output logic [31:0] rx_truncated,
@@ -45,6 +47,7 @@ module rpe_ingress
   logic                                        close_en;
   logic                                        close_expired;
   logic                                        open;
+  logic                                        rx_idle;
 
   // fifo read
   logic                                        rd_en;
@@ -69,6 +72,9 @@ module rpe_ingress
   logic        [SEGMENTS-1:0]                  root_hit;
   root_entry_t [SEGMENTS-1:0]                  root_entry;
   logic                                        root_parity_err;
+  logic                                        capture_busy;
+  logic                                        deep_allocate;
+  logic        [DEEP_IDX_W-1:0]                deep_index;
 
   rpe_rx_normalise #(
       .HOLD_WAIT(HOLD_WAIT)
@@ -95,6 +101,7 @@ module rpe_ingress
       .close_en     (close_en),
       .close_expired(close_expired),
       .open         (open),
+      .idle         (rx_idle),
       .rx_dropped   (rx_dropped),
       .rx_truncated (rx_truncated),
       .rx_stray     (rx_stray)
@@ -159,7 +166,10 @@ module rpe_ingress
       .root_entry     (root_entry),
       .root_parity_err(root_parity_err),
       .root_par_index (root_par_index),
-      .head           (head)
+      .deep_allocate  (deep_allocate),
+      .deep_index     (deep_index),
+      .head           (head),
+      .busy           (capture_busy)
   );
 
   rpe_root_lookup u_root_lookup (
@@ -171,6 +181,25 @@ module rpe_ingress
       .parity_err(root_parity_err),
       .par_index (root_par_index)
   );
+
+  rpe_deep_capture #(
+      .HOLD_WAIT(HOLD_WAIT)
+  ) u_deep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .advance   (advance),
+      .beat_valid(beat.valid),
+      .beat_data (beat.data),
+      .beat_sop  (beat.sop),
+      .beat_eop  (beat.eop),
+      .beat_count(beat.count),
+      .beat_trunc(beat.trunc),
+      .allocate  (deep_allocate),
+      .next_index(deep_index),
+      .deep      (deep)
+  );
+
+  assign empty             = (level == '0) && rx_idle && !capture_busy;
 
   assign beat_out.beat     = beat;
   assign head_0.head       = head[0];

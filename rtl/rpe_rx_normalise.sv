@@ -33,6 +33,7 @@ module rpe_rx_normalise
     output logic close_expired,
 
     output logic open,
+    output logic idle,
 
     output logic [31:0] rx_dropped,
     output logic [31:0] rx_truncated,
@@ -215,6 +216,9 @@ module rpe_rx_normalise
   assign wr_trunc   = seg_trunc;
 
   assign open       = (state_q == RX_OPEN);
+
+  // no packet open or being dropped, and no beat waiting in the input register
+  assign idle       = (state_q == RX_IDLE) && !in_valid;
 
   // state and hold timer
   always_ff @(posedge clk) begin

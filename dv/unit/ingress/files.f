@@ -1,5 +1,6 @@
 rtl/rpe_pkg.sv
 rtl/rpe_beat_if.sv
+rtl/rpe_deep_if.sv
 rtl/rpe_head_if.sv
 rtl/rpe_prof_if.sv
 rtl/rpe_epoch_if.sv
@@ -8,5 +9,7 @@ rtl/rpe_rx_normalise.sv
 rtl/rpe_skid_fifo.sv
 rtl/rpe_head_capture.sv
 rtl/rpe_root_lookup.sv
+rtl/rpe_deep_capture.sv
 rtl/rpe_ingress.sv
 rtl/rpe_ingress_checker.sv
+rtl/rpe_deep_capture_checker.sv

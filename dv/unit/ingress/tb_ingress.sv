@@ -28,12 +28,17 @@ module tb_ingress;
   logic [                    31:0] rx_dropped;
   logic [                    31:0] rx_truncated;
   logic [                    31:0] rx_stray;
+  logic                            empty;
 
   rpe_beat_if beat_if ();
   rpe_head_if head_if_0 ();
   rpe_head_if head_if_1 ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
+  rpe_deep_if deep_if ();
+
+  assign deep_if.read  = 1'b0;
+  assign deep_if.index = '0;
 
   rpe_ingress #(
       .SKID_DEPTH(DEPTH),
@@ -55,7 +60,9 @@ module tb_ingress;
       .head_1       (head_if_1.source),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
+      .deep         (deep_if.capture),
       .admit        (admit),
+      .empty        (empty),
       .rx_dropped   (rx_dropped),
       .rx_truncated (rx_truncated),
       .rx_stray     (rx_stray)
@@ -411,6 +418,7 @@ module tb_ingress;
   int heads_trunc;
   int heads_miss;
   int heads_parity;
+  int deep_next;
 
   admission_t adm_d1[SEGMENTS];
   admission_t adm_d2[SEGMENTS];
@@ -481,6 +489,9 @@ module tb_ingress;
     h.port = e.port[s];
     h.epoch = epoch;
 
+    // every head takes the next deep entry, and only one with the full flag uses it up
+    h.deep_index = DEEP_IDX_W'(deep_next);
+
     // root table
     for (int i = 0; i < ROOTS; i++) begin
       match[i] = prof_if.root[i].tag.member[epoch] && prof_if.root[i].entry.port_set[h.port];
@@ -516,6 +527,9 @@ module tb_ingress;
       return;
     end
     want = expect_head(a.entry, s, a.epoch);
+    if (want.full) begin
+      deep_next = (deep_next + 1) % DEEP_ENTRIES;
+    end
     heads_checked[s]++;
     heads_gap += int'(want.gap);
     heads_full += int'(want.full);
@@ -577,6 +591,7 @@ module tb_ingress;
       exp_dropped = 0;
       exp_truncated = 0;
       exp_stray = 0;
+      deep_next = 0;
       for (int s = 0; s < SEGMENTS; s++) begin
         adm_d1[s] = '{default: 0};
         adm_d2[s] = '{default: 0};

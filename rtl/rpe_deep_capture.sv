@@ -1,0 +1,269 @@
+module rpe_deep_capture
+  import rpe_pkg::*;
+#(
+    parameter int HOLD_WAIT = rpe_pkg::DEFAULT_HOLD_WAIT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic advance,
+
+    // beat leaving the fifo
+    input logic                                 beat_valid,
+    input logic [  BEAT_W-1:0]                  beat_data,
+    input logic [SEGMENTS-1:0]                  beat_sop,
+    input logic [SEGMENTS-1:0]                  beat_eop,
+    input logic [SEGMENTS-1:0][SEG_COUNT_W-1:0] beat_count,
+    input logic [SEGMENTS-1:0]                  beat_trunc,
+
+    // a head with the full window flag takes next_index in an advancing cycle
+    input  logic                  allocate,
+    output logic [DEEP_IDX_W-1:0] next_index,
+
+    rpe_deep_if.capture deep
+);
+
+  localparam int SEG_W = SEG_BYTES * 8;
+  localparam int POSITION_W = 3;
+  localparam logic [POSITION_W-1:0] POSITION_A = POSITION_W'(2);
+  localparam logic [POSITION_W-1:0] POSITION_B = POSITION_W'(3);
+  localparam logic [POSITION_W-1:0] POSITION_PAST = POSITION_W'(4);
+  localparam logic [POSITION_W-1:0] POSITION_STEP = POSITION_W'(1);
+  localparam logic [DEEP_IDX_W-1:0] INDEX_LAST = DEEP_IDX_W'(DEEP_ENTRIES - 1);
+  localparam logic [DEEP_IDX_W-1:0] INDEX_STEP = DEEP_IDX_W'(1);
+  localparam logic [DEEP_LEN_W-1:0] SEG_LEN = DEEP_LEN_W'(SEG_BYTES);
+  localparam int LIVE_CYCLES = LAT_HEAD + LAT_WALK + pass_wait(HOLD_WAIT);
+
+  // sizing
+  // a head with the full window flag belongs to a packet of at least three segments and the fifo
+  // releases one beat per cycle, so DEEP_ENTRIES allocations span at least 3 * DEEP_ENTRIES / 2
+  // cycles, and an entry must not come round again while its packet can still be read
+  if (3 * DEEP_ENTRIES < 2 * LIVE_CYCLES) begin : g_entries_check
+    $error("rpe_deep_capture: DEEP_ENTRIES does not cover the cycles an entry is live");
+  end
+
+  if (DEEP_BYTES != 2 * SEG_BYTES) begin : g_bytes_check
+    $error("rpe_deep_capture: the deep bytes must be two segments");
+  end
+
+  // segment position in the open packet
+  logic                                 open_q;
+  logic [POSITION_W-1:0]                position_q;
+  logic                                 open_d;
+  logic [POSITION_W-1:0]                position_d;
+  logic [  SEGMENTS-1:0]                hit_a;
+  logic [  SEGMENTS-1:0]                hit_b;
+
+  always_comb begin
+    open_d     = open_q;
+    position_d = position_q;
+    hit_a      = '0;
+    hit_b      = '0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      if (beat_sop[s]) begin
+        open_d     = 1'b1;
+        position_d = '0;
+      end
+      if (open_d) begin
+        hit_a[s] = (position_d == POSITION_A);
+        hit_b[s] = (position_d == POSITION_B);
+        if (position_d != POSITION_PAST) begin
+          position_d = position_d + POSITION_STEP;
+        end
+      end
+      if (beat_eop[s]) begin
+        open_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q     <= 1'b0;
+      position_q <= '0;
+    end else if (advance && beat_valid) begin
+      open_q     <= open_d;
+      position_q <= position_d;
+    end
+  end
+
+  // segments to write
+  // at most one segment of a beat sits at each position, because the positions are consecutive
+  // segments of one packet
+  logic                   take_a;
+  logic                   take_b;
+  logic [      SEG_W-1:0] seg_a;
+  logic [      SEG_W-1:0] seg_b;
+  logic                   end_a;
+  logic                   end_b;
+  logic                   trunc_a;
+  logic                   trunc_b;
+  logic [SEG_COUNT_W-1:0] count_a;
+  logic [SEG_COUNT_W-1:0] count_b;
+
+  always_comb begin
+    take_a  = advance && beat_valid && (hit_a != '0);
+    take_b  = advance && beat_valid && (hit_b != '0);
+
+    seg_a   = beat_data[0+:SEG_W];
+    end_a   = beat_eop[0];
+    trunc_a = beat_trunc[0];
+    count_a = beat_count[0];
+    if (hit_a[1]) begin
+      seg_a   = beat_data[SEG_W+:SEG_W];
+      end_a   = beat_eop[1];
+      trunc_a = beat_trunc[1];
+      count_a = beat_count[1];
+    end
+
+    seg_b   = beat_data[0+:SEG_W];
+    end_b   = beat_eop[0];
+    trunc_b = beat_trunc[0];
+    count_b = beat_count[0];
+    if (hit_b[1]) begin
+      seg_b   = beat_data[SEG_W+:SEG_W];
+      end_b   = beat_eop[1];
+      trunc_b = beat_trunc[1];
+      count_b = beat_count[1];
+    end
+  end
+
+  // bytes past the end are written as zero, and a packet that ends in its first deep segment
+  // zeroes the second half too, so that no byte of an earlier packet is left in its entry
+  logic              write_a;
+  logic              write_b;
+  logic [ SEG_W-1:0] data_a;
+  logic [ SEG_W-1:0] data_b;
+
+  assign write_a = take_a;
+  assign write_b = take_b || (take_a && end_a);
+  assign data_a  = seg_masked(seg_a, end_a, count_a);
+  assign data_b  = take_b ? seg_masked(seg_b, end_b, count_b) : '0;
+
+  // entry allocation
+  logic                  allocate_now;
+  logic [DEEP_IDX_W-1:0] current_index;
+  logic [DEEP_IDX_W-1:0] write_index;
+
+  assign allocate_now = advance && allocate;
+
+  // the first deep segment leaves no earlier than the allocation cycle of its packet, and the next
+  // packet with the full flag is allocated only after its own start, so every write goes to the
+  // newest entry
+  assign write_index  = allocate_now ? next_index : current_index;
+
+  // entry state
+  logic [DEEP_ENTRIES-1:0][DEEP_LEN_W-1:0] count_q;
+  logic [DEEP_ENTRIES-1:0]                 ended_q;
+  logic [DEEP_ENTRIES-1:0]                 trunc_q;
+  logic [  DEEP_LEN_W-1:0]                 count_base;
+  logic [  DEEP_LEN_W-1:0]                 count_written;
+  logic                                    end_seen;
+  logic                                    end_trunc;
+
+  always_comb begin
+    count_base    = allocate_now ? '0 : count_q[current_index];
+    count_written = count_base;
+    if (take_a) begin
+      count_written = count_written + (end_a ? DEEP_LEN_W'(count_a) : SEG_LEN);
+    end
+    if (take_b) begin
+      count_written = count_written + (end_b ? DEEP_LEN_W'(count_b) : SEG_LEN);
+    end
+    end_seen  = (take_a && end_a) || (take_b && end_b);
+    end_trunc = (take_a && end_a) ? trunc_a : trunc_b;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_index    <= '0;
+      current_index <= '0;
+      count_q       <= '0;
+      ended_q       <= '0;
+      trunc_q       <= '0;
+    end else begin
+      if (allocate_now) begin
+        next_index             <= (next_index == INDEX_LAST) ? '0 : next_index + INDEX_STEP;
+        current_index          <= next_index;
+        count_q[next_index]    <= '0;
+        ended_q[next_index]    <= 1'b0;
+        trunc_q[next_index]    <= 1'b0;
+      end
+      if (take_a || take_b) begin
+        count_q[write_index] <= count_written;
+        if (end_seen) begin
+          ended_q[write_index] <= 1'b1;
+          trunc_q[write_index] <= end_trunc;
+        end
+      end
+    end
+  end
+
+  // halves of every entry
+  logic                  read_now;
+  logic [DEEP_IDX_W-1:0] read_index;
+  logic [     SEG_W-1:0] read_a;
+  logic [     SEG_W-1:0] read_b;
+
+  assign read_now   = advance && deep.read;
+  assign read_index = deep.index;
+
+  rpe_ram_1r1w #(
+      .WIDTH(SEG_W),
+      .DEPTH(DEEP_ENTRIES)
+  ) u_ram_a (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (write_a),
+      .wr_addr(write_index),
+      .wr_data(data_a),
+      .rd_en  (read_now),
+      .rd_addr(read_index),
+      .rd_data(read_a)
+  );
+
+  rpe_ram_1r1w #(
+      .WIDTH(SEG_W),
+      .DEPTH(DEEP_ENTRIES)
+  ) u_ram_b (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (write_b),
+      .wr_addr(write_index),
+      .wr_data(data_b),
+      .rd_en  (read_now),
+      .rd_addr(read_index),
+      .rd_data(read_b)
+  );
+
+  // read port
+  logic [DEEP_LEN_W-1:0] read_count;
+  logic                  read_ended;
+  logic                  read_trunc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_count <= '0;
+      read_ended <= 1'b0;
+      read_trunc <= 1'b0;
+    end else if (read_now) begin
+      read_count <= count_q[read_index];
+      read_ended <= ended_q[read_index];
+      read_trunc <= trunc_q[read_index];
+    end
+  end
+
+  assign deep.data  = {read_b, read_a};
+  assign deep.count = read_count;
+  assign deep.ended = read_ended;
+  assign deep.trunc = read_trunc;
+
+  function automatic logic [SEG_W-1:0] seg_masked(input logic [SEG_W-1:0] data, input logic last,
+                                                  input logic [SEG_COUNT_W-1:0] count);
+    logic [SEG_W-1:0] result;
+    for (int b = 0; b < SEG_BYTES; b++) begin
+      result[b*8+:8] = (!last || b < int'(count)) ? data[b*8+:8] : 8'h00;
+    end
+    return result;
+  endfunction
+
+endmodule
