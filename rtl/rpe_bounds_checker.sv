@@ -1,11 +1,14 @@
 module rpe_bounds_checker
   import rpe_pkg::*;
 #(
+    parameter int STAGE = 0,
+    parameter int PASS = 0,
     parameter int FLAG_SUM_W = 8
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        advance,
+    input logic                        pass_enable,
     /* verilator lint_off UNUSEDSIGNAL */
     // slots are read in part
     input slot_t                       slot_in,
@@ -19,6 +22,7 @@ module rpe_bounds_checker
     input logic  [1:0][FLAG_SUM_W-1:0] flag_total,
     input logic                        passed,
     input logic                        proceed,
+    input logic                        handover,
     input exc_e                        exc
 );
 
@@ -88,12 +92,14 @@ module rpe_bounds_checker
     end
   endfunction
 
-  // window length, running cursor and every TLV region inside the window
+  // window length, running cursor and every TLV region inside the window. a second-pass slot
+  // keeps the regions of the head window below its resume stage, which are not checked here
   function automatic logic slot_held(slot_t slot);
     slot_held = (slot.win_len <= WIN_LEN_W'(WINDOW_BYTES)) &&
         (!slot.running || (slot.cursor <= slot.win_len));
     for (int k = 0; k < STAGES; k++) begin
-      if (slot.regions[k].valid && ((slot.regions[k].length == '0) ||
+      if (slot.regions[k].valid && ((PASS == 0) || (k >= int'(slot.resume_stage))) &&
+          ((slot.regions[k].length == '0) ||
           (WIDE_W'(slot.regions[k].offset) + WIDE_W'(slot.regions[k].length) >
           WIDE_W'(slot.win_len)))) begin
         slot_held = 1'b0;
@@ -102,12 +108,14 @@ module rpe_bounds_checker
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // flag profile of the node, taken with it from stage cycle 1
-  flag_prof_t node_profile;
+  // flag profile of the node, taken with it from stage cycle 1, and the mode it entered with
+  flag_prof_t       node_profile;
+  logic       [1:0] mode;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       node_profile <= flag_profile;
+      mode         <= {mode[0], pass_enable};
     end
   end
 
@@ -127,6 +135,14 @@ module rpe_bounds_checker
   assign short_length = node.desc.len_enable && (base_len < WIDE_W'(node.desc.min_len));
   assign checked = node_process && !profile_error;
 
+  // a head lane walk in mode on is handed over at its first read past a full window
+  logic past_window;
+  logic handover_allowed;
+
+  assign past_window = !node.whole && ((min_end > window_end) ||
+      (!short_length && (header_end > window_end)));
+  assign handover_allowed = (PASS == 0) && mode[1] && node.full && !node.gap && !node.resumed;
+
   // a read past the window of a packet not held whole ends the walk with truncation
   a_minimum_past_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,6 +154,33 @@ module rpe_bounds_checker
       checked && !node.whole && (min_end <= window_end) && !short_length &&
       (header_end > window_end) |->
       (exc == EXC_TRUNCATED) && !passed && !proceed);
+
+  a_past_window_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && past_window |-> handover == handover_allowed);
+
+  a_handover_only_past_window :
+  assert property (@(posedge clk) disable iff (!rst_n) handover |-> node_process && past_window);
+
+  // the slot leaves stopped, with the truncation code or handed over at this stage
+  logic out_past_window;
+  logic out_handover_allowed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_past_window <= 1'b0;
+    end else if (advance) begin
+      out_past_window      <= checked && past_window;
+      out_handover_allowed <= handover_allowed;
+    end
+  end
+
+  a_past_window_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_past_window |->
+      !slot_out.running && (out_handover_allowed ?
+      (slot_out.resumed && (slot_out.resume_stage == STAGE_W'(STAGE)) &&
+       (slot_out.exc == EXC_NONE)) : (slot_out.exc == EXC_TRUNCATED)));
 
   a_passed_inside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,11 +206,14 @@ module rpe_bounds_checker
 endmodule
 
 bind rpe_parse_stage rpe_bounds_checker #(
+    .STAGE     (STAGE),
+    .PASS      (PASS),
     .FLAG_SUM_W(FLAG_SUM_W)
 ) u_bounds_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .advance      (advance),
+    .pass_enable  (pass_enable),
     .slot_in      (slot_in),
     .slot_out     (slot_out),
     .node         (slot_2),
@@ -177,5 +223,6 @@ bind rpe_parse_stage rpe_bounds_checker #(
     .flag_total   (flag_total_2),
     .passed       (passed_c3),
     .proceed      (proceed_c3),
+    .handover     (handover_c3),
     .exc          (exc_c3)
 );

@@ -25,7 +25,7 @@ module rpe_csum_capture
   logic       header_taken;
   logic       l4_taken;
 
-  // new ip layer at this node
+  // new ip layer at this node, inside the slot's own window
   always_comb begin
     layer            = '0;
     layer.valid      = 1'b1;
@@ -63,6 +63,8 @@ module rpe_csum_capture
     l4_check.ip_valid = state.ip.valid;
     l4_check.ipv6 = state.ip.ipv6;
     l4_check.ip_cursor = state.ip.cursor;
+    l4_check.ip_before_base = state.ip.before_base;
+    l4_check.ip_addr_sum = state.ip.addr_sum;
   end
 
   // first free check of each kind, later nodes go unchecked

@@ -38,7 +38,8 @@ module rpe_node_checks
     output logic                                                 proceed,
     output exc_e                                                 exc,
     output logic [          3:0]                                 cond_code,
-    output logic                                                 parity
+    output logic                                                 parity,
+    output logic                                                 truncated
 );
 
   logic [SUM_W-1:0] short_margin;
@@ -98,6 +99,10 @@ module rpe_node_checks
   assign region_len = WIN_LEN_W'(length_sum(partial, flag_total, region_bias));
 
   assign bound_code = whole ? EXC_LENGTH : EXC_TRUNCATED;
+
+  // truncation code from the minimum or header bound, with no earlier check failing
+  assign truncated = !prof_parity && !prof_config && !whole &&
+      (min_fail || (!length_short && end_fail));
 
   // checks resolved in cycle 2
   assign node_ok = !prof_parity && !prof_config && !min_fail && !cond_fail && !count_fail &&

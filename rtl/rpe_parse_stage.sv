@@ -1,11 +1,13 @@
 module rpe_parse_stage
   import rpe_pkg::*;
 #(
-    parameter int STAGE = 0
+    parameter int STAGE = 0,
+    parameter int PASS  = 0
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        advance,
+    input  logic                                        pass_enable,
     input  slot_t                                       slot_in,
     output slot_t                                       slot_out,
     output match_req_t                                  match_req,
@@ -25,23 +27,26 @@ module rpe_parse_stage
   localparam int SUM_W = PRODUCT_W + 2;
 
   // stage cycle 1
-  logic        [SPAN-1:0][7:0] view_c1;
-  logic        [     4:0]      mask_shift_c1;
-  flag_store_t                 flag_sel_c1;
-  tlv_store_t                  tlv_sel_c1;
-  logic                        flag_bad_c1;
-  logic                        tlv_bad_c1;
-  logic                        hash_bad_c1;
-  logic                        prof_parity_c1;
-  logic                        prof_config_c1;
+  logic        [        SPAN-1:0][7:0] view_c1;
+  logic        [             4:0]      mask_shift_c1;
+  flag_store_t                         flag_sel_c1;
+  tlv_store_t                          tlv_sel_c1;
+  logic                                flag_bad_c1;
+  logic                                tlv_bad_c1;
+  logic                                hash_bad_c1;
+  logic                                prof_parity_c1;
+  logic                                prof_config_c1;
+  logic                                resume_reached_c1;
+  logic        [PKT_CURSOR_W-1:0]      packet_cursor_c1;
 
-  slot_t                       slot_1;
-  logic                        process_1;
-  logic        [SPAN-1:0][7:0] view_1;
-  logic        [     4:0]      mask_shift_1;
-  flag_prof_t                  flag_profile_1;
-  logic                        prof_parity_1;
-  logic                        prof_config_1;
+  slot_t                               slot_1;
+  logic                                process_1;
+  logic        [PKT_CURSOR_W-1:0]      packet_cursor_1;
+  logic        [        SPAN-1:0][7:0] view_1;
+  logic        [             4:0]      mask_shift_1;
+  flag_prof_t                          flag_profile_1;
+  logic                                prof_parity_1;
+  logic                                prof_config_1;
 
   rpe_hdr_view #(
       .SPAN(SPAN)
@@ -77,6 +82,12 @@ module rpe_parse_stage
       (slot_in.desc.tlv_enable && !tlv_sel_c1.tag.member[slot_in.epoch]) ||
       (slot_in.desc.hash_enable && !hash_member[slot_in.desc.hash_prof][slot_in.epoch]);
 
+  // a second-pass slot is walked from its resume stage on
+  assign resume_reached_c1 = (PASS == 0) || (STAGE_W'(STAGE) >= slot_in.resume_stage);
+
+  // packet offset of the node, added here off the cycle 2 and 3 paths
+  assign packet_cursor_c1 = PKT_CURSOR_W'(slot_in.base) + PKT_CURSOR_W'(slot_in.cursor);
+
   // parity report
   table_e                        prof_table_c1;
   logic        [TABLE_IDX_W-1:0] prof_index_c1;
@@ -109,87 +120,89 @@ module rpe_parse_stage
       process_1 <= 1'b0;
     end else if (advance) begin
       slot_1    <= slot_in.valid ? slot_in : slot_empty(slot_in);
-      process_1 <= slot_in.valid && slot_in.running;
+      process_1 <= slot_in.valid && slot_in.running && resume_reached_c1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      view_1         <= view_c1;
-      mask_shift_1   <= mask_shift_c1;
-      flag_profile_1 <= flag_sel_c1.entry;
-      prof_parity_1  <= prof_parity_c1;
-      prof_config_1  <= prof_config_c1;
-      prof_table_1   <= prof_table_c1;
-      prof_index_1   <= prof_index_c1;
+      view_1          <= view_c1;
+      mask_shift_1    <= mask_shift_c1;
+      flag_profile_1  <= flag_sel_c1.entry;
+      prof_parity_1   <= prof_parity_c1;
+      prof_config_1   <= prof_config_c1;
+      prof_table_1    <= prof_table_c1;
+      prof_index_1    <= prof_index_c1;
+      packet_cursor_1 <= packet_cursor_c1;
     end
   end
 
   // stage cycle 2
-  logic  [            3:0][ PRODUCT_W-1:0]                 partial_c2;
-  logic                                                    saturate_c2;
-  logic  [      RULES-1:0][           2:0]                 rule_flag_c2;
-  logic  [            1:0][FLAG_SUM_W-1:0]                 flag_total_c2;
-  logic  [      RULES-1:0][           1:0][FLAG_SUM_W-1:0] flag_offset_c2;
-  logic  [      RULES-1:0]                                 rule_present_c2;
-  logic  [      SUM_W-1:0]                                 base_add_c2;
-  logic  [      SUM_W-1:0]                                 start_c2;
-  logic  [      SUM_W-1:0]                                 end_bias_c2;
-  logic  [      SUM_W-1:0]                                 short_bias_c2;
-  logic  [      SUM_W-1:0]                                 region_bias_c2;
-  logic  [      SUM_W-1:0]                                 open_bias_c2;
-  logic  [            2:0]                                 key_bytes_c2;
-  logic  [            3:0][           7:0]                 key_field_c2;
-  logic  [      KEY_W-1:0]                                 key_c2;
-  logic                                                    min_fail_c2;
-  logic                                                    cond_fail_c2;
-  logic  [            3:0]                                 cond_code_c2;
-  logic  [   COUNTERS-1:0][ COUNTER_W-1:0]                 count_next_c2;
-  logic                                                    count_fail_c2;
-  logic  [    DEPTH_W-1:0]                                 depth_next_c2;
-  logic                                                    encap_fail_c2;
-  logic                                                    limit_reached_c2;
-  logic  [   IP_END_W-1:0]                                 csum_end_c2;
-  logic                                                    csum_fragmented_c2;
-  logic                                                    csum_segments_c2;
-  logic                                                    csum_udp_short_c2;
-  logic                                                    csum_zero_c2;
-  logic                                                    csum_ip_short_c2;
+  logic  [             3:0][ PRODUCT_W-1:0]                 partial_c2;
+  logic                                                     saturate_c2;
+  logic  [       RULES-1:0][           2:0]                 rule_flag_c2;
+  logic  [             1:0][FLAG_SUM_W-1:0]                 flag_total_c2;
+  logic  [       RULES-1:0][           1:0][FLAG_SUM_W-1:0] flag_offset_c2;
+  logic  [       RULES-1:0]                                 rule_present_c2;
+  logic  [       SUM_W-1:0]                                 base_add_c2;
+  logic  [       SUM_W-1:0]                                 start_c2;
+  logic  [       SUM_W-1:0]                                 end_bias_c2;
+  logic  [       SUM_W-1:0]                                 short_bias_c2;
+  logic  [       SUM_W-1:0]                                 region_bias_c2;
+  logic  [       SUM_W-1:0]                                 open_bias_c2;
+  logic  [             2:0]                                 key_bytes_c2;
+  logic  [             3:0][           7:0]                 key_field_c2;
+  logic  [       KEY_W-1:0]                                 key_c2;
+  logic                                                     min_fail_c2;
+  logic                                                     cond_fail_c2;
+  logic  [             3:0]                                 cond_code_c2;
+  logic  [    COUNTERS-1:0][ COUNTER_W-1:0]                 count_next_c2;
+  logic                                                     count_fail_c2;
+  logic  [     DEPTH_W-1:0]                                 depth_next_c2;
+  logic                                                     encap_fail_c2;
+  logic                                                     limit_reached_c2;
+  logic  [    IP_END_W-1:0]                                 csum_end_c2;
+  logic                                                     csum_fragmented_c2;
+  logic                                                     csum_segments_c2;
+  logic                                                     csum_udp_short_c2;
+  logic                                                     csum_zero_c2;
+  logic                                                     csum_ip_short_c2;
 
-  slot_t                                                   slot_2;
-  logic                                                    process_2;
-  logic  [            3:0][ PRODUCT_W-1:0]                 partial_2;
-  logic                                                    saturate_2;
-  logic  [            1:0][FLAG_SUM_W-1:0]                 flag_total_2;
-  logic  [      RULES-1:0][           1:0][FLAG_SUM_W-1:0] flag_offset_2;
-  logic  [      RULES-1:0]                                 rule_present_2;
-  logic  [      SUM_W-1:0]                                 base_add_2;
-  logic  [      SUM_W-1:0]                                 start_2;
-  logic  [      SUM_W-1:0]                                 end_bias_2;
-  logic  [      SUM_W-1:0]                                 short_bias_2;
-  logic  [      SUM_W-1:0]                                 region_bias_2;
-  logic  [      SUM_W-1:0]                                 open_bias_2;
-  logic  [            7:0]                                 region_offset_2;
-  logic                                                    prof_parity_2;
-  logic                                                    prof_config_2;
-  logic                                                    min_fail_2;
-  logic                                                    cond_fail_2;
-  logic  [            3:0]                                 cond_code_2;
-  logic  [   COUNTERS-1:0][ COUNTER_W-1:0]                 count_next_2;
-  logic                                                    count_fail_2;
-  logic  [    DEPTH_W-1:0]                                 depth_next_2;
-  logic                                                    encap_fail_2;
-  logic                                                    limit_reached_2;
-  logic                                                    hit_2;
-  logic  [ENTRY_IDX_W-1:0]                                 index_2;
-  logic                                                    lookup_parity_2;
-  logic                                                    take_action_2;
-  logic  [   IP_END_W-1:0]                                 csum_end_2;
-  logic                                                    csum_fragmented_2;
-  logic                                                    csum_segments_2;
-  logic                                                    csum_udp_short_2;
-  logic                                                    csum_zero_2;
-  logic                                                    csum_ip_short_2;
+  slot_t                                                    slot_2;
+  logic                                                     process_2;
+  logic  [             3:0][ PRODUCT_W-1:0]                 partial_2;
+  logic                                                     saturate_2;
+  logic  [             1:0][FLAG_SUM_W-1:0]                 flag_total_2;
+  logic  [       RULES-1:0][           1:0][FLAG_SUM_W-1:0] flag_offset_2;
+  logic  [       RULES-1:0]                                 rule_present_2;
+  logic  [       SUM_W-1:0]                                 base_add_2;
+  logic  [       SUM_W-1:0]                                 start_2;
+  logic  [       SUM_W-1:0]                                 end_bias_2;
+  logic  [       SUM_W-1:0]                                 short_bias_2;
+  logic  [       SUM_W-1:0]                                 region_bias_2;
+  logic  [       SUM_W-1:0]                                 open_bias_2;
+  logic  [             7:0]                                 region_offset_2;
+  logic                                                     prof_parity_2;
+  logic                                                     prof_config_2;
+  logic                                                     min_fail_2;
+  logic                                                     cond_fail_2;
+  logic  [             3:0]                                 cond_code_2;
+  logic  [    COUNTERS-1:0][ COUNTER_W-1:0]                 count_next_2;
+  logic                                                     count_fail_2;
+  logic  [     DEPTH_W-1:0]                                 depth_next_2;
+  logic                                                     encap_fail_2;
+  logic                                                     limit_reached_2;
+  logic                                                     hit_2;
+  logic  [ ENTRY_IDX_W-1:0]                                 index_2;
+  logic                                                     lookup_parity_2;
+  logic                                                     take_action_2;
+  logic  [    IP_END_W-1:0]                                 csum_end_2;
+  logic                                                     csum_fragmented_2;
+  logic                                                     csum_segments_2;
+  logic                                                     csum_udp_short_2;
+  logic                                                     csum_zero_2;
+  logic                                                     csum_ip_short_2;
+  logic  [PKT_CURSOR_W-1:0]                                 packet_cursor_2;
 
   rpe_len_fn #(
       .SPAN     (SPAN),
@@ -268,7 +281,7 @@ module rpe_parse_stage
   rpe_csum_fields u_csum_fields (
       .head         (view_1[7:2]),
       .kind         (slot_1.desc.csum_kind),
-      .cursor       (slot_1.cursor),
+      .packet_cursor(packet_cursor_1),
       .min_len      (slot_1.desc.min_len),
       .ip_valid     (slot_1.csum.ip.valid),
       .ip_end       (slot_1.csum.ip.ip_end),
@@ -354,6 +367,7 @@ module rpe_parse_stage
       csum_udp_short_2  <= csum_udp_short_c2;
       csum_zero_2       <= csum_zero_c2;
       csum_ip_short_2   <= csum_ip_short_c2;
+      packet_cursor_2   <= packet_cursor_1;
     end
   end
 
@@ -368,6 +382,8 @@ module rpe_parse_stage
   exc_e                                       exc_c3;
   logic         [          3:0]               cond_code_c3;
   logic                                       parity_c3;
+  logic                                       truncated_c3;
+  logic                                       handover_c3;
   record_t      [    RULES-1:0]               records_c3;
   region_t                                    region_c3;
   hash_choice_t                               hash_choice_c3;
@@ -411,20 +427,27 @@ module rpe_parse_stage
       .proceed      (proceed_c3),
       .exc          (exc_c3),
       .cond_code    (cond_code_c3),
-      .parity       (parity_c3)
+      .parity       (parity_c3),
+      .truncated    (truncated_c3)
   );
 
+  // a head lane walk is handed over once, with a full window and no head gap. the mode bit is
+  // read here, not carried with the slot, because it only changes while the block is empty
+  assign handover_c3 = (PASS == 0) && pass_enable && process_2 && slot_2.full && !slot_2.gap &&
+      !slot_2.resumed && truncated_c3;
+
   rpe_rule_records u_rule_records (
-      .rule        (slot_2.desc.rule),
-      .passed      (passed_c3),
-      .cursor      (slot_2.cursor),
-      .header_len  (header_len_c3),
-      .node_id     (slot_2.desc.node_id),
-      .count       (count_next_2),
-      .depth       (depth_next_2),
-      .field_start (field_start_c3),
-      .flag_present(rule_present_2),
-      .record      (records_c3)
+      .rule         (slot_2.desc.rule),
+      .passed       (passed_c3),
+      .cursor       (slot_2.cursor),
+      .packet_cursor(packet_cursor_2),
+      .header_len   (header_len_c3),
+      .node_id      (slot_2.desc.node_id),
+      .count        (count_next_2),
+      .depth        (depth_next_2),
+      .field_start  (field_start_c3),
+      .flag_present (rule_present_2),
+      .record       (records_c3)
   );
 
   // checksum layer and checks of a passing node
@@ -490,11 +513,12 @@ module rpe_parse_stage
 
   // desc and cursor load on every hit, ahead of the late checks and the action parity, because
   // nothing reads them once the walk has ended, while running, exc and the stop point wait for
-  // proceed
+  // proceed. a handed-over node must leave desc and cursor as they came, so the handover is the
+  // one late term on their load
   always_comb begin
     slot_c3 = slot_2;
     slot_c3.csum = csum_c3;
-    if (process_2) begin
+    if (process_2 && !handover_c3) begin
       slot_c3.records[STAGE]    = records_c3;
       slot_c3.regions[STAGE]    = region_c3;
       slot_c3.hash_trail[STAGE] = hash_choice_c3;
@@ -522,6 +546,11 @@ module rpe_parse_stage
           slot_c3.par        = par_c3;
         end
       end
+    end
+    if (handover_c3) begin
+      slot_c3.running      = 1'b0;
+      slot_c3.resumed      = 1'b1;
+      slot_c3.resume_stage = STAGE_W'(STAGE);
     end
   end
 

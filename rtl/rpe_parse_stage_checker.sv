@@ -2,12 +2,14 @@ module rpe_parse_stage_checker
   import rpe_pkg::*;
 #(
     parameter int STAGE = 0,
+    parameter int PASS = 0,
     parameter int PRODUCT_W = 13,
     parameter int FLAG_SUM_W = 8
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  advance,
+    input logic                                  pass_enable,
     input slot_t                                 slot_in,
     input slot_t                                 slot_1,
     input slot_t                                 slot_2,
@@ -15,6 +17,8 @@ module rpe_parse_stage_checker
     input logic                                  match_valid,
     input logic                                  node_process,
     input logic                                  node_passed,
+    input logic                                  node_handover,
+    input exc_e                                  node_exc,
     input logic  [ CURSOR_W-1:0]                 node_cursor,
     input logic  [WIN_LEN_W-1:0]                 node_win_len,
     input logic                                  len_enable,
@@ -29,35 +33,68 @@ module rpe_parse_stage_checker
   slot_t [2:0] shadow;
   logic  [2:0] shadow_process;
   logic  [2:0] shadow_live;
+  logic  [2:0] shadow_mode;
+  logic        walked;
+  logic        skipped;
+
+  // the second pass walks a slot from its resume stage on
+  assign walked  = slot_in.valid && slot_in.running &&
+      ((PASS == 0) || (32'(slot_in.resume_stage) <= STAGE));
+  assign skipped = slot_in.valid && slot_in.running && !walked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_process <= '0;
       shadow_live    <= '0;
     end else if (advance) begin
-      shadow_process <= {shadow_process[1:0], slot_in.valid && slot_in.running};
+      shadow_process <= {shadow_process[1:0], walked};
       shadow_live    <= {shadow_live[1:0], 1'b1};
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n && advance) begin
-      shadow <= {shadow[1:0], slot_in};
+      shadow      <= {shadow[1:0], slot_in};
+      shadow_mode <= {shadow_mode[1:0], pass_enable};
     end
   end
 
   // pass result of the node leaving the stage
   logic out_processed;
   logic out_passed;
+  logic out_handover;
+  exc_e out_exc;
 
   assign out_processed = shadow_process[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_passed <= 1'b0;
+      out_passed   <= 1'b0;
+      out_handover <= 1'b0;
     end else if (advance) begin
-      out_passed <= node_process && node_passed;
+      out_passed   <= node_process && node_passed;
+      out_handover <= node_process && node_handover;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_exc <= node_exc;
+    end
+  end
+
+  // the handover takes every truncation of a head lane node in mode on, once per walk
+  logic  expect_handover;
+  slot_t handed;
+
+  assign expect_handover = (PASS == 0) && shadow_mode[2] && shadow[2].full && !shadow[2].gap &&
+      !shadow[2].resumed && (out_exc == EXC_TRUNCATED);
+
+  always_comb begin
+    handed              = shadow[2];
+    handed.running      = 1'b0;
+    handed.resumed      = 1'b1;
+    handed.resume_stage = STAGE_W'(STAGE);
   end
 
   // full-width end of the node in stage cycle 3, added in plain order
@@ -89,7 +126,10 @@ module rpe_parse_stage_checker
     end
     other_state_kept = (slot_out.window == shadow[2].window) &&
         (slot_out.win_len == shadow[2].win_len) && (slot_out.whole == shadow[2].whole) &&
-        (slot_out.epoch == shadow[2].epoch) && (slot_out.valid == shadow[2].valid);
+        (slot_out.epoch == shadow[2].epoch) && (slot_out.valid == shadow[2].valid) &&
+        (slot_out.full == shadow[2].full) && (slot_out.gap == shadow[2].gap) &&
+        (slot_out.base == shadow[2].base) && (slot_out.lane == shadow[2].lane) &&
+        (slot_out.deep_index == shadow[2].deep_index);
     for (int k = 0; k < STAGES; k++) begin
       if (k != STAGE) begin
         other_state_kept &= (slot_out.records[k] == sent.records[k]) &&
@@ -161,7 +201,10 @@ module rpe_parse_stage_checker
             (csum_after.l4[i].start == shadow[2].cursor) &&
             (csum_after.l4[i].kind == shadow[2].desc.csum_kind) &&
             (csum_after.l4[i].unverified || csum_after.l4[i].to_end ||
-             (IP_END_W'(csum_after.l4[i].start) <= csum_after.l4[i].range_end)) &&
+             (IP_END_W'(shadow[2].base) + IP_END_W'(csum_after.l4[i].start) <=
+              csum_after.l4[i].range_end)) &&
+            (csum_after.l4[i].ip_before_base == csum_before.ip.before_base) &&
+            (csum_after.l4[i].ip_addr_sum == csum_before.ip.addr_sum) &&
             (!csum_after.l4[i].to_end ||
              (csum_after.l4[i].kind == CSUM_ICMPV4 && !csum_after.l4[i].ip_valid));
       end
@@ -204,13 +247,13 @@ module rpe_parse_stage_checker
 
   a_failed_node_writes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_processed && !out_passed |->
+      out_processed && !out_passed && !out_handover |->
       !own_records_valid && !slot_out.regions[STAGE].valid && !slot_out.hash_trail[STAGE].valid &&
       !slot_out.running);
 
   a_hash_choice :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_processed |-> slot_out.hash_trail[STAGE] == choice_want);
+      out_processed && !out_handover |-> slot_out.hash_trail[STAGE] == choice_want);
 
   a_hash_report_named :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -239,7 +282,7 @@ module rpe_parse_stage_checker
 
   a_stop_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_processed && !slot_out.running |->
+      out_processed && !slot_out.running && !out_handover |->
       slot_out.stop_node == shadow[2].desc.node_id && slot_out.stop_cursor == shadow[2].cursor);
 
   a_parity_flag :
@@ -248,8 +291,39 @@ module rpe_parse_stage_checker
 
   a_leaf_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_processed && !slot_out.running && slot_out.exc == EXC_NONE |->
+      out_processed && !slot_out.running && slot_out.exc == EXC_NONE && !out_handover |->
       out_passed && shadow[2].desc.leaf);
+
+  // second pass
+  // the mode bit changes only while the block is empty
+  a_mode_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_1.valid || slot_2.valid |-> $stable(
+      pass_enable
+  ));
+
+  a_handover_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed |-> out_handover == expect_handover);
+
+  a_handover_keeps_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) out_handover |-> slot_out == handed);
+
+  a_resume_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_live[2] && !out_handover |->
+      (slot_out.resumed == sent.resumed) && (slot_out.resume_stage == sent.resume_stage));
+
+  a_new_layer_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && out_passed &&
+      ((shadow[2].desc.csum_kind == CSUM_IPV4) || (shadow[2].desc.csum_kind == CSUM_IPV6)) |->
+      !csum_after.ip.before_base);
+
+  c_handover :
+  cover property (@(posedge clk) disable iff (!rst_n) out_handover);
+
+  c_resume_below :
+  cover property (@(posedge clk) disable iff (!rst_n) advance && skipped);
 
   if (STAGE == STAGES - 1) begin : g_last
     a_last_stage_stops :
@@ -281,25 +355,29 @@ endmodule
 
 bind rpe_parse_stage rpe_parse_stage_checker #(
     .STAGE(STAGE),
+    .PASS(PASS),
     .PRODUCT_W(PRODUCT_W),
     .FLAG_SUM_W(FLAG_SUM_W)
 ) u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .advance     (advance),
-    .slot_in     (slot_in),
-    .slot_1      (slot_1),
-    .slot_2      (slot_2),
-    .slot_out    (slot_out),
-    .match_valid (match_req.valid),
-    .node_process(process_2),
-    .node_passed (passed_c3),
-    .node_cursor (slot_2.cursor),
-    .node_win_len(slot_2.win_len),
-    .len_enable  (slot_2.desc.len_enable),
-    .len_add     (slot_2.desc.len_add),
-    .min_len     (slot_2.desc.min_len),
-    .partial     (partial_2),
-    .flag_total  (flag_total_2),
-    .node_end    (node_end_c3)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .advance      (advance),
+    .pass_enable  (pass_enable),
+    .slot_in      (slot_in),
+    .slot_1       (slot_1),
+    .slot_2       (slot_2),
+    .slot_out     (slot_out),
+    .match_valid  (match_req.valid),
+    .node_process (process_2),
+    .node_passed  (passed_c3),
+    .node_handover(handover_c3),
+    .node_exc     (exc_c3),
+    .node_cursor  (slot_2.cursor),
+    .node_win_len (slot_2.win_len),
+    .len_enable   (slot_2.desc.len_enable),
+    .len_add      (slot_2.desc.len_add),
+    .min_len      (slot_2.desc.min_len),
+    .partial      (partial_2),
+    .flag_total   (flag_total_2),
+    .node_end     (node_end_c3)
 );

@@ -1,7 +1,7 @@
 module rpe_xmatch
   import rpe_pkg::*;
 #(
-    parameter int LANES = SEGMENTS
+    parameter int LANES = SEGMENTS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +13,7 @@ module rpe_xmatch
     input  logic         [ENTRY_IDX_W-1:0] rd_index,
     output match_store_t                   rd_store,
 
-    // lookup, one per lane
+    // lookup, one per head lane and one for the second pass
     input  match_req_t [LANES-1:0] req,
     output match_rsp_t [LANES-1:0] rsp
 );

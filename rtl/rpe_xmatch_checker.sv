@@ -84,6 +84,9 @@ module rpe_xmatch_checker
     a_hit_needs_request :
     assert property (@(posedge clk) disable iff (!rst_n) rsp[lane].hit |-> req[lane].valid);
 
+    a_parity_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp[lane].parity_err |-> req[lane].valid);
+
     a_hit_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
         req[lane].valid |-> rsp[lane].hit == expect_hit);

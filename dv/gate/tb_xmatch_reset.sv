@@ -2,7 +2,7 @@
 module tb_xmatch_reset;
   import rpe_pkg::*;
 
-  localparam int LANES = SEGMENTS;
+  localparam int LANES = SEGMENTS + 1;
   localparam int CYCLES = 500;
   localparam int SEED = 5;
   localparam int STORE_BITS = $bits(match_store_t);

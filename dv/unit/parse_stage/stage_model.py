@@ -2,8 +2,9 @@
 """Reference model of one parse stage and writer of the stage test vectors.
 
 The node semantics follow the "Parse semantics" section of doc/interface.rst,
-the checksum layer and checks its "Checksum validation" section, and the hash
-profile choice its "Steering hash" and "Parity" sections.
+the checksum layer and checks its "Checksum validation" section, the hash
+profile choice its "Steering hash" and "Parity" sections, and the handover and
+the stages of the second window its "Second pass" section.
 Structure layouts follow the packed types of rtl/rpe_pkg.sv, most significant
 field first.
 """
@@ -24,6 +25,9 @@ TB_ENTRIES = 4
 STAGE_A = 4
 STAGE_B = 11
 STAGE_C = 0
+# second-pass stages, built with PASS = 1 at the stage numbers of A and B
+STAGE_D = STAGE_A
+STAGE_E = STAGE_B
 
 # exception codes
 NONE, NO_ROOT, PARITY, CONFIG, LENGTH, TRUNCATED, CONDITION = range(7)
@@ -67,17 +71,18 @@ REGION = [("valid", 1), ("prof", 2), ("offset", 8), ("length", 9), ("node_id", 6
           ("depth", 2)]
 PAR = [("valid", 1), ("table_id", 4), ("stage", 4), ("index", 5)]
 IP_LAYER = [("valid", 1), ("ipv6", 1), ("fragmented", 1), ("unverifiable", 1), ("cursor", 9),
-            ("ip_end", 17)]
+            ("ip_end", 17), ("before_base", 1), ("addr_sum", 16)]
 IP4_CHECK = [("valid", 1), ("stage", 4), ("start", 9), ("stop", 9)]
 HASH_CHOICE = [("valid", 1), ("prof", 3), ("depth", 2)]
 L4_CHECK = [("valid", 1), ("stage", 4), ("kind", 4), ("unverified", 1), ("no_sum", 1),
             ("to_end", 1), ("start", 9), ("range_end", 17), ("ip_valid", 1), ("ipv6", 1),
-            ("ip_cursor", 9)]
+            ("ip_cursor", 9), ("ip_before_base", 1), ("ip_addr_sum", 16)]
 CSUM = [("ip", IP_LAYER), ("ip4", ("arr", IP4_CHECKS, IP4_CHECK)),
         ("l4", ("arr", L4_CHECKS, L4_CHECK))]
 SLOT = [
     ("valid", 1), ("window", 8 * WINDOW_BYTES), ("win_len", 9), ("whole", 1), ("full", 1),
-    ("trunc", 1), ("gap", 1), ("mac_err", 1), ("port", 4), ("epoch", 1), ("running", 1),
+    ("trunc", 1), ("gap", 1), ("mac_err", 1), ("port", 4), ("epoch", 1), ("lane", 1),
+    ("deep_index", 5), ("resumed", 1), ("resume_stage", 4), ("base", 9), ("running", 1),
     ("exc", 5), ("cond_code", 4), ("parity_err", 1), ("stop_node", 6), ("stop_cursor", 9),
     ("desc", DESC), ("cursor", 9), ("depth", 2), ("hdr_count", 4), ("count", ("arr", 4, 8)),
     ("header_limit", 4), ("encap_limit", 2), ("count_limit", ("arr", 4, 8)),
@@ -226,13 +231,15 @@ def checksum(slot, out, desc, header_len, stage):
     """Checksum layer and checks of a node that passed."""
     kind = desc["csum_kind"]
     cursor = slot["cursor"]
+    packet = slot["base"] + cursor
     state = out["csum"]
     ip = slot["csum"]["ip"]
     if kind == CSUM_IPV4:
         state["ip"] = {"valid": 1, "ipv6": 0,
                        "fragmented": int(big_endian(slot, cursor + 6, 2) & 0x3FFF != 0),
                        "unverifiable": 0, "cursor": cursor,
-                       "ip_end": cursor + big_endian(slot, cursor + 2, 2)}
+                       "ip_end": packet + big_endian(slot, cursor + 2, 2),
+                       "before_base": 0, "addr_sum": 0}
         for check in state["ip4"]:
             if not check["valid"]:
                 check.update({"valid": 1, "stage": stage, "start": cursor,
@@ -240,7 +247,8 @@ def checksum(slot, out, desc, header_len, stage):
                 break
     elif kind == CSUM_IPV6:
         state["ip"] = {"valid": 1, "ipv6": 1, "fragmented": 0, "unverifiable": 0,
-                       "cursor": cursor, "ip_end": cursor + 40 + big_endian(slot, cursor + 4, 2)}
+                       "cursor": cursor, "ip_end": packet + 40 + big_endian(slot, cursor + 4, 2),
+                       "before_base": 0, "addr_sum": 0}
     elif kind == CSUM_IPV6_FRAG:
         if ip["valid"]:
             state["ip"]["fragmented"] = 1
@@ -253,26 +261,31 @@ def checksum(slot, out, desc, header_len, stage):
         length = big_endian(slot, cursor + 4, 2)
         unverified = (present and (ip["fragmented"] or ip["unverifiable"])) or \
             (not present and kind != CSUM_ICMPV4) or \
-            (present and ip_end < cursor + desc["min_len"]) or \
-            (kind == CSUM_UDP and (length < 8 or cursor + length > ip_end))
+            (present and ip_end < packet + desc["min_len"]) or \
+            (kind == CSUM_UDP and (length < 8 or packet + length > ip_end))
         check = {
             "valid": 1, "stage": stage, "kind": kind, "unverified": int(unverified),
             "no_sum": int(kind == CSUM_UDP and big_endian(slot, cursor + 6, 2) == 0),
             "to_end": int(kind == CSUM_ICMPV4 and not present), "start": cursor,
-            "range_end": cursor + length if kind == CSUM_UDP else ip_end,
+            "range_end": packet + length if kind == CSUM_UDP else ip_end,
             "ip_valid": int(present), "ipv6": ip["ipv6"] if present else 0,
-            "ip_cursor": ip["cursor"] if present else 0}
+            "ip_cursor": ip["cursor"] if present else 0,
+            "ip_before_base": ip["before_base"] if present else 0,
+            "ip_addr_sum": ip["addr_sum"] if present else 0}
         for index in range(L4_CHECKS):
             if not state["l4"][index]["valid"]:
                 state["l4"][index] = check
                 break
 
 
-def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage):
+def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage, second=False,
+            mode=0):
     if not slot["valid"]:
         return empty(slot)
     out = copy.deepcopy(slot)
     if not slot["running"]:
+        return out
+    if second and stage < slot["resume_stage"]:
         return out
 
     desc = slot["desc"]
@@ -286,6 +299,15 @@ def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage):
     out["node_trail"][stage] = desc["node_id"]
 
     def stop(code, cond_code=0, par=None):
+        # a truncation in a head lane walk in mode on hands the walk over instead, and the slot
+        # leaves as it came
+        if code == TRUNCATED and not second and mode and slot["full"] and not slot["gap"] \
+                and not slot["resumed"]:
+            handed = copy.deepcopy(slot)
+            handed["running"] = 0
+            handed["resumed"] = 1
+            handed["resume_stage"] = stage
+            return handed
         out["running"] = 0
         out["exc"] = code
         out["cond_code"] = cond_code
@@ -390,7 +412,7 @@ def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage):
         elif source == SRC_FLAG:
             record["source"] = cursor + base + offsets[rule["arg"] & 7]
         elif source == SRC_OFFSET:
-            record["source"] = cursor
+            record["source"] = slot["base"] + cursor
         elif source == SRC_LENGTH:
             record["source"] = header_len
         elif source == SRC_NODE:
@@ -507,7 +529,8 @@ class Builder:
         slot.update({"valid": 1, "running": 1, "exc": NONE, "cond_code": 0, "parity_err": 0,
                      "win_len": 256, "whole": 0, "full": 1, "cursor": cursor, "depth": 0,
                      "hdr_count": rng.randrange(0, 3), "header_limit": 0, "encap_limit": 3,
-                     "count_limit": [255] * 4, "epoch": rng.getrandbits(1)})
+                     "count_limit": [255] * 4, "epoch": rng.getrandbits(1),
+                     "base": 0, "resume_stage": rng.randrange(0, STAGES)})
         slot.update(fields)
         slot["window"] = self.window(data)
         if slot["whole"]:
@@ -541,10 +564,11 @@ class Builder:
                 check["stage"] = rng.randrange(4)
         return state
 
-    def add(self, name, slot, table=None, flags=None, tlvs=None, hashes=None):
+    def add(self, name, slot, table=None, flags=None, tlvs=None, hashes=None, mode=0):
         default_flags, default_tlvs = self.profiles()
         self.vectors.append({
-            "name": name, "slot": slot, "table": table if table is not None else self.table(),
+            "name": name, "slot": slot, "mode": mode,
+            "table": table if table is not None else self.table(),
             "flags": flags if flags is not None else default_flags,
             "tlvs": tlvs if tlvs is not None else default_tlvs,
             "hashes": hashes if hashes is not None else self.hashes()})
@@ -943,7 +967,7 @@ def pass_through(b):
     b.add("invalid stopped slot", b.slot(b"", 10, copy.deepcopy(desc), running=0, valid=0))
 
 
-def random_nodes(b, count):
+def random_nodes(b, count, second=False):
     rng = b.rng
     for n in range(count):
         desc = randomized(DESC, rng)
@@ -974,6 +998,13 @@ def random_nodes(b, count):
         slot["whole"] = int(slot["win_len"] < 256 and rng.random() < 0.7)
         if slot["whole"]:
             slot["window"] &= (1 << (8 * slot["win_len"])) - 1
+        mode = 0
+        if second:
+            mode = int(rng.random() < 0.8)
+            slot["full"] = int(not slot["whole"] and rng.random() < 0.8)
+            slot["gap"] = int(slot["full"] and rng.random() < 0.15)
+            slot["resumed"] = int(rng.random() < 0.3)
+            slot["base"] = rng.choice([0, 256, rng.randrange(0, 257)])
         entries = []
         for _ in range(rng.randrange(0, TB_ENTRIES + 1)):
             entries.append({"node_value": desc["node_id"], "node_mask": rng.choice([0, 0x3F]),
@@ -993,7 +1024,7 @@ def random_nodes(b, count):
         if rng.random() < 0.1:
             tlvs[desc["tlv_prof"]] = b.store(TLV_PROF, tlvs[desc["tlv_prof"]]["entry"],
                                              bad=True)
-        b.add(f"random {n}", slot, table, flags, tlvs, hashes)
+        b.add(f"random {'pass ' if second else ''}{n}", slot, table, flags, tlvs, hashes, mode)
 
 
 def checksums(b):
@@ -1135,6 +1166,132 @@ def checksums(b):
                      running=running, exc=NO_TRANSITION if not running else NONE))
 
 
+def handover(b):
+    rng = b.rng
+    fixed = b.desc(node_id=9, min_len=20, next_off=0, next_bytes=1)
+    fixed["rule"][0] = b.rule(SRC_OFFSET)
+    ipv4 = b.desc(node_id=4, min_len=20, len_enable=1, len_off=0, len_bytes=1, len_mask=0x0F,
+                  len_mult=4, leaf=1)
+    ipv4["rule"][0] = b.rule(SRC_HEADER, arg=12, len_m1=7)
+    gre = b.desc(node_id=47, min_len=4, flag_enable=1, flag_prof=0, next_off=2, next_bytes=2,
+                 encap=1, hash_enable=1, hash_prof=2, count_op=COUNT_INCREMENT, count_idx=1)
+    gre["rule"][0] = b.rule(SRC_FLAG, arg=1, md_off=8, len_m1=3, frame=1)
+
+    # each bound, failing by one byte or just inside, as (name, desc, header, length)
+    bounds_failing = [
+        ("minimum", fixed, [], 20),
+        ("length function", ipv4, [0x4F], 60),
+        ("flag fields", gre, [0xB0, 0x00, 0x08, 0x00], 16),
+    ]
+    windows = [
+        ("full", {"win_len": 256, "whole": 0, "full": 1, "trunc": 0, "gap": 0}),
+        ("whole", {"win_len": 200, "whole": 1, "full": 0, "trunc": 0, "gap": 0}),
+        ("block truncated", {"win_len": 200, "whole": 0, "full": 0, "trunc": 1, "gap": 0}),
+        ("head gap", {"win_len": 128, "whole": 0, "full": 1, "trunc": 0, "gap": 1}),
+        ("resumed", {"win_len": 256, "whole": 0, "full": 1, "trunc": 0, "gap": 0,
+                     "resumed": 1}),
+    ]
+    for name, desc, header, length in bounds_failing:
+        for window_name, fields in windows:
+            fields = dict({"resumed": 0}, **fields)
+            for mode in (0, 1):
+                for past in (1, 0):
+                    cursor = fields["win_len"] - length + past
+                    slot = b.slot(header_at(cursor, header), cursor, copy.deepcopy(desc),
+                                  depth=rng.randrange(2), hdr_count=rng.randrange(8),
+                                  count=[rng.randrange(200) for _ in range(4)],
+                                  base=rng.choice([0, 37]), **fields)
+                    slot["csum"] = b.csum_state()
+                    table = b.table([{"node_value": desc["node_id"], "node_mask": 0,
+                                      "key_mask": 0, "action": b.desc(node_id=60)}])
+                    b.add(f"handover {name} {window_name} mode {mode} past {past}", slot, table,
+                          mode=mode)
+
+    # cursor at the window end with a nonzero minimum
+    for mode in (0, 1):
+        b.add(f"handover cursor at 256 mode {mode}",
+              b.slot(b"", 256, b.desc(node_id=9, leaf=1, min_len=1)), mode=mode)
+
+    # exceptions that rank before the bound still end the walk
+    flags, tlvs = b.profiles()
+    bad_flags = list(flags)
+    bad_flags[0] = b.store(FLAG_PROF, flags[0]["entry"], bad=True)
+    stranger_flags = list(flags)
+    stranger_flags[0] = b.store(FLAG_PROF, flags[0]["entry"], member=0)
+    cursor = 256 - 15
+    for name, flag_set, hashes in (("flag parity", bad_flags, b.hashes()),
+                                   ("flag config", stranger_flags, b.hashes()),
+                                   ("hash parity", flags, b.hashes(bad=[2])),
+                                   ("hash config", flags, b.hashes(member={2: 0}))):
+        b.add(f"handover after {name}", b.slot(header_at(cursor, [0xB0, 0, 8, 0]), cursor,
+                                               copy.deepcopy(gre)),
+              flags=flag_set, tlvs=tlvs, hashes=hashes, mode=1)
+    short = b.desc(node_id=4, min_len=20, len_enable=1, len_off=0, len_bytes=1, len_mask=0x0F,
+                   len_mult=4, flag_enable=1, flag_prof=0, leaf=1)
+    b.add("handover after length function", b.slot(header_at(231, [0xB4]), 231, short), mode=1)
+
+    # later checks of a node inside the window are unchanged in mode on
+    cond = copy.deepcopy(fixed)
+    cond["cond"][0] = {"enable": 1, "negate": 1, "offset": 0, "mask": 0, "value": 0, "code": 6}
+    b.add("mode on condition", b.slot(b"", 200, cond), mode=1)
+    b.add("mode on counter", b.slot(header_at(100, [0x30, 0, 8, 0]), 100, copy.deepcopy(gre),
+                                    count=[0, 9, 0, 0], count_limit=[255, 9, 255, 255]), mode=1)
+    b.add("mode on miss", b.slot(b"", 100, copy.deepcopy(fixed)), b.table(), mode=1)
+
+
+def second_pass(b):
+    rng = b.rng
+    offset = b.desc(node_id=21, min_len=8, leaf=1)
+    offset["rule"][0] = b.rule(SRC_OFFSET, md_off=0)
+    offset["rule"][1] = b.rule(SRC_HEADER, arg=2, md_off=2, len_m1=1)
+    udp = b.desc(node_id=17, min_len=8, leaf=1, csum_kind=CSUM_UDP)
+    udp["rule"][0] = b.rule(SRC_OFFSET)
+    ipv4 = b.desc(node_id=4, min_len=20, len_enable=1, len_off=0, len_bytes=1, len_mask=0x0F,
+                  len_mult=4, csum_kind=CSUM_IPV4, next_off=9, next_bytes=1)
+    ipv4["rule"][0] = b.rule(SRC_OFFSET, md_off=4)
+    tcp = b.desc(node_id=6, min_len=20, leaf=1, csum_kind=CSUM_TCP)
+    for resume in (0, 3, 4, 5, 11):
+        for base in (1, 200, 256):
+            for running in (1, 0):
+                b.add(f"second pass resume {resume} base {base} running {running}",
+                      b.slot(header_at(30, [0, 1, 2, 3]), 30, copy.deepcopy(offset), resumed=1,
+                             resume_stage=resume, base=base, running=running,
+                             exc=NONE if running else NO_TRANSITION),
+                      mode=rng.getrandbits(1))
+
+    # udp range and the pseudo-header layer of the head window
+    for before in (0, 1):
+        for length in (8, 40, 300):
+            layer = {"valid": 1, "ipv6": rng.getrandbits(1), "cursor": 240,
+                     "ip_end": 200 + 60 + 40, "before_base": before,
+                     "addr_sum": rng.getrandbits(16)}
+            data = [0x13, 0x88, 0, 53, length >> 8, length & 0xFF, 0x12, 0x34]
+            b.add(f"second pass udp length {length} before base {before}",
+                  b.slot(header_at(4, data), 4, copy.deepcopy(udp), resumed=1, resume_stage=2,
+                         base=200, csum=b.csum_state(ip=layer, l4=rng.randrange(2))))
+    for total in (20, 60, 1500):
+        header = [0x45, 0, total >> 8, total & 0xFF, 0, 0, 0, 0, 64, 6] + [0] * 10
+        table = b.table([{"node_value": 4, "key_value": 6, "action": copy.deepcopy(tcp)}])
+        b.add(f"second pass ipv4 total {total}",
+              b.slot(header_at(10, header), 10, copy.deepcopy(ipv4), resumed=1, resume_stage=4,
+                     base=180, csum=b.csum_state(ip=True, ip4=rng.randrange(3), l4=0)), table)
+    b.add("second pass tcp after ipv4 of head window",
+          b.slot(header_at(0, [0] * 20), 0, copy.deepcopy(tcp), resumed=1, resume_stage=3,
+                 base=236, csum=b.csum_state(ip={"valid": 1, "ip_end": 236 + 40, "cursor": 216,
+                                                  "before_base": 1, "addr_sum": 0xBEEF}, l4=1)))
+
+    # bounds of the second window, with no second handover
+    fixed = b.desc(node_id=9, min_len=20, leaf=1)
+    for name, fields in (("full", {"win_len": 256, "whole": 0, "full": 1}),
+                         ("whole", {"win_len": 100, "whole": 1, "full": 0}),
+                         ("block truncated", {"win_len": 100, "whole": 0, "full": 0, "trunc": 1})):
+        for resumed in (0, 1):
+            cursor = fields["win_len"] - 19
+            b.add(f"second pass bound {name} resumed {resumed}",
+                  b.slot(b"", cursor, copy.deepcopy(fixed), resumed=resumed, resume_stage=0,
+                         base=rng.randrange(1, 257), **fields), mode=1)
+
+
 def hex_line(spec, value):
     digits = (width(spec) + 3) // 4
     return format(pack(spec, value), f"0{digits}x")
@@ -1161,27 +1318,36 @@ def main():
     hash_profiles(b)
     pass_through(b)
     checksums(b)
+    handover(b)
+    second_pass(b)
     random_nodes(b, args.random)
+    random_nodes(b, args.random // 3, second=True)
 
     os.makedirs(args.out, exist_ok=True)
     files = {name: open(os.path.join(args.out, name + ".hex"), "w")
-             for name in ("slot_in", "expect_a", "expect_b", "expect_c", "flags", "tlvs",
-                          "hashes", "table")}
+             for name in ("slot_in", "expect_a", "expect_b", "expect_c", "expect_d", "expect_e",
+                          "mode", "flags", "tlvs", "hashes", "table")}
     flags_spec = ("arr", FLAG_PROFILES, FLAG_STORE)
     tlvs_spec = ("arr", TLV_PROFILES, TLV_STORE)
     tally = {}
+    handovers = 0
     with open(os.path.join(args.out, "names.txt"), "w") as names:
         for index, vector in enumerate(b.vectors):
             slot = vector["slot"]
             files["slot_in"].write(hex_line(SLOT, slot) + "\n")
-            for key, stage in (("expect_a", STAGE_A), ("expect_b", STAGE_B),
-                               ("expect_c", STAGE_C)):
+            for key, stage, second in (("expect_a", STAGE_A, False), ("expect_b", STAGE_B, False),
+                                       ("expect_c", STAGE_C, False), ("expect_d", STAGE_D, True),
+                                       ("expect_e", STAGE_E, True)):
                 out = process(slot, vector["flags"], vector["tlvs"], vector["hashes"],
-                              vector["table"], stage)
+                              vector["table"], stage, second, vector["mode"])
                 files[key].write(hex_line(SLOT, out) + "\n")
+                if key == "expect_a" and slot["valid"] and slot["running"] and not out["running"] \
+                        and out["resumed"] and not slot["resumed"]:
+                    handovers += 1
                 if key == "expect_a":
                     code = out["exc"] if not out["running"] else -1
                     tally[code] = tally.get(code, 0) + 1
+            files["mode"].write(f"{vector['mode']}\n")
             files["flags"].write(hex_line(flags_spec, vector["flags"]) + "\n")
             files["tlvs"].write(hex_line(tlvs_spec, vector["tlvs"]) + "\n")
             files["hashes"].write(hex_line(TB_HASHES, vector["hashes"]) + "\n")
@@ -1191,7 +1357,8 @@ def main():
         handle.close()
     with open(os.path.join(args.out, "count.txt"), "w") as handle:
         handle.write(f"{len(b.vectors)} {width(SLOT)} {width(TB_TABLE)} {width(TB_HASHES)}\n")
-    print(f"{len(b.vectors)} vectors, outcomes {sorted(tally.items())}")
+    print(f"{len(b.vectors)} vectors, outcomes {sorted(tally.items())}, "
+          f"{handovers} handed over")
 
 
 if __name__ == "__main__":

@@ -4,6 +4,8 @@ module tb_parse_stage;
   localparam int STAGE_A = 4;
   localparam int STAGE_B = STAGES - 1;
   localparam int STAGE_C = 0;
+  localparam int STAGE_D = STAGE_A;
+  localparam int STAGE_E = STAGE_B;
   localparam int MAX_VECTORS = 8192;
   localparam int TB_ENTRIES = 4;
   localparam int SEED = 7;
@@ -32,16 +34,23 @@ module tb_parse_stage;
   logic                                        rst_n;
   logic                                        advance;
 
+  logic                                        mode_in;
   slot_t                                       slot_in;
   slot_t                                       slot_out_a;
   slot_t                                       slot_out_b;
   slot_t                                       slot_out_c;
+  slot_t                                       slot_out_d;
+  slot_t                                       slot_out_e;
   match_req_t                                  match_req_a;
   match_req_t                                  match_req_b;
   match_req_t                                  match_req_c;
+  match_req_t                                  match_req_d;
+  match_req_t                                  match_req_e;
   match_rsp_t                                  match_rsp_a;
   match_rsp_t                                  match_rsp_b;
   match_rsp_t                                  match_rsp_c;
+  match_rsp_t                                  match_rsp_d;
+  match_rsp_t                                  match_rsp_e;
   flag_store_t [FLAG_PROFILES-1:0]             flag_prof;
   tlv_store_t  [ TLV_PROFILES-1:0]             tlv_prof;
   tb_hash_t    [HASH_PROFILES-1:0]             hash_prof;
@@ -52,6 +61,9 @@ module tb_parse_stage;
   slot_t                                       vec_a       [MAX_VECTORS];
   slot_t                                       vec_b       [MAX_VECTORS];
   slot_t                                       vec_c       [MAX_VECTORS];
+  slot_t                                       vec_d       [MAX_VECTORS];
+  slot_t                                       vec_e       [MAX_VECTORS];
+  logic                                        vec_mode    [MAX_VECTORS];
   flag_store_t [FLAG_PROFILES-1:0]             vec_flag    [MAX_VECTORS];
   tlv_store_t  [ TLV_PROFILES-1:0]             vec_tlv     [MAX_VECTORS];
   tb_hash_t    [HASH_PROFILES-1:0]             vec_hash    [MAX_VECTORS];
@@ -78,6 +90,7 @@ module tb_parse_stage;
       .clk        (clk),
       .rst_n      (rst_n),
       .advance    (advance),
+      .pass_enable(mode_in),
       .slot_in    (slot_in),
       .slot_out   (slot_out_a),
       .match_req  (match_req_a),
@@ -94,6 +107,7 @@ module tb_parse_stage;
       .clk        (clk),
       .rst_n      (rst_n),
       .advance    (advance),
+      .pass_enable(mode_in),
       .slot_in    (slot_in),
       .slot_out   (slot_out_b),
       .match_req  (match_req_b),
@@ -110,10 +124,48 @@ module tb_parse_stage;
       .clk        (clk),
       .rst_n      (rst_n),
       .advance    (advance),
+      .pass_enable(mode_in),
       .slot_in    (slot_in),
       .slot_out   (slot_out_c),
       .match_req  (match_req_c),
       .match_rsp  (match_rsp_c),
+      .flag_prof  (flag_prof),
+      .tlv_prof   (tlv_prof),
+      .hash_member(hash_member),
+      .hash_good  (hash_good)
+  );
+
+  // second-pass stages
+  rpe_parse_stage #(
+      .STAGE(STAGE_D),
+      .PASS (1)
+  ) u_stage_d (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .pass_enable(mode_in),
+      .slot_in    (slot_in),
+      .slot_out   (slot_out_d),
+      .match_req  (match_req_d),
+      .match_rsp  (match_rsp_d),
+      .flag_prof  (flag_prof),
+      .tlv_prof   (tlv_prof),
+      .hash_member(hash_member),
+      .hash_good  (hash_good)
+  );
+
+  rpe_parse_stage #(
+      .STAGE(STAGE_E),
+      .PASS (1)
+  ) u_stage_e (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .pass_enable(mode_in),
+      .slot_in    (slot_in),
+      .slot_out   (slot_out_e),
+      .match_req  (match_req_e),
+      .match_rsp  (match_rsp_e),
       .flag_prof  (flag_prof),
       .tlv_prof   (tlv_prof),
       .hash_member(hash_member),
@@ -150,6 +202,8 @@ module tb_parse_stage;
     match_rsp_a = respond(match_req_a, id_1, id_2);
     match_rsp_b = respond(match_req_b, id_1, id_2);
     match_rsp_c = respond(match_req_c, id_1, id_2);
+    match_rsp_d = respond(match_req_d, id_1, id_2);
+    match_rsp_e = respond(match_req_e, id_1, id_2);
   end
 
   always_comb begin
@@ -215,11 +269,12 @@ module tb_parse_stage;
   endfunction
 
   // a walk that ends in the stage may leave any descriptor and cursor in
-  // the slot, because nothing reads them past the stop point
+  // the slot, because nothing reads them past the stop point, but a walk
+  // handed over resumes from both
   function automatic slot_t visible(input slot_t got, input slot_t want, input slot_t sent);
     slot_t result;
     result = got;
-    if (sent.valid && sent.running && !want.running) begin
+    if (sent.valid && sent.running && !want.running && !(want.resumed && !sent.resumed)) begin
       result.desc   = want.desc;
       result.cursor = want.cursor;
     end
@@ -239,6 +294,14 @@ module tb_parse_stage;
       end
       if (visible(slot_out_c, vec_c[id_3], vec_in[id_3]) != vec_c[id_3]) begin
         if (errors < 10) report("stage c", id_3, slot_out_c, vec_c[id_3]);
+        errors++;
+      end
+      if (visible(slot_out_d, vec_d[id_3], vec_in[id_3]) != vec_d[id_3]) begin
+        if (errors < 10) report("stage d", id_3, slot_out_d, vec_d[id_3]);
+        errors++;
+      end
+      if (visible(slot_out_e, vec_e[id_3], vec_in[id_3]) != vec_e[id_3]) begin
+        if (errors < 10) report("stage e", id_3, slot_out_e, vec_e[id_3]);
         errors++;
       end
       if (!checked[id_3]) finished++;
@@ -262,17 +325,21 @@ module tb_parse_stage;
       id_3 <= -1;
       advance <= 1'b1;
     end else begin
+      // the mode bit changes only once the stage has drained, as it does in the block
       if (advance) begin
         id_1 <= id_in;
         id_2 <= id_1;
         id_3 <= id_2;
-        if (next_vector < vectors && ($urandom % 8) != 0) begin
+        if (next_vector < vectors && ($urandom % 8) != 0 && vec_mode[next_vector] == mode_in) begin
           id_in <= next_vector;
           slot_in <= vec_in[next_vector];
           next_vector <= next_vector + 1;
         end else begin
           id_in   <= -1;
           slot_in <= '0;
+          if (next_vector < vectors && id_in < 0 && id_1 < 0) begin
+            mode_in <= vec_mode[next_vector];
+          end
         end
       end
       advance <= ($urandom % 4) != 0;
@@ -313,6 +380,9 @@ module tb_parse_stage;
     $readmemh({vector_dir, "/expect_a.hex"}, vec_a, 0, vectors - 1);
     $readmemh({vector_dir, "/expect_b.hex"}, vec_b, 0, vectors - 1);
     $readmemh({vector_dir, "/expect_c.hex"}, vec_c, 0, vectors - 1);
+    $readmemh({vector_dir, "/expect_d.hex"}, vec_d, 0, vectors - 1);
+    $readmemh({vector_dir, "/expect_e.hex"}, vec_e, 0, vectors - 1);
+    $readmemh({vector_dir, "/mode.hex"}, vec_mode, 0, vectors - 1);
     $readmemh({vector_dir, "/flags.hex"}, vec_flag, 0, vectors - 1);
     $readmemh({vector_dir, "/tlvs.hex"}, vec_tlv, 0, vectors - 1);
     $readmemh({vector_dir, "/hashes.hex"}, vec_hash, 0, vectors - 1);
@@ -334,6 +404,7 @@ module tb_parse_stage;
     id_2 = -1;
     id_3 = -1;
     slot_in = '0;
+    mode_in = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
