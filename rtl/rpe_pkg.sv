@@ -115,7 +115,10 @@ package rpe_pkg;
   localparam int PKT_CURSOR_W = CURSOR_W + 1;
 
   // unstalled cycles from window close until every deep byte of a packet can be read
-  localparam int DEEP_MARGIN = 4;
+  // the fifo holds the newest beat of an open packet until the next beat is written or the hold
+  // wait closes the packet, so the second beat after a segment 1 start leaves at most
+  // 2 * HOLD_WAIT cycles after window close, and a read one cycle later sees it
+  localparam int DEEP_MARGIN = 1;
 
   function automatic int deep_bound(int hold_wait);
     return 2 * hold_wait + DEEP_MARGIN;

@@ -9,7 +9,10 @@ module tb_xmatch;
   localparam int KEY_MASK_LSB = 316;
   localparam int DESC_BITS = 316;
   localparam int TB_ENTRIES = ENTRIES;
-  localparam int LANES = 2;
+  // both head lanes and the second-pass lane
+  localparam int LANES = SEGMENTS + 1;
+  localparam int PASS_LANE = SEGMENTS;
+  localparam int PHASE_CYCLES = 1000;
   localparam int SEED = 11;
   localparam int CYCLES = 20000;
 
@@ -42,6 +45,8 @@ module tb_xmatch;
   int                             clean_lookups = 0;
   int                             copy_errors = 0;
   int                             fresh_reads = 0;
+  int                             pass_hits = 0;
+  int                             idle_pass_cycles = 0;
   string                          first_error = "";
 
   always #5 clk = !clk;
@@ -193,6 +198,7 @@ module tb_xmatch;
              ));
       end
       if (expect_hit) hits++;
+      if (expect_hit && lane == PASS_LANE) pass_hits++;
       if (expect_parity) parity_errors++;
       if (req[lane].valid && !expect_parity) clean_lookups++;
       if (written && written_index == int'(req[lane].act_index)) fresh_reads++;
@@ -243,8 +249,14 @@ module tb_xmatch;
         wr_store = to_store(entry);
       end
       rd_index = ENTRY_IDX_W'($urandom);
+      // the second-pass lane is idle in alternate phases, as with the mode bit off, and the
+      // head lanes are checked the same way in both
       for (int lane = 0; lane < LANES; lane++) begin
         req[lane].valid = ($urandom % 8) != 0;
+        if (lane == PASS_LANE && ((cycle / PHASE_CYCLES) % 2 == 0)) begin
+          req[lane].valid = 1'b0;
+          idle_pass_cycles++;
+        end
         req[lane].epoch = 1'($urandom);
         req[lane].node  = node_pool[$urandom%4];
         req[lane].key   = ($urandom % 4 == 0) ? $urandom : key_pool[$urandom%6];
@@ -274,8 +286,9 @@ module tb_xmatch;
     $display("%0d checks, %0d hits, %0d parity errors, %0d clean lookups, %0d copy mismatches",
              checks, hits, parity_errors, clean_lookups, copy_errors);
     $display("%0d action reads of the entry written in the cycle before", fresh_reads);
+    $display("%0d second-pass hits, %0d cycles with that lane idle", pass_hits, idle_pass_cycles);
     if (hits == 0 || parity_errors == 0 || clean_lookups == 0 || copy_errors == 0 ||
-        fresh_reads == 0) begin
+        fresh_reads == 0 || pass_hits == 0 || idle_pass_cycles == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) begin
