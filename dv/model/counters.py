@@ -1,4 +1,4 @@
-from rpe_model import CSUM_BAD, CSUM_UNVERIFIED, Faults, Head, Result, Walk, MD_BYTES, NO_ROOT, WINDOW_BYTES
+from rpe_model import CSUM_BAD, CSUM_UNVERIFIED, Faults, Head, Walk, WINDOW_BYTES
 
 REG_PAR_STATUS = 0x080
 REG_IRQ_ENABLE = 0x084
@@ -9,6 +9,7 @@ REG_PKT_OUT = 0x488
 REG_IP4_BAD = 0x490
 REG_L4_BAD = 0x498
 REG_L4_UNVERIFIED = 0x4A0
+REG_RESUMED = 0x4A8
 REG_EXC = 0x500
 REG_NODE = 0x600
 
@@ -33,6 +34,7 @@ class Stats:
         self.ip4_bad = 0
         self.l4_bad = 0
         self.l4_unverified = 0
+        self.resumed = 0
         self.exc = [0] * EXC_COUNTERS
         self.node = [0] * NODE_COUNTERS
 
@@ -42,6 +44,7 @@ class Stats:
         self.ip4_bad = (self.ip4_bad + int(result.ip4_bad)) & COUNTER_MASK
         self.l4_bad = (self.l4_bad + int(any(c.result == CSUM_BAD for c in result.l4))) & COUNTER_MASK
         self.l4_unverified = (self.l4_unverified + int(any(c.result == CSUM_UNVERIFIED for c in result.l4))) & COUNTER_MASK
+        self.resumed = (self.resumed + int(result.resumed)) & COUNTER_MASK
         self.exc[result.exception] = (self.exc[result.exception] + 1) & COUNTER_MASK
         for node_id in result.nodes:
             self.node[node_id] = (self.node[node_id] + 1) & COUNTER_MASK
@@ -49,7 +52,7 @@ class Stats:
     def counters(self):
         """(address, value) of every counter, in address order."""
         rows = [(REG_PKT_IN, self.pkt_in), (REG_PKT_OUT, self.pkt_out), (REG_IP4_BAD, self.ip4_bad),
-                (REG_L4_BAD, self.l4_bad), (REG_L4_UNVERIFIED, self.l4_unverified)]
+                (REG_L4_BAD, self.l4_bad), (REG_L4_UNVERIFIED, self.l4_unverified), (REG_RESUMED, self.resumed)]
         rows += [(REG_EXC + 8 * code, value) for code, value in enumerate(self.exc)]
         rows += [(REG_NODE + 8 * node_id, value) for node_id, value in enumerate(self.node)]
         return rows
@@ -124,14 +127,18 @@ def parity_faults(loader, epoch):
     return faults
 
 
-def cut_result(graph, data, port, cut, epoch, faults=None):
-    """Walk of a packet that the skid FIFO cut after its first cut bytes, inside the window."""
-    size = min(cut, len(data), WINDOW_BYTES)
-    head = Head(window=bytes(data[:size]) + bytes(WINDOW_BYTES - size), win_len=size, whole=False, full=False,
-                trunc=True, gap=False, mac_err=False, out_len=size, cut=True, data=bytes(data[:size]))
-    walk = Walk(graph, head, port, faults=faults or Faults())
+def cut_result(graph, data, port, cut, epoch, faults=None, second_pass=False):
+    """Walk of a packet that the skid FIFO cut after its first cut bytes."""
+    size = min(cut, len(data))
+
+    # past the head window only the second pass sees the cut
+    if second_pass and size > WINDOW_BYTES:
+        head = Head(window=bytes(data[:WINDOW_BYTES]), win_len=WINDOW_BYTES, whole=False, full=True, trunc=False,
+                    gap=False, mac_err=False, out_len=size, cut=True, data=bytes(data[:size]))
+    else:
+        size = min(size, WINDOW_BYTES)
+        head = Head(window=bytes(data[:size]) + bytes(WINDOW_BYTES - size), win_len=size, whole=False, full=False,
+                    trunc=True, gap=False, mac_err=False, out_len=size, cut=True, data=bytes(data[:size]))
+    walk = Walk(graph, head, port, faults=faults or Faults(), second_pass=second_pass)
     walk.run()
-    md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
-    return Result(md=md, status=walk.status(epoch), out_len=size, trunc=True, exception=walk.exception,
-                  trace=walk.trace, nodes=[step.node_id for step in walk.trace], par=walk.par, ip4=walk.ip4,
-                  l4=walk.l4, hash=walk.hash)
+    return walk.result(epoch)

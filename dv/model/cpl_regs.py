@@ -9,6 +9,8 @@ from rpe_config import ENTRIES
 from rpe_model import Faults
 
 REG_COMMIT = 0x014
+REG_PASS_CTRL = 0x018
+REG_PASS_STATUS = 0x01C
 REG_TBL_CMD = 0x020
 REG_TBL_TAG = 0x024
 REG_TBL_DATA = 0x040

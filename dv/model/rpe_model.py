@@ -8,7 +8,7 @@ SEG_BYTES = 128
 MD_BYTES = 128
 AREA_BYTES = 32
 MAX_DEPTH = 2
-HOLD_WAIT = 16
+HOLD_WAIT = rpe_config.HOLD_WAIT
 TLV_REGION_BYTES = rpe_config.TLV_REGION_BYTES
 TLV_ENGINES = 2
 
@@ -137,6 +137,7 @@ class Step:
     length: int = 0
     depth: int = 0
     passed: bool = False
+    second: bool = False
 
 
 @dataclass
@@ -153,6 +154,9 @@ class Result:
     ip4: list = field(default_factory=list)
     l4: list = field(default_factory=list)
     hash: object = None
+    resumed: bool = False
+    resume_stage: int = 0
+    resume_cursor: int = 0
 
     @property
     def ip4_bad(self):
@@ -180,6 +184,7 @@ class IpLayer:
     end: int
     fragmented: bool = False
     unverifiable: bool = False
+    second: bool = False
 
 
 @dataclass
@@ -278,10 +283,11 @@ def length_function(window, cursor, func):
     return value * func.multiplier + func.add
 
 
+# a view is addressed by packet offset, and bytes past its end read as zero
 def read(window, start, count):
     out = bytearray(count)
     for i in range(count):
-        if 0 <= start + i < WINDOW_BYTES:
+        if 0 <= start + i < len(window):
             out[i] = window[start + i]
     return bytes(out)
 
@@ -298,6 +304,7 @@ class TlvOutcome:
     exception: int = NONE
     starts: list = field(default_factory=list)
     records: list = field(default_factory=list)
+    region: bytes = b""
 
 
 def tlv_walk(prof, region):
@@ -337,11 +344,12 @@ def tlv_walk(prof, region):
 
 
 class Walk:
-    def __init__(self, graph, head, port, faults=None):
+    def __init__(self, graph, head, port, faults=None, second_pass=False):
         self.graph = graph
         self.head = head
         self.port = port
         self.faults = faults or Faults()
+        self.second_pass = second_pass
         self.md = bytearray(MD_BYTES)
         self.exception = NONE
         self.cond_code = 0
@@ -361,6 +369,10 @@ class Walk:
         self.l4 = []
         self.hash = None
         self.hash_index = graph.hash_profiles() if graph is not None else {}
+        self.resume = None
+        self.second_view = b""
+        self.second_len = 0
+        self.second_whole = False
 
     # records wait for the stop point, which is final only once the regions are walked
     def write(self, frame, md_off, data, stage=None):
@@ -381,6 +393,9 @@ class Walk:
         self.checksums()
         self.steering_hash()
 
+    def view(self, second):
+        return self.second_view if second else self.head.window
+
     # the last node up to the final stop point that passed and names a profile
     def steering_hash(self):
         self.hash = None
@@ -394,23 +409,24 @@ class Walk:
     # counting nodes in walk order: those that passed, up to the final stop point
     def checksums(self):
         self.ip4, self.l4 = [], []
-        window = self.head.window
         layer = None
         for step in self.trace:
             if not step.passed:
                 continue
+            window = self.view(step.second)
             node = self.graph.nodes[step.node]
             kind = node.csum
             cursor = step.cursor
             if kind == "ipv4":
                 fragment = big_endian(window, cursor + 6, 2) & 0x3FFF
-                layer = IpLayer(False, cursor, cursor + big_endian(window, cursor + 2, 2), fragmented=bool(fragment))
+                layer = IpLayer(False, cursor, cursor + big_endian(window, cursor + 2, 2), fragmented=bool(fragment),
+                                second=step.second)
                 if len(self.ip4) < IP4_CHECKS:
                     total = ones_sum(window, cursor, cursor + step.length)
                     self.ip4.append(Ip4Check(cursor, step.length, total,
                                              CSUM_GOOD if total == 0xFFFF else CSUM_BAD))
             elif kind == "ipv6":
-                layer = IpLayer(True, cursor, cursor + 40 + big_endian(window, cursor + 4, 2))
+                layer = IpLayer(True, cursor, cursor + 40 + big_endian(window, cursor + 4, 2), second=step.second)
             elif kind == "ipv6-fragment":
                 if layer is not None:
                     layer.fragmented = True
@@ -418,14 +434,18 @@ class Walk:
                 if layer is not None and big_endian(window, cursor + 3, 1) != 0:
                     layer.unverifiable = True
             elif kind in L4_KINDS and len(self.l4) < L4_CHECKS:
-                self.l4.append(self.l4_check(node, cursor, layer))
+                self.l4.append(self.l4_check(node, step, layer))
 
-    def l4_check(self, node, start, layer):
+    def l4_check(self, node, step, layer):
         head = self.head
-        window = head.window
+        window = self.view(step.second)
+        start = step.cursor
         kind = node.csum
         packet_len = head.out_len
-        capacity = SEG_BYTES if head.gap else WINDOW_BYTES
+        if step.second:
+            capacity = self.resume[1] + WINDOW_BYTES
+        else:
+            capacity = SEG_BYTES if head.gap else WINDOW_BYTES
         check = L4Check(kind, start)
 
         # range
@@ -458,7 +478,9 @@ class Walk:
             return check
 
         # rule 4
-        pseudo = pseudo_header(window, layer, kind, stop - start) if layer is not None else 0
+        pseudo = 0
+        if layer is not None:
+            pseudo = pseudo_header(self.view(layer.second), layer, kind, stop - start)
         check.pseudo = pseudo
         if start % 2:
             pseudo = swap16(pseudo)
@@ -484,6 +506,10 @@ class Walk:
         self.stop_cursor = step.cursor
         self.headers = engine.stage + 1
         self.depth = step.depth
+        # a first-pass walk that resumed met no parity error, so any report is the discarded pass's own
+        if self.resume is not None and engine.stage < self.resume[0]:
+            self.resume = None
+            self.par = None
 
     def root(self):
         for parser in self.graph.parsers:
@@ -491,8 +517,17 @@ class Walk:
                 return parser
         return None
 
-    def fail_bound(self):
-        return LENGTH if self.head.whole else TRUNCATED
+    # a first-pass bound failure past byte 256 hands the walk over once
+    def can_resume(self, second):
+        head = self.head
+        return self.second_pass and not second and self.resume is None and head.full and not head.gap
+
+    def open_second_window(self, cursor):
+        data = self.head.data
+        size = max(0, min(len(data), cursor + WINDOW_BYTES) - cursor)
+        self.second_len = size
+        self.second_view = bytes(cursor) + bytes(data[cursor:cursor + size]) + bytes(WINDOW_BYTES - size)
+        self.second_whole = len(data) <= cursor + WINDOW_BYTES and not self.head.cut
 
     def stage_walk(self):
         if self.faults.root:
@@ -503,15 +538,28 @@ class Walk:
         if parser is None:
             self.exception = NO_ROOT
             return
+        handover = self.run_stages(parser, 0, self.graph.nodes[parser.root], 0, False)
+        if handover is None:
+            return
+        stage, node, cursor = handover
+        self.resume = (stage, cursor)
+        self.open_second_window(cursor)
+        self.run_stages(parser, stage, node, cursor, True)
+
+    def run_stages(self, parser, first, node, cursor, second):
+        """Stages from first on, in one window. Returns (stage, node, cursor) of a handover, else None."""
         limit = parser.header_limit if 1 <= parser.header_limit <= STAGES else STAGES
         encap_limit = min(parser.encap_limit, MAX_DEPTH)
-        window = self.head.window
-        bound = self.head.win_len
-        node = self.graph.nodes[parser.root]
-        cursor = 0
+        window = self.view(second)
+        if second:
+            bound = cursor + self.second_len
+            bound_code = LENGTH if self.second_whole else TRUNCATED
+        else:
+            bound = self.head.win_len
+            bound_code = LENGTH if self.head.whole else TRUNCATED
 
-        for stage in range(STAGES):
-            step = Step(node.name, node.node_id, stage, cursor, depth=self.depth)
+        for stage in range(first, STAGES):
+            step = Step(node.name, node.node_id, stage, cursor, depth=self.depth, second=second)
             self.trace.append(step)
             self.stop_node = node.node_id
             self.stop_cursor = cursor
@@ -524,21 +572,20 @@ class Walk:
                     self.exception = PARITY
                     default = self.hash_index[prof] if table == TABLE_HASH else 0
                     self.par = (table, stage, self.faults.profile_index.get(prof, default))
-                    return
+                    return None
             if any(prof.unloaded for _, prof in named):
                 self.exception = CONFIG
-                return
+                return None
 
             # minimum bound, then length function
             if cursor + node.min_len > bound:
-                self.exception = self.fail_bound()
-                return
+                return self.bound_failed(stage, node, cursor, second, bound_code)
             base = node.min_len
             if node.length is not None:
                 base = length_function(window, cursor, node.length)
                 if base < node.min_len:
                     self.exception = LENGTH
-                    return
+                    return None
 
             # flag fields
             length = base
@@ -552,8 +599,7 @@ class Walk:
             step.length = length
 
             if cursor + length > bound:
-                self.exception = self.fail_bound()
-                return
+                return self.bound_failed(stage, node, cursor, second, bound_code)
 
             # conditions
             for cond in node.conditions:
@@ -561,7 +607,7 @@ class Walk:
                 if ((value & cond.mask) == cond.value) == cond.negate:
                     self.exception = CONDITION
                     self.cond_code = cond.code
-                    return
+                    return None
 
             # counter
             index = node.count_idx
@@ -569,7 +615,7 @@ class Walk:
                 self.counters[index] = min(self.counters[index] + 1, 255)
                 if self.counters[index] > parser.count_limits[index]:
                     self.exception = COUNTER_LIMIT
-                    return
+                    return None
             elif node.count_op == "decrement":
                 self.counters[index] = max(self.counters[index] - 1, 0)
             elif node.count_op == "clear":
@@ -579,7 +625,7 @@ class Walk:
             if node.encap:
                 if self.depth + 1 > encap_limit:
                     self.exception = ENCAP_LIMIT
-                    return
+                    return None
                 self.depth += 1
                 step.depth = self.depth
 
@@ -600,13 +646,13 @@ class Walk:
                     self.tlv_region(stage, node, start, end - start, window)
 
             if node.leaf:
-                return
+                return None
 
             # every member entry of the stage is checked, so a bad one fails a miss or a hit
             if self.faults.stage_failed(stage):
                 self.exception = PARITY
                 self.par = (TABLE_MATCH, stage, self.faults.match_index.get(stage, 0))
-                return
+                return None
             key = big_endian(window, cursor + node.next_off, node.next_bytes)
             target = None
             for entry in self.graph.entries(node):
@@ -615,15 +661,23 @@ class Walk:
                     break
             if target is None:
                 self.exception = NO_TRANSITION
-                return
+                return None
             if self.headers >= limit:
                 self.exception = HEADER_LIMIT
-                return
+                return None
             if not node.overlay:
                 cursor += length
             node = self.graph.nodes[target]
 
         raise AssertionError("walk ran past the last stage")
+
+    # the handover node is neither a visit nor a stop of the first pass
+    def bound_failed(self, stage, node, cursor, second, code):
+        if code == TRUNCATED and self.can_resume(second):
+            self.trace.pop()
+            return stage, node, cursor
+        self.exception = code
+        return None
 
     def rule_bytes(self, rule, node, cursor, length, flag_offsets, window):
         if rule.source == "header":
@@ -647,8 +701,9 @@ class Walk:
         if self.registered > TLV_ENGINES or size > TLV_REGION_BYTES:
             self.regions[stage] = (start, size)
             return
-        engine = TlvOutcome(stage, start, size)
-        engine.exception, engine.starts, found = tlv_walk(node.tlvs, read(window, start, size))
+        region = read(window, start, size)
+        engine = TlvOutcome(stage, start, size, region=region)
+        engine.exception, engine.starts, found = tlv_walk(node.tlvs, region)
         self.engines.append(engine)
         for position, entry in found:
             data = read(window, start + position + entry.src_off, entry.length)
@@ -669,33 +724,42 @@ class Walk:
         word |= int(head.full) << 25
         word |= int(self.par is not None) << 26
         word |= int(bool(self.regions)) << 27
-        word |= self.stop_cursor << 28
+        word |= (self.stop_cursor & 0x1FF) << 28
         word |= head.win_len << 37
+        if self.resume is not None:
+            stage, cursor = self.resume
+            word |= 1 << 46 | stage << 47 | cursor << 51
+        word |= (self.stop_cursor >> 9 & 1) << 60
         for slot, (offset, size) in self.regions.items():
             word |= 1 << (64 + slot)
-            word |= (offset | size << 8) << (80 + 20 * slot)
+            word |= (offset & 0xFF | size << 8 | (offset >> 8 & 1) << 17) << (80 + 20 * slot)
         for index, check in enumerate(self.ip4):
             word |= check.result << (320 + 2 * index)
         if self.hash is not None:
             word |= 1 << 348 | self.hash.index << 349 | self.hash.value << 352
         return word
 
+    def result(self, epoch):
+        md = bytes(self.md) if self.exception != NO_ROOT else bytes(MD_BYTES)
+        stage, cursor = self.resume if self.resume is not None else (0, 0)
+        return Result(md=md, status=self.status(epoch), out_len=self.head.out_len, trunc=self.head.cut,
+                      exception=self.exception, trace=self.trace, nodes=[step.node_id for step in self.trace],
+                      par=self.par, tlv=self.engines, ip4=self.ip4, l4=self.l4, hash=self.hash,
+                      resumed=self.resume is not None, resume_stage=stage, resume_cursor=cursor)
 
-def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, open_end=False, hold_beat=1):
+
+def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, open_end=False, hold_beat=1,
+               second_pass=False):
     head = capture(data, err, seg, hold, open_end, hold_beat)
-    walk = Walk(graph, head, port, faults)
+    walk = Walk(graph, head, port, faults, second_pass)
     walk.run()
-    md = bytes(walk.md) if walk.exception != NO_ROOT else bytes(MD_BYTES)
-    return Result(md=md, status=walk.status(epoch), out_len=head.out_len, trunc=head.cut,
-                  exception=walk.exception, trace=walk.trace, nodes=[step.node_id for step in walk.trace],
-                  par=walk.par,
-                  tlv=walk.engines, ip4=walk.ip4, l4=walk.l4, hash=walk.hash)
+    return walk.result(epoch)
 
 
-def run_empty(data, err=0, seg=0, hold=0, epoch=0, open_end=False):
+def run_empty(data, err=0, seg=0, hold=0, epoch=0, open_end=False, second_pass=False):
     # no graph loaded in this epoch, so every packet misses the root table
     head = capture(data, err, seg, hold, open_end)
-    walk = Walk(None, head, 0)
+    walk = Walk(None, head, 0, second_pass=second_pass)
     walk.exception = NO_ROOT
     return Result(md=bytes(MD_BYTES), status=walk.status(epoch), out_len=head.out_len,
                   trunc=head.cut, exception=NO_ROOT)

@@ -9,8 +9,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 logging.getLogger("scapy").setLevel(logging.ERROR)
 
-from scapy.all import (Ether, GRE, ICMP, ICMPv6EchoRequest, IP, IPv6, IPv6ExtHdrFragment,  # noqa: E402
-                       IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, Raw, TCP, UDP)
+from scapy.all import (Ether, GRE, HBHOptUnknown, ICMP, ICMPv6EchoRequest, IP, IPv6,  # noqa: E402
+                       IPv6ExtHdrDestOpt, IPv6ExtHdrFragment, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw,
+                       TCP, UDP)
 from scapy.layers.vxlan import VXLAN  # noqa: E402
 
 import counters
@@ -137,9 +138,10 @@ def statistics():
     assert stats.exc[rpe_model.NONE] == 1 and stats.exc[rpe_model.LENGTH] == 1 and stats.exc[rpe_model.NO_ROOT] == 1
     assert stats.node[1:4] == [2, 1, 1] and sum(stats.node) == 4
     reads = stats.reads()
-    assert len(reads) == 2 * (5 + 16 + 64)
+    assert len(reads) == 2 * (6 + 16 + 64)
     assert reads[0] == "R 480 3 ffffffff 0" and reads[1] == "R 484 0 ffffffff 0"
-    assert reads[10 + 2 * rpe_model.LENGTH] == "R 520 1 ffffffff 0"
+    assert reads[10] == "R 4a8 0 ffffffff 0" and reads[11] == "R 4ac 0 ffffffff 0"
+    assert reads[12 + 2 * rpe_model.LENGTH] == "R 520 1 ffffffff 0"
     assert reads[-2] == "R 7f8 0 ffffffff 0" and reads[-1] == "R 7fc 0 ffffffff 0"
     stats.node[5] = (1 << 48) - 1
     stats.add(rpe_model.run_packet(graph, tcp_frame()))
@@ -1011,6 +1013,470 @@ def latency():
     assert rpe_config.LAT_HEAD + 2 * rpe_config.LAT_STAGE + rpe_config.LAT_TLV + rpe_config.LAT_ASSEMBLE + 1 + 2 == 22
 
 
+# second pass
+
+PAD_ID, TAIL_ID = 2, 3
+PAD_LENGTH = {"field-off": 1, "field-len": 1, "mask": "0xff", "multiplier": 1, "add-length": 2}
+
+
+def pad_graph(headers=0, counters_limit=None):
+    """Ethernet, then pads whose length is byte 1 plus 2, ending in an 8-byte tail."""
+    limits = {"headers": headers}
+    if counters_limit is not None:
+        limits["counters"] = [counters_limit]
+    nodes = [
+        {"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "ether"}},
+        {"name": "pad", "min-hdr-length": 2, "hdr-length": PAD_LENGTH,
+         "next-proto": {"field-off": 0, "field-len": 1, "table": "pad"}, "counter": {"index": 0, "op": "increment"},
+         "metadata": {"ents": [{"type": "offset", "md-off": 0}, {"type": "length", "md-off": 2},
+                               {"hdr-src-off": 2, "length": 2, "md-off": 4}]}},
+        {"name": "tail", "min-hdr-length": 8,
+         "metadata": {"ents": [{"type": "offset", "md-off": 8}, {"type": "counter", "counter": 0, "md-off": 10},
+                               {"hdr-src-off": 0, "length": 8, "md-off": 16}]}},
+        {"name": "gre", "min-hdr-length": 4, "next-proto": {"field-off": 2, "field-len": 2, "table": "gre"},
+         "flag-fields": {"word-off": 0, "flags": [{"name": "csum", "mask": "0x8000", "size": 4},
+                                                  {"name": "key", "mask": "0x2000", "size": 4},
+                                                  {"name": "seq", "mask": "0x1000", "size": 4}]},
+         "metadata": {"ents": [{"type": "flag-field", "flag": "key", "md-off": 12, "length": 4},
+                               {"type": "flag-field", "flag": "seq", "md-off": 24, "length": 4}]}},
+    ]
+    tables = [{"name": "ether", "ents": [{"key": "0x88b5", "node": "pad"}]},
+              {"name": "pad", "ents": [{"key": 1, "node": "pad"}, {"key": 3, "node": "tail"},
+                                       {"key": 4, "node": "gre"}]},
+              {"name": "gre", "ents": [{"key": "0x88b6", "node": "tail"}]}]
+    return cpl.load_graph({"parsers": [{"name": "pad_parser", "root-node": "ether", "limits": limits}],
+                           "parse-nodes": nodes, "proto-tables": tables}, name="pad")
+
+
+def pad_packet(lengths, total):
+    """Pads of the given lengths at 14 on, a tail after them, filler up to total bytes."""
+    data = bytearray(bytes.fromhex("020000000001020000000002" "88b5"))
+    for index, length in enumerate(lengths):
+        follow = 1 if index + 1 < len(lengths) else 3
+        data += bytes([follow, length - 2, 0xA0 + index, len(data) & 0xFF]) + bytes([0x5A]) * (length - 4)
+    data += bytes(range(0xC0, 0xC8))
+    data += bytes((0x30 + i) & 0xFF for i in range(total - len(data)))
+    return bytes(data[:total])
+
+
+def le16(value):
+    return value.to_bytes(2, "little")
+
+
+def walk_fields(result):
+    """Status word fields of the walk and of the second pass."""
+    word = result.status
+    return {"exception": word & 0x1F, "stop_node": word >> 5 & 0x3F, "headers": word >> 11 & 0xF,
+            "stop_cursor": (word >> 28 & 0x1FF) | (word >> 60 & 1) << 9, "window": word >> 37 & 0x1FF,
+            "resume": (word >> 46 & 1, word >> 47 & 0xF, word >> 51 & 0x1FF), "flags": word >> 22 & 0xF,
+            "reserved": word >> 61 & 7}
+
+
+FULL = 0b1000
+GAP = 0b0100
+TRUNC = 0b0001
+
+
+def expect_walk(result, exception, stop_node, stop_cursor, headers, resume=(0, 0, 0), flags=FULL, window=256):
+    got = walk_fields(result)
+    want = {"exception": exception, "stop_node": stop_node, "headers": headers, "stop_cursor": stop_cursor,
+            "window": window, "resume": resume, "flags": flags, "reserved": 0}
+    assert got == want, (got, want)
+    assert result.resumed == bool(resume[0]) and (result.resume_stage, result.resume_cursor) == resume[1:]
+
+
+def both(graph, data, **kw):
+    """Results with the second pass on and off."""
+    return (rpe_model.run_packet(graph, data, second_pass=True, **kw),
+            rpe_model.run_packet(graph, data, second_pass=False, **kw))
+
+
+def same_result(one, other):
+    return (one.md, one.status, one.l4_code, one.nodes, one.out_len, one.trunc) == (
+        other.md, other.status, other.l4_code, other.nodes, other.out_len, other.trunc)
+
+
+def pass_crossing():
+    graph = pad_graph()
+
+    # a pad crossing byte 256 at c = 200, 255 and 256, the last after a pad ending at 256
+    for first, second, cursor in ((186, 100, 200), (241, 10, 255), (242, 20, 256)):
+        data = pad_packet([first, second], 400)
+        tail = cursor + second
+        on, off = both(graph, data)
+        expect_walk(on, rpe_model.NONE, TAIL_ID, tail, 4, (1, 2, cursor))
+        assert on.nodes == [1, PAD_ID, PAD_ID, TAIL_ID]
+        assert on.md[0:6] == le16(cursor) + le16(second) + bytes([0xA1, cursor & 0xFF])
+        assert on.md[8:12] == le16(tail) + le16(2) and on.md[16:24] == bytes(range(0xC0, 0xC8))
+        assert on.md[6:8] == bytes(2) and on.md[12:16] == bytes(4) and on.md[24:] == bytes(104)
+        assert [step.second for step in on.trace] == [False, False, True, True]
+
+        # without the second pass the walk stops at the crossing pad, after the first pad's records
+        expect_walk(off, rpe_model.TRUNCATED, PAD_ID, cursor, 2)
+        assert off.nodes == [1, PAD_ID, PAD_ID] and not off.resumed
+        assert off.md[0:6] == le16(14) + le16(first) + bytes([0xA0, 14]) and off.md[6:] == bytes(122)
+
+    # a pad ending at 257 hands over at stage 1
+    on, off = both(graph, pad_packet([243], 400))
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 257, 3, (1, 1, 14))
+    assert on.md[0:12] == le16(14) + le16(243) + bytes([0xA0, 14]) + bytes(2) + le16(257) + le16(1)
+    expect_walk(off, rpe_model.TRUNCATED, PAD_ID, 14, 1)
+    assert off.md == bytes(128) and off.nodes == [1, PAD_ID]
+
+    # a tail crossing at stage 11, with the counter run on from the first pass
+    lengths = [24] * 9 + [22]
+    assert 14 + sum(lengths) == 252
+    on, off = both(graph, pad_packet(lengths, 300))
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 252, 12, (1, 11, 252))
+    assert on.nodes == [1] + [PAD_ID] * 10 + [TAIL_ID] and on.md[8:12] == le16(252) + le16(10)
+    expect_walk(off, rpe_model.TRUNCATED, TAIL_ID, 252, 11)
+
+
+def pass_flags():
+    graph = pad_graph()
+    key, seq = bytes.fromhex("4b455931"), bytes.fromhex("53455131")
+
+    # gre at 248 passes its minimum, and its three flags carry it past byte 256
+    data = bytearray(pad_packet([234], 400))
+    data[14] = 4
+    data[248:264] = bytes.fromhex("b000" "88b6" "00000000") + key + seq
+    data[264:272] = bytes(range(0xC0, 0xC8))
+    on, off = both(graph, bytes(data))
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 264, 4, (1, 2, 248))
+    assert on.nodes == [1, PAD_ID, 4, TAIL_ID] and on.md[12:16] == key and on.md[24:28] == seq
+    assert on.md[8:10] == le16(264) and on.md[16:24] == bytes(range(0xC0, 0xC8))
+    expect_walk(off, rpe_model.TRUNCATED, 4, 248, 2)
+    assert off.md[12:16] == bytes(4)
+
+    # with the key alone gre ends at 256 in the head window and the tail hands over
+    data[248:260] = bytes.fromhex("2000" "88b6") + key + bytes(range(0xC0, 0xC4))
+    on, off = both(graph, bytes(data))
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 256, 4, (1, 3, 256))
+    assert on.md[12:16] == key and on.md[24:28] == bytes(4) and on.md[16:20] == bytes(range(0xC0, 0xC4))
+    expect_walk(off, rpe_model.TRUNCATED, TAIL_ID, 256, 3)
+    assert off.md[12:16] == key
+
+
+def pass_window_end():
+    graph = pad_graph()
+
+    # a pad ending at c + 256, the tail after it passes the second window
+    data = pad_packet([186, 256], 600)
+    on = rpe_model.run_packet(graph, data, second_pass=True)
+    expect_walk(on, rpe_model.TRUNCATED, TAIL_ID, 456, 3, (1, 2, 200))
+    assert on.nodes == [1, PAD_ID, PAD_ID, TAIL_ID] and on.md[0:4] == le16(200) + le16(256)
+    on = rpe_model.run_packet(graph, data[:456], second_pass=True)
+    expect_walk(on, rpe_model.LENGTH, TAIL_ID, 456, 3, (1, 2, 200))
+    on = rpe_model.run_packet(graph, data[:460], second_pass=True)
+    expect_walk(on, rpe_model.TRUNCATED, TAIL_ID, 456, 3, (1, 2, 200))
+
+    # a pad ending at c + 257 fails again in the second pass
+    for size, code in ((600, rpe_model.TRUNCATED), (457, rpe_model.TRUNCATED), (456, rpe_model.LENGTH),
+                       (300, rpe_model.LENGTH)):
+        on = rpe_model.run_packet(graph, pad_packet([186, 257], size), second_pass=True)
+        expect_walk(on, code, PAD_ID, 200, 2, (1, 2, 200))
+        assert on.nodes == [1, PAD_ID, PAD_ID] and on.md[0:2] == le16(14)
+
+    # a stop at packet offset 512 sets bit 60 and clears bits 36:28
+    on = rpe_model.run_packet(graph, pad_packet([242, 256], 700), second_pass=True)
+    expect_walk(on, rpe_model.TRUNCATED, TAIL_ID, 512, 3, (1, 2, 256))
+    assert on.status >> 28 & 0x1FF == 0 and on.status >> 60 & 1 == 1 and on.md[0:2] == le16(256)
+
+    # the packet ends inside the second window
+    data = pad_packet([186, 100], 400)
+    expect_walk(rpe_model.run_packet(graph, data[:305], second_pass=True), rpe_model.LENGTH, TAIL_ID, 300, 3,
+                (1, 2, 200))
+    on = rpe_model.run_packet(graph, data[:308], second_pass=True)
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 300, 4, (1, 2, 200))
+    assert on.md[16:24] == bytes(range(0xC0, 0xC8))
+    on = rpe_model.run_packet(graph, data[:308], err=1, second_pass=True)
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 300, 4, (1, 2, 200))
+
+    # held whole in the head window, or ended inside it, never resumes
+    for size in (256, 200):
+        on, off = both(graph, data[:size])
+        assert same_result(on, off) and not on.resumed
+        assert walk_fields(on)["exception"] == rpe_model.LENGTH
+
+
+def pass_cut():
+    graph = pad_graph()
+    short = pad_packet([186, 100], 600)
+    long = pad_packet([186, 180], 600)
+
+    # HOLD_WAIT after the second beat of a segment 1 packet cuts it at 384
+    on = rpe_model.run_packet(graph, short, seg=1, hold=20, hold_beat=2, second_pass=True)
+    assert (on.out_len, on.trunc) == (384, True)
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 300, 4, (1, 2, 200))
+    on = rpe_model.run_packet(graph, long, seg=1, hold=20, hold_beat=2, second_pass=True)
+    expect_walk(on, rpe_model.TRUNCATED, TAIL_ID, 380, 3, (1, 2, 200))
+    on = rpe_model.run_packet(graph, long[:384], seg=1, second_pass=True)
+    expect_walk(on, rpe_model.LENGTH, TAIL_ID, 380, 3, (1, 2, 200))
+    on = rpe_model.run_packet(graph, long, seg=1, hold=15, hold_beat=2, second_pass=True)
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 380, 4, (1, 2, 200))
+
+    # an overflow cut at 384 likewise, and one at 256 ends the packet in the head window
+    cut = counters.cut_result(graph, long, 0, 384, 1, second_pass=True)
+    assert (cut.out_len, cut.trunc) == (384, True)
+    expect_walk(cut, rpe_model.TRUNCATED, TAIL_ID, 380, 3, (1, 2, 200))
+    cut = counters.cut_result(graph, short, 0, 384, 1, second_pass=True)
+    expect_walk(cut, rpe_model.NONE, TAIL_ID, 300, 4, (1, 2, 200))
+    cut = counters.cut_result(graph, long, 0, 256, 1, second_pass=True)
+    expect_walk(cut, rpe_model.TRUNCATED, PAD_ID, 200, 2, flags=TRUNC)
+    assert same_result(cut, counters.cut_result(graph, long, 0, 256, 1))
+
+    # a rule 2 truncation past the head window
+    on = rpe_model.run_packet(graph, short[:384], open_end=True, second_pass=True)
+    expect_walk(on, rpe_model.NONE, TAIL_ID, 300, 4, (1, 2, 200))
+    on = rpe_model.run_packet(graph, long[:384], open_end=True, second_pass=True)
+    expect_walk(on, rpe_model.TRUNCATED, TAIL_ID, 380, 3, (1, 2, 200))
+
+    # a head gap packet, or one cut at its start beat, does not resume
+    on, off = both(graph, short, seg=1, hold=40)
+    expect_walk(on, rpe_model.TRUNCATED, PAD_ID, 14, 1, flags=GAP | TRUNC, window=128)
+    assert same_result(on, off)
+    on, off = both(graph, short, hold=40)
+    expect_walk(on, rpe_model.TRUNCATED, PAD_ID, 200, 2, flags=TRUNC)
+    assert same_result(on, off)
+
+
+def pass_limits():
+    data = pad_packet([186, 100], 400)
+
+    # the header limit and the counter limits run on across passes
+    on = rpe_model.run_packet(pad_graph(headers=3), data, second_pass=True)
+    expect_walk(on, rpe_model.HEADER_LIMIT, PAD_ID, 200, 3, (1, 2, 200))
+    assert on.md[0:4] == le16(200) + le16(100)
+    on = rpe_model.run_packet(pad_graph(headers=2), data, second_pass=True)
+    expect_walk(on, rpe_model.HEADER_LIMIT, PAD_ID, 14, 2)
+    on = rpe_model.run_packet(pad_graph(counters_limit=1), data, second_pass=True)
+    expect_walk(on, rpe_model.COUNTER_LIMIT, PAD_ID, 200, 2, (1, 2, 200))
+    assert on.md[0:2] == le16(14)
+
+    # a bad entry of the stage read in the second pass
+    faults = rpe_model.Faults(matches={(2, "pad", 0)}, match_index={2: 9})
+    on = rpe_model.run_packet(pad_graph(), data, faults=faults, second_pass=True)
+    expect_walk(on, rpe_model.PARITY, PAD_ID, 200, 3, (1, 2, 200))
+    assert on.par == (0, 2, 9) and on.status >> 26 & 1 == 1
+
+    # the handover node is one visit, and RESUMED counts the flag
+    stats = counters.Stats()
+    for result in (rpe_model.run_packet(pad_graph(), data, second_pass=True),
+                   rpe_model.run_packet(pad_graph(), data),
+                   rpe_model.run_packet(pad_graph(), data[:200], second_pass=True)):
+        stats.add(result)
+    assert stats.resumed == 1 and stats.node[1:4] == [3, 6, 1]
+    assert stats.exc[rpe_model.NONE] == 1 and stats.exc[rpe_model.TRUNCATED] == 1 and stats.exc[rpe_model.LENGTH] == 1
+    assert (counters.REG_RESUMED, 1) in stats.counters()
+    assert "R 4a8 1 ffffffff 0" in stats.reads() and "R 4ac 0 ffffffff 0" in stats.reads()
+
+
+IPV6_OPTIONS_SPEC = {"offset": 2, "pad1": 0, "len-add": 2, "min-tlv": 2,
+                     "types": [{"type": 5, "src-off": 2, "length": 2, "md-off": 28}]}
+EXT_LENGTH = {"field-off": 1, "field-len": 1, "mask": "0xff", "multiplier": 8, "add-length": 8}
+TCP_LENGTH = {"field-off": 12, "field-len": 1, "mask": "0xf0", "multiplier": 4}
+
+
+def ext_graph():
+    """IPv6 with hop-by-hop, routing and destination options, then TCP with its options."""
+    ext = {"field-off": 0, "field-len": 1, "table": "ext"}
+    nodes = [
+        {"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "ether"}},
+        {"name": "ipv6", "min-hdr-length": 40, "csum": "ipv6", "next-proto": {"field-off": 6, "field-len": 1,
+                                                                             "table": "ext"},
+         "metadata": {"ents": [{"type": "offset", "md-off": 0}]},
+         "hash": profile(field("base", 0, 2), key=OTHER_KEY_HEX)},
+        {"name": "hbh", "min-hdr-length": 8, "hdr-length": EXT_LENGTH, "next-proto": ext, "tlvs": IPV6_OPTIONS_SPEC,
+         "metadata": {"ents": [{"type": "offset", "md-off": 2}]}},
+        {"name": "rt", "min-hdr-length": 8, "hdr-length": EXT_LENGTH, "next-proto": ext, "csum": "ipv6-routing",
+         "metadata": {"ents": [{"type": "offset", "md-off": 4}, {"hdr-src-off": 3, "length": 1, "md-off": 22}]}},
+        {"name": "dst", "min-hdr-length": 8, "hdr-length": EXT_LENGTH, "next-proto": ext, "tlvs": IPV6_OPTIONS_SPEC,
+         "metadata": {"ents": [{"type": "offset", "md-off": 6}, {"type": "length", "md-off": 18}]}},
+        {"name": "tcp", "min-hdr-length": 20, "hdr-length": TCP_LENGTH, "csum": "tcp",
+         "tlvs": {"offset": 20, "pad1": 1, "end": 0, "len-add": 0, "min-tlv": 2,
+                  "types": [{"type": 2, "src-off": 2, "length": 2, "md-off": 24}]},
+         "metadata": {"ents": [{"type": "offset", "md-off": 10}, {"hdr-src-off": 0, "length": 4, "md-off": 12}]},
+         "hash": profile(field("base", 12, 4), field("base", 28, 2))},
+    ]
+    tables = [{"name": "ether", "ents": [{"key": "0x86dd", "node": "ipv6"}]},
+              {"name": "ext", "ents": [{"key": 0, "node": "hbh"}, {"key": 43, "node": "rt"},
+                                       {"key": 60, "node": "dst"}, {"key": 6, "node": "tcp"}]}]
+    return cpl.load_graph({"parsers": [{"name": "ext_parser", "root-node": "ether"}], "parse-nodes": nodes,
+                           "proto-tables": tables}, name="ext")
+
+
+def ext_packet():
+    hbh = IPv6ExtHdrHopByHop(nh=43, autopad=0, options=[HBHOptUnknown(otype=5, optdata=b"\xab\xcd"),
+                                                        PadN(optdata=bytes(8))])
+    rt = IPv6ExtHdrRouting(nh=60, addresses=[f"2001:db8::{i:x}" for i in range(1, 12)], segleft=0)
+    dst = IPv6ExtHdrDestOpt(nh=6, autopad=0, options=[HBHOptUnknown(otype=5, optdata=b"\x56\x78"),
+                                                      PadN(optdata=bytes(32))])
+    tcp = TCP(sport=1234, dport=80, options=[("MSS", 1460), ("NOP", None), ("WScale", 7), ("SAckOK", b""),
+                                            ("NOP", None), ("NOP", None), ("EOL", None)])
+    return bytes(Ether() / IPv6(src="2001:db8::1", dst="2001:db8::2") / hbh / rt / dst / tcp / Raw(bytes(range(100))))
+
+
+def layer_offsets(data, layers):
+    """Packet offset of each layer in scapy's dissection."""
+    packet = Ether(data)
+    return [len(data) - len(bytes(packet[layer])) for layer in layers]
+
+
+def pass_ipv6_chain():
+    graph = ext_graph()
+    index = graph.hash_profiles()
+    data = ext_packet()
+    ipv6, hbh, rt, dst, tcp, payload = layer_offsets(data, (IPv6, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting,
+                                                            IPv6ExtHdrDestOpt, TCP, Raw))
+    assert (ipv6, hbh, rt, dst, tcp, payload, len(data)) == (14, 54, 70, 254, 294, 330, 430)
+    assert TCP(data[tcp:]).dataofs * 4 == payload - tcp
+
+    # dst crosses byte 256, its options are parsed from the second window and tcp's region is the third
+    on, off = both(graph, data)
+    expect_walk(on, rpe_model.NONE, 6, tcp, 6, (1, 4, dst))
+    assert on.nodes == [1, 2, 3, 4, 5, 6]
+    md = bytearray(128)
+    md[0:8] = le16(ipv6) + le16(hbh) + le16(rt) + le16(dst)
+    md[10:16] = le16(tcp) + data[tcp:tcp + 4]
+    md[18:20] = le16(tcp - dst)
+    md[28:30] = b"\x56\x78"
+    assert on.md == bytes(md), on.md.hex()
+    assert [(engine.stage, engine.offset, engine.length) for engine in on.tlv] == [(2, hbh + 2, 14), (4, dst + 2, 38)]
+    region = tcp + 20
+    assert on.status >> 64 & 0xFFF == 1 << 5 and on.status >> 27 & 1 == 1
+    assert on.status >> (80 + 20 * 5) & 0xFFFFF == (region & 0xFF) | (payload - region) << 8 | 1 << 17
+
+    # tcp pairs with the ipv6 layer of the first pass, scapy's checksum is good
+    (check,) = on.l4
+    assert (check.start, check.stop, check.result) == (tcp, len(data), GOOD) and on.l4_code == GOOD
+    assert on.hash.node == "tcp" and on.hash.data == data[tcp:tcp + 4] + b"\x56\x78"
+    assert hash_word(on) == (1, index[graph.nodes["tcp"].hash], serial_toeplitz(RSS_KEY, on.hash.data))
+
+    # without the second pass the walk stops at dst with one region parsed
+    expect_walk(off, rpe_model.TRUNCATED, 5, dst, 4)
+    assert off.md[0:6] == md[0:6] and off.md[6:8] == bytes(2) and off.md[28:30] == b"\xab\xcd"
+    assert off.l4_code == NONE_SUM and off.status >> 64 & 0xFFF == 0 and len(off.tlv) == 1
+    assert off.hash.node == "ipv6" and off.hash.data == le16(ipv6)
+
+    # bad checksums, in the payload and in the checksum field
+    for position in (len(data) - 1, tcp + 16):
+        wrong = bytearray(data)
+        wrong[position] ^= 0x01
+        assert rpe_model.run_packet(graph, bytes(wrong), second_pass=True).l4_code == BAD
+
+    # the routing header marks the layer unverifiable from the first pass
+    routed = bytearray(data)
+    routed[rt + 3] = 1
+    assert rpe_model.run_packet(graph, bytes(routed), second_pass=True).l4_code == UNVERIFIED
+
+    # a tlv error before the resume point discards the second pass
+    broken = bytearray(data)
+    broken[hbh + 3] = 0x0D
+    on = rpe_model.run_packet(graph, bytes(broken), second_pass=True)
+    expect_walk(on, rpe_model.TLV_LENGTH, 3, hbh, 3)
+    assert on.nodes == [1, 2, 3] and on.md == bytes(md[0:4]) + bytes(124) and on.l4 == []
+    assert on.hash.node == "ipv6" and hash_word(on)[1] == index[graph.nodes["ipv6"].hash]
+    assert same_result(on, rpe_model.run_packet(graph, bytes(broken)))
+
+    # a parity error met in the discarded second pass is neither reported nor flagged
+    faults = rpe_model.Faults(matches={(4, "dst", 0)}, match_index={4: 3})
+    on = rpe_model.run_packet(graph, bytes(broken), faults=faults, second_pass=True)
+    expect_walk(on, rpe_model.TLV_LENGTH, 3, hbh, 3)
+    assert on.par is None and on.status >> 26 & 1 == 0 and on.nodes == [1, 2, 3]
+    on = rpe_model.run_packet(graph, data, faults=faults, second_pass=True)
+    expect_walk(on, rpe_model.PARITY, 5, dst, 5, (1, 4, dst))
+    assert on.par == (0, 4, 3) and on.status >> 26 & 1 == 1
+
+    # one met in the first pass after the failing region stays
+    faults = rpe_model.Faults(matches={(3, "rt", 0)}, match_index={3: 3})
+    on = rpe_model.run_packet(graph, bytes(broken), faults=faults, second_pass=True)
+    expect_walk(on, rpe_model.TLV_LENGTH, 3, hbh, 3)
+    assert on.par == (0, 3, 3) and on.status >> 26 & 1 == 1
+
+    # a tlv error in the second pass keeps the resume and the first region's records
+    broken = bytearray(data)
+    broken[dst + 3] = 0x30
+    on = rpe_model.run_packet(graph, bytes(broken), second_pass=True)
+    expect_walk(on, rpe_model.TLV_LENGTH, 5, dst, 5, (1, 4, dst))
+    assert on.nodes == [1, 2, 3, 4, 5] and on.md[28:30] == b"\xab\xcd" and on.md[6:8] == le16(dst)
+    assert on.md[10:16] == bytes(6) and on.l4 == [] and on.status >> 64 & 0xFFF == 0
+
+    # a head gap packet stops in its 128-byte window
+    on, off = both(graph, data, seg=1, hold=40)
+    expect_walk(on, rpe_model.TRUNCATED, 4, rt, 3, flags=GAP | TRUNC, window=128)
+    assert same_result(on, off)
+
+
+def pass_checksums():
+    graph = cpl.case("csum")
+    ids = {name: node.node_id for name, node in graph.nodes.items()}
+
+    # ipv4 crossing 256 behind a 192-byte hop-by-hop header, tcp after it
+    hbh = IPv6ExtHdrHopByHop(nh=4, autopad=0, options=[PadN(optdata=bytes(188))])
+    inner = IP(src="192.0.2.7", dst="198.51.100.9") / TCP(sport=7, dport=9) / Raw(bytes(range(114)))
+    data = bytes(Ether() / IPv6(src="2001:db8::a", dst="2001:db8::b", nh=0) / hbh / inner)
+    ip4, tcp = layer_offsets(data, (IP, TCP))
+    assert (ip4, tcp, len(data)) == (246, 266, 400)
+    on, off = both(graph, data)
+    expect_walk(on, rpe_model.NONE, ids["tcp"], tcp, 5, (1, 3, ip4))
+    (header,) = on.ip4
+    assert (header.start, header.length, header.result) == (ip4, 20, GOOD) and on.status >> 320 & 3 == GOOD
+    assert (on.l4[0].start, on.l4[0].stop, on.l4_code) == (tcp, 400, GOOD)
+    expect_walk(off, rpe_model.TRUNCATED, ids["ipv4"], ip4, 3)
+    assert off.ip4 == [] and off.l4_code == NONE_SUM
+    assert on.status >> 64 & 0xFFF == 1 << 2 and on.status >> 120 & 0xFFFFF == 56 | 190 << 8
+
+    # rule 3 with the capacity c + 256
+    assert l4_of(graph, data + bytes(102), second_pass=True) == GOOD
+    assert l4_of(graph, data + bytes(103), second_pass=True) == UNVERIFIED
+    assert l4_of(graph, data + bytes(103), err=1, second_pass=True) == UNVERIFIED
+
+    # a bad header sum in the second window
+    wrong = bytearray(data)
+    wrong[ip4 + 10] ^= 0x80
+    on = rpe_model.run_packet(graph, bytes(wrong), second_pass=True)
+    assert on.status >> 320 & 3 == BAD and on.ip4_bad and on.l4_code == GOOD
+    wrong = bytearray(data)
+    wrong[ip4 + 12] ^= 0x01
+    on = rpe_model.run_packet(graph, bytes(wrong), second_pass=True)
+    assert on.status >> 320 & 3 == BAD and on.l4_code == BAD
+
+    # tcp crossing at an odd offset, paired with the ipv6 layer of the first pass
+    hbh = IPv6ExtHdrHopByHop(nh=6, autopad=0, options=[PadN(optdata=bytes(188))])
+    shim = bytes.fromhex("0000" "0086dd")
+    body = bytes(IPv6(src="2001:db8::c", dst="2001:db8::d", nh=0) / hbh / TCP(sport=5, dport=6) / Raw(b"odd" * 30))
+    data = bytes(Ether(type=0x88B5)) + shim + body
+    tcp = 14 + 5 + 40 + 192
+    assert tcp == 251 and TCP(data[tcp:]).dport == 6
+    on = rpe_model.run_packet(graph, data, second_pass=True)
+    expect_walk(on, rpe_model.NONE, ids["tcp"], tcp, 5, (1, 4, tcp))
+    assert on.l4_code == GOOD and on.l4[0].stop == len(data)
+    wrong = bytearray(data)
+    wrong[-2] ^= 0x10
+    assert rpe_model.run_packet(graph, bytes(wrong), second_pass=True).l4_code == BAD
+
+    # a first-pass check keeps the head window's capacity
+    inner = Ether() / IPv6(src="2001:db8::e", dst="2001:db8::f", nh=0) / IPv6ExtHdrHopByHop(
+        nh=6, autopad=0, options=[PadN(optdata=bytes(140))]) / TCP(sport=11, dport=12) / Raw(bytes(60))
+    outer = Ether() / IP(src="10.0.0.1", dst="10.0.0.2") / UDP(sport=999, dport=4789) / VXLAN(vni=7) / inner
+    data = bytes(outer)
+    udp, tcp = layer_offsets(data, (UDP, TCP))
+    assert (udp, tcp) == (34, 248)
+    on = rpe_model.run_packet(graph, data + bytes(4), second_pass=True)
+    expect_walk(on, rpe_model.NONE, ids["tcp"], tcp, 8, (1, 7, tcp))
+    assert on.status >> 15 & 3 == 1
+    assert [check.result for check in on.l4] == [UNVERIFIED, GOOD] and on.l4[0].rule == 3
+    assert [check.result for check in rpe_model.run_packet(graph, data, second_pass=True).l4] == [GOOD, GOOD]
+    assert rpe_model.run_packet(graph, data + bytes(4)).l4_code == UNVERIFIED
+
+
+def pass_latency():
+    assert rpe_config.HOLD_WAIT == rpe_model.HOLD_WAIT == 16
+    assert rpe_config.LATENCY2 == (55 if rpe_config.SMALL else 90)
+    assert rpe_config.PASS_STATUS_EMPTY == rpe_config.LATENCY2 << 8 | 1
+    assert (cpl_regs.REG_PASS_CTRL, cpl_regs.REG_PASS_STATUS, counters.REG_RESUMED) == (0x018, 0x01C, 0x4A8)
+
+
 def main():
     try:
         five_tuple()
@@ -1033,6 +1499,14 @@ def main():
         hash_images()
         hash_limits()
         latency()
+        pass_crossing()
+        pass_flags()
+        pass_window_end()
+        pass_cut()
+        pass_limits()
+        pass_ipv6_chain()
+        pass_checksums()
+        pass_latency()
     except AssertionError as error:
         print(f"TEST model_selftest FAIL {error!r}")
         return 1
