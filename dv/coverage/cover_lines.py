@@ -63,7 +63,8 @@ def cover_line(ident, epoch, graph, result, data, err, seg, hold):
     kept = [outcome for outcome in result.tlv if outcome.stage < len(result.trace)]
     for outcome in kept[:rpe_model.TLV_ENGINES]:
         prof = graph.nodes[result.trace[outcome.stage].node].tlvs
-        region = rpe_model.read(window, outcome.offset, outcome.length)
+        # a second-pass region can lie past the head window, so its own bytes are taken
+        region = outcome.region or rpe_model.read(window, outcome.offset, outcome.length)
         kind = FORMATS.get((prof.len_mult, prof.len_add), FORMAT_OTHER)
         regions.append(f"{kind}{region_end(prof, region, outcome)}")
     regions += ["-"] * (rpe_model.TLV_ENGINES - len(regions))
