@@ -871,7 +871,8 @@ set in the cycle in which the write is accepted. The block is empty when
 the skid FIFO is empty, no packet is open at the receive side (a start
 received without its end), and no packet or beat is anywhere behind the
 FIFO: in capture, a lane, the second pass, the payload delay line or the
-output buffer. A write while the block is not empty answers ``SLVERR`` and
+output buffer. A packet whose rest is being dropped after normalisation
+rule 3 or 4 counts as open until its end or the next start arrives. A write while the block is not empty answers ``SLVERR`` and
 changes nothing. An accepted write, even one that leaves the bit as it was,
 also clears the framing of the payload delay line, the lane output delays
 and the egress state of the open packet, as reset does.
@@ -882,21 +883,22 @@ in the skid FIFO when the mode changes, and leaves it under the new mode.
 The mode belongs to no epoch, is not in the digest and is not changed by a
 commit.
 
-Latency
--------
+Latency with the second pass
+----------------------------
 
 With the second pass on, every packet leaves at the latency L2, whether
 its walk resumes or not. L2 is
 
-   L2 = 38 + W + 2 + 48 + 2, with W = max(0, 2 × ``HOLD_WAIT`` + 4 - 38)
+   L2 = 38 + W + 2 + 48 + 2, with W = max(0, 2 × ``HOLD_WAIT`` + 1 - 38)
 
 where 38 covers the window close, root lookup and the twelve stages, W is
 the wait of a handed-over walk for its deep bytes, 2 is the window shift,
 48 is a lane's stages, TLV engines, assembly and hash, and 2 is the
 egress. With the default ``HOLD_WAIT`` of 16, W is 0 and L2 is 90. In the
 small configuration (two stages, see the configurations in the design
-document) the stage terms are 8 and 18 instead of 38 and 48, so W is 28
-and L2 is 58. ``PASS_STATUS`` bits 15:8 read L2. The definition of L in
+document) the stage terms are 8 and 18 instead of 38 and 48, so W is 25
+and L2 is 55. ``HOLD_WAIT`` must be at most 23 with the second pass, so
+that every packet that can wait for its deep bytes has an entry. ``PASS_STATUS`` bits 15:8 read L2. The definition of L in
 `Latency`_ holds with L2 in place of L, and so does every cycle given as an
 offset from the window close (w + 50 becomes w + L2 - 2).
 
@@ -909,12 +911,13 @@ processing`_) or header bound (step 6, flag fields included) fails with
 window flag does not end the walk, when the packet has no head gap and the
 walk has not resumed before. The walk is handed over at that node, at
 stage j and cursor c (0 to 256). The node writes nothing, registers no
-region, changes no counter and is not counted as a visit. It runs again
-from stage j in the second pass, with the same descriptor, counters,
-depth, header count and checksum layer, against the second window. Every
-exception that ranks before the failing bound check at that node (parity,
-configuration, and ``LENGTH`` of the length function) ends the walk as
-before, and so does every exception of a packet without the full window
+region, changes no counter and is not counted as a visit. Its transition lookup
+is not made. It runs again from stage j in the second pass, with the same
+descriptor, counters, depth, header count and checksum layer, against the
+second window. Every exception that ranks before the failing bound check
+at that node ends the walk as before: parity and configuration before the
+minimum bound, and also ``LENGTH`` of the length function before the
+header bound. So does every exception of a packet without the full window
 flag, of a head gap packet, and of the second pass.
 
 A walk resumes at most once. Stage j of the second pass is the same stage
@@ -931,8 +934,9 @@ Its length n2 is the number of packet bytes in it. The packet is held whole
 in the second window when its end lies at or before byte c + 256 and it was
 not truncated by the block.
 
-In the second pass, the node at cursor p (a packet offset) reads its header
-view from the second window at p - c, and a bound check on an end e passes
+In the second pass, the node at cursor p (a packet offset, where the
+sections above write c for the node's cursor) reads its header view from
+the second window at p - c, with c the cursor of the handover, and a bound check on an end e passes
 when e <= c + n2. When it fails, the code is ``LENGTH`` if the packet is
 held whole in the second window and ``TRUNCATED`` otherwise. A header that
 passes the end of the second window therefore ends the walk with
@@ -953,7 +957,8 @@ into one block, so a later record still wins. The first two TLV regions
 over both passes are parsed, and every later region is reported in its
 slot. A TLV exception in a region of a first-pass node (below stage j)
 ends the walk at that node as in `TLV regions`_, and the second pass is
-then discarded: the packet's status word shows no resume. Node visits
+then discarded: the packet's status word shows no resume, and nothing the
+second pass met is reported or counted, a parity error included. Node visits
 count both passes, with the handover node counted once, and the exception
 of the walk is counted once.
 
@@ -971,7 +976,10 @@ first-pass node keeps the capacity of the head window.
 
 The status word of a resumed packet sets the resumed flag and holds j
 and c. The window length, truncated, MAC error, head gap and full window
-flags are those of the head window. ``RESUMED`` counts the packets that
+flags are those of the head window. A packet that the block cuts past byte 256
+therefore shows the truncated flag clear. Its cut shows in the second-pass
+bound codes (``TRUNCATED``, never ``LENGTH``), in rule 3 of its L4 checks
+and in ``m_axis_ttrunc``. ``RESUMED`` counts the packets that
 leave with the resumed flag.
 
 Tables
@@ -1688,8 +1696,9 @@ Requests that meet
    * - a table command on a profile outside the packet's epoch and a walk
        that names that profile
      - the node at stage k checks the profile's parity, and for a hash
-       profile its good bit, in cycle w + 2 + 3k after the window close w,
-       against the entry stored in that cycle. The walk ends with
+       profile its good bit, in cycle w + 2 + 3k after the window close w
+       (w + 40 + W + 3k for a node of the second pass, see
+       `Latency with the second pass`_), against the entry stored in that cycle. The walk ends with
        ``PARITY`` when that entry fails the check and with ``CONFIG``
        otherwise
    * - a table command and a later commit, table command or digest start

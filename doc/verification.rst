@@ -1327,8 +1327,10 @@ and end with the statistics check.
      - a cut-down ``random`` graph that fits both epochs: ``WRITE_BAD`` in
        the stage 2 extension header transitions, the stage 3 UDP
        transitions, the stage 5 inner Ethernet transitions and the Geneve
-       TLV profile, each read in the second pass, with ``PAR_STATUS`` and
-       ``PAR_COUNT`` checked. Then four commits while resumed packets are
+       TLV profile, each read in the second pass by resumed walks (and the
+       stage 2 entries in the first pass by short ones), with ``PAR_STATUS``
+       and ``PAR_COUNT`` checked. The generator asserts at least five resumed
+       walks that end with ``PARITY`` per entry. Then four commits while resumed packets are
        in their second pass, each followed by an ``EPOCH`` read that must
        show the drain, a poll until it ends and at once a load of another
        graph into the old epoch, which a walk still in its second pass
@@ -1348,7 +1350,9 @@ and end with the statistics check.
        the hold wait so that the second window misses bytes, every beat at
        the longest allowed gap of 15 cycles, and then the skid FIFO
        overflow rounds of ``overflow`` on back-to-back packets whose cuts
-       past the window have ``C`` lines
+       past the window have ``C`` lines. A packet held after a later beat
+       is followed by one that starts a beat of its own, so that the gap
+       belongs to it alone
    * - ``pass_throughput``
      - graph ``csum`` with the second pass on: 20,000 64-byte frames back
        to back, 600 frames of 64 to 9,216 bytes at 400 Gb/s, and 2,000

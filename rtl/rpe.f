@@ -1,6 +1,7 @@
 rtl/rpe_pkg.sv
 rtl/rpe_sha256_pkg.sv
 rtl/rpe_beat_if.sv
+rtl/rpe_deep_if.sv
 rtl/rpe_epoch_if.sv
 rtl/rpe_head_if.sv
 rtl/rpe_lane_out_if.sv
@@ -15,6 +16,7 @@ rtl/rpe_csum_check.sv
 rtl/rpe_csum_compress.sv
 rtl/rpe_csum_range.sv
 rtl/rpe_csum_window.sv
+rtl/rpe_deep_capture.sv
 rtl/rpe_delay_line.sv
 rtl/rpe_digest_image.sv
 rtl/rpe_sha256_core.sv
@@ -27,6 +29,7 @@ rtl/rpe_hdr_view.sv
 rtl/rpe_head_capture.sv
 rtl/rpe_ingress.sv
 rtl/rpe_lane.sv
+rtl/rpe_lane_delay.sv
 rtl/rpe_lane_tail.sv
 rtl/rpe_len_fn.sv
 rtl/rpe_match_bank.sv
@@ -39,6 +42,9 @@ rtl/rpe_csum_fields.sv
 rtl/rpe_csum_capture.sv
 rtl/rpe_out_buffer.sv
 rtl/rpe_par_capture.sv
+rtl/rpe_window_shift.sv
+rtl/rpe_pass_handover.sv
+rtl/rpe_pass_merge.sv
 rtl/rpe_parse_stage.sv
 rtl/rpe_ram_1r1w.sv
 rtl/rpe_root_lookup.sv

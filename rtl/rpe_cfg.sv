@@ -1,7 +1,8 @@
 module rpe_cfg
   import rpe_pkg::*;
 #(
-    parameter int SKID_DEPTH = DEFAULT_SKID_DEPTH
+    parameter int SKID_DEPTH   = DEFAULT_SKID_DEPTH,
+    parameter int PASS_LATENCY = LATENCY2
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,12 @@ module rpe_cfg
 
     input logic [31:0] rx_dropped,
     input logic [31:0] rx_truncated,
-    input logic [31:0] rx_stray
+    input logic [31:0] rx_stray,
+
+    // second pass mode, written only while no packet is behind the receive port
+    input  logic datapath_empty,
+    output logic pass_enable,
+    output logic pass_clear
 );
 
   localparam int INFLIGHT_W = 8;
@@ -48,12 +54,19 @@ module rpe_cfg
     $error("rpe_cfg: skid depth does not fit its PARAMS field");
   end
 
+  // two admissions per cycle for the longest latency must fit the in-flight counts
+  if (PASS_LATENCY > 255 || 2 * (PASS_LATENCY + 1) >= (1 << INFLIGHT_W)) begin : g_pass_check
+    $error("rpe_cfg: second pass latency does not fit PASS_STATUS or the in-flight counts");
+  end
+
   // word addresses, the byte lane bits are ignored
   localparam logic [REG_WORD_W-1:0] WORD_ID = REG_ID[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_PARAMS = REG_PARAMS[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_VERSION = REG_VERSION[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_EPOCH = REG_EPOCH[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_COMMIT = REG_COMMIT[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_PASS_CTRL = REG_PASS_CTRL[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_PASS_STATUS = REG_PASS_STATUS[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_TBL_CMD = REG_TBL_CMD[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_TBL_TAG = REG_TBL_TAG[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_RX_DROPPED = REG_RX_DROPPED[11:2];
@@ -86,10 +99,9 @@ module rpe_cfg
   logic                                           busy;
   logic                                           commit;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the drain reads the counts inside u_epoch
   logic       [       EPOCHS-1:0][INFLIGHT_W-1:0] inflight;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           block_empty;
+  logic                                           pass_write;
 
   logic                                           image_change;
   logic                                           cmd_store;
@@ -176,6 +188,7 @@ module rpe_cfg
   assign wr_data_reg = (wr_word[REG_WORD_W-1:4] == WORD_TBL_DATA_BASE);
   assign wr_known    = wr_data_reg
                     || (wr_word == WORD_COMMIT)
+                    || (wr_word == WORD_PASS_CTRL)
                     || (wr_word == WORD_TBL_CMD);
 
   assign busy = drain_busy || digest_busy;
@@ -192,6 +205,8 @@ module rpe_cfg
     end
     if (wr_word == WORD_COMMIT) begin
       wr_error = wr_data[0] && busy;
+    end else if (wr_word == WORD_PASS_CTRL) begin
+      wr_error = !block_empty;
     end else if (wr_word == WORD_TBL_CMD) begin
       wr_done  = cmd_done;
       wr_error = cmd_error;
@@ -240,6 +255,22 @@ module rpe_cfg
       .depart_epoch(epoch.depart_epoch),
       .inflight    (inflight)
   );
+
+  // second pass mode
+  assign block_empty = datapath_empty && (inflight[0] == '0) && (inflight[1] == '0);
+  assign pass_write  = wr_fire && (wr_word == WORD_PASS_CTRL) && block_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_enable <= 1'b0;
+      pass_clear  <= 1'b0;
+    end else begin
+      if (pass_write) begin
+        pass_enable <= wr_data[0];
+      end
+      pass_clear <= pass_write;
+    end
+  end
 
   // an accepted command other than a read, or a commit, changes the idle image
   assign image_change = commit || cmd_store;
@@ -308,6 +339,8 @@ module rpe_cfg
         WORD_VERSION: rd_data = VERSION_VALUE;
         WORD_EPOCH: rd_data = {29'd0, digest_busy, drain_busy, active};
         WORD_COMMIT: rd_data = '0;
+        WORD_PASS_CTRL: rd_data = {31'd0, pass_enable};
+        WORD_PASS_STATUS: rd_data = {16'd0, 8'(PASS_LATENCY), 7'd0, block_empty};
         WORD_TBL_CMD: rd_data = '0;
         WORD_TBL_TAG: rd_data = {27'd0, tag.parity, tag.member_check, tag.member};
         WORD_RX_DROPPED: rd_data = rx_dropped;

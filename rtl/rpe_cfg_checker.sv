@@ -39,7 +39,12 @@ module rpe_cfg_checker
     input flag_store_t  [FLAG_PROFILES-1:0] flag,
     input tlv_store_t   [ TLV_PROFILES-1:0] tlv,
     input hash_store_t  [HASH_PROFILES-1:0] hash,
-    input logic         [HASH_PROFILES-1:0] hash_good
+    input logic         [HASH_PROFILES-1:0] hash_good,
+
+    input logic pass_write,
+    input logic block_empty,
+    input logic pass_enable,
+    input logic pass_clear
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -308,6 +313,17 @@ module rpe_cfg_checker
   c_commit_refused :
   cover property (@(posedge clk) disable iff (!rst_n) commit_write && drain);
 
+  // second pass mode: changed only by an accepted write, each followed by one clear
+  a_mode_only_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_enable != $past(pass_enable) |-> $past(pass_write));
+
+  a_clear_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_clear == $past(pass_write));
+
+  a_write_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_write |-> block_empty && (inflight == '0));
+
 endmodule
 
 bind rpe_cfg rpe_cfg_checker #(
@@ -346,5 +362,9 @@ bind rpe_cfg rpe_cfg_checker #(
     .flag        (prof.flag),
     .tlv         (prof.tlv),
     .hash        (prof.hash),
-    .hash_good   (prof.hash_good)
+    .hash_good   (prof.hash_good),
+    .pass_write  (pass_write),
+    .block_empty (block_empty),
+    .pass_enable (pass_enable),
+    .pass_clear  (pass_clear)
 );

@@ -1,6 +1,7 @@
 rtl/rpe_cfg_checker.sv
 rtl/rpe_egress_checker.sv
 rtl/rpe_ingress_checker.sv
+rtl/rpe_deep_capture_checker.sv
 rtl/rpe_lane_checker.sv
 rtl/rpe_csum_window_checker.sv
 rtl/rpe_par_capture_checker.sv
@@ -12,3 +13,4 @@ rtl/rpe_xmatch_checker.sv
 rtl/rpe_digest_checker.sv
 rtl/rpe_top_checker.sv
 rtl/rpe_bounds_checker.sv
+rtl/rpe_pass_handover_checker.sv

@@ -5,6 +5,9 @@ module rpe_csum_check
     input logic rst_n,
     input logic advance,
 
+    // open packet dropped, as at reset
+    input logic clear,
+
     // the beat that leaves the delay line next
     input logic                                 ahead_valid,
     input logic [SEGMENTS-1:0]                  ahead_sop,
@@ -123,7 +126,7 @@ module rpe_csum_check
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       packet_q <= '0;
       run_q    <= '0;
     end else if (advance) begin
@@ -139,7 +142,7 @@ module rpe_csum_check
   end_part_t [SEGMENTS-1:0][L4_CHECKS-1:0] end_part_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       end_q <= '0;
     end else if (advance) begin
       end_q <= ends;

@@ -13,6 +13,7 @@ module rpe_csum_range
     input logic [   RANGES-1:0][BOUND_W-1:0] start,
     input logic [   RANGES-1:0][BOUND_W-1:0] stop,
     input logic [   RANGES-1:0]              swap,
+    input logic [   RANGES-1:0]              negate,
     input logic [CONSTANTS-1:0][ CSUM_W-1:0] constants,
 
     output logic [CSUM_W-1:0] sum
@@ -26,18 +27,26 @@ module rpe_csum_range
     return (position >= first) && (position < last);
   endfunction
 
-  // byte masks from the bounds, words in packet alignment or swapped
+  // byte masks from the bounds, words in window alignment or swapped
+  // a negated range adds the complement of every word it touches, which subtracts its sum
   logic [INPUTS-1:0][CSUM_W-1:0] words;
 
   always_comb begin
     logic [7:0] high;
     logic [7:0] low;
+    logic       high_in;
+    logic       low_in;
     words = '0;
     for (int r = 0; r < RANGES; r++) begin
       for (int w = 0; w < WORDS; w++) begin
-        high = covers(BOUND_W'(2 * w), start[r], stop[r]) ? window[16*w+:8] : 8'h00;
-        low = covers(BOUND_W'(2 * w + 1), start[r], stop[r]) ? window[16*w+8+:8] : 8'h00;
+        high_in = covers(BOUND_W'(2 * w), start[r], stop[r]);
+        low_in = covers(BOUND_W'(2 * w + 1), start[r], stop[r]);
+        high = high_in ? window[16*w+:8] : 8'h00;
+        low = low_in ? window[16*w+8+:8] : 8'h00;
         words[r*WORDS+w] = swap[r] ? {low, high} : {high, low};
+        if (negate[r] && (high_in || low_in)) begin
+          words[r*WORDS+w] = ~words[r*WORDS+w];
+        end
       end
     end
     for (int c = 0; c < CONSTANTS; c++) begin

@@ -1,6 +1,7 @@
 module rpe_csum_window
   import rpe_pkg::*;
 #(
+    parameter int PASS    = 0,
     parameter int KEEP_AT = LAT_TLV,
     parameter int OUT_AT  = LAT_TLV + LAT_ASSEMBLE
 ) (
@@ -14,6 +15,7 @@ module rpe_csum_window
     input logic       [ WIN_LEN_W-1:0] win_len,
     input logic                        whole,
     input logic                        gap,
+    input logic       [  CURSOR_W-1:0] base,
     input ip4_check_t [IP4_CHECKS-1:0] ip4_check,
     input l4_check_t  [ L4_CHECKS-1:0] l4_check,
 
@@ -26,7 +28,7 @@ module rpe_csum_window
 
   localparam int SUM_AT = 3;
   localparam int BOUND_W = CURSOR_W + 1;
-  localparam int PSEUDO_WORDS = 3;
+  localparam int PSEUDO_WORDS = (PASS != 0) ? 4 : 3;
   localparam int IP4_FIRST_WORDS = 12;
   localparam int L4_FIRST_WORDS = 16;
   localparam logic [WIN_LEN_W-1:0] FULL_CAPACITY = WIN_LEN_W'(WINDOW_BYTES);
@@ -50,6 +52,7 @@ module rpe_csum_window
 
   typedef struct packed {
     plan_e               plan;
+    logic                realign;
     logic                to_end;
     logic [IP_END_W-1:0] range_end;
     logic [STAGE_W-1:0]  stage;
@@ -95,10 +98,21 @@ module rpe_csum_window
   logic      [ L4_CHECKS-1:0][CSUM_W-1:0] l4_sum;
   logic      [ WIN_LEN_W-1:0]             capacity;
   logic      [ WIN_LEN_W-1:0]             packet_end;
+  logic      [  CURSOR_W-1:0]             offset;
+  logic      [  IP_END_W-1:0]             capacity_end;
+  logic      [  IP_END_W-1:0]             window_end;
+  logic      [   BOUND_W-1:0]             split;
 
   // a head gap packet holds only its first segment
-  assign capacity   = gap ? GAP_CAPACITY : FULL_CAPACITY;
-  assign packet_end = (win_len < capacity) ? win_len : capacity;
+  assign capacity     = gap ? GAP_CAPACITY : FULL_CAPACITY;
+  assign packet_end   = (win_len < capacity) ? win_len : capacity;
+
+  // packet offsets of the window's capacity and of its packet bytes, and the window offset at
+  // which the egress running sum starts (packet byte 256, or 128 for a head gap packet)
+  assign offset       = (PASS != 0) ? base : '0;
+  assign capacity_end = IP_END_W'(offset) + IP_END_W'(capacity);
+  assign window_end   = IP_END_W'(offset) + IP_END_W'(win_len);
+  assign split        = BOUND_W'(capacity) - BOUND_W'(offset);
 
   // header checks
   for (genvar i = 0; i < IP4_CHECKS; i++) begin : g_ip4
@@ -123,6 +137,7 @@ module rpe_csum_window
         .start    (start),
         .stop     (stop),
         .swap     (1'b0),
+        .negate   (1'b0),
         .constants('0),
         .sum      (ip4_sum[i])
     );
@@ -133,12 +148,16 @@ module rpe_csum_window
     l4_check_t                                 check;
     logic                                      pseudo;
     logic                                      in_window;
+    logic                                      reached;
+    logic                                      held;
     logic      [             7:0]              protocol;
+    logic      [    IP_END_W-1:0]              first;
     logic      [    IP_END_W-1:0]              length;
     logic      [     BOUND_W-1:0]              address;
     logic      [             1:0][BOUND_W-1:0] start;
     logic      [             1:0][BOUND_W-1:0] stop;
     logic      [             1:0]              swap;
+    logic      [             1:0]              negate;
     logic      [PSEUDO_WORDS-1:0][ CSUM_W-1:0] pseudo_words;
     l4_plan_t                                  decided;
 
@@ -152,34 +171,49 @@ module rpe_csum_window
         default:     protocol = 8'd0;
       endcase
       pseudo = check.ip_valid && (protocol != 8'd0);
-      length = check.range_end - IP_END_W'(check.start);
-      in_window = check.range_end <= IP_END_W'(capacity);
+      first = IP_END_W'(offset) + IP_END_W'(check.start);
+      length = check.range_end - first;
+      in_window = check.range_end <= capacity_end;
+      reached = window_end >= check.range_end;
+      held = check.to_end && (whole || (PASS == 0));
     end
 
-    // range in the window: to the packet end, to its own end, or to the capacity
+    // range in the window: to the packet end, to its own end, or to the split. a range that
+    // starts past the split subtracts the bytes between the two, which the running sum adds
     always_comb begin
-      start[0] = BOUND_W'(check.start);
-      swap[0]  = 1'b0;
-      if (check.to_end) begin
+      start[0]  = BOUND_W'(check.start);
+      swap[0]   = 1'b0;
+      negate[0] = 1'b0;
+      if (held) begin
         stop[0] = BOUND_W'(packet_end);
-      end else if (in_window) begin
-        stop[0] = BOUND_W'(check.range_end);
+      end else if (!check.to_end && in_window) begin
+        stop[0] = BOUND_W'(check.range_end - IP_END_W'(offset));
+      end else if ((PASS != 0) && (BOUND_W'(check.start) > split)) begin
+        start[0]  = split;
+        stop[0]   = BOUND_W'(check.start);
+        negate[0] = 1'b1;
       end else begin
-        stop[0] = BOUND_W'(capacity);
+        stop[0] = split;
       end
     end
 
     // pseudo-header, the addresses summed from the window like a second range. the parts that
-    // are not in packet alignment are swapped when the check starts at an odd offset
+    // are not in window alignment are swapped when the check starts at an odd offset. addresses
+    // that lie before the window come summed in packet alignment from the handover
     always_comb begin
       address = BOUND_W'(check.ip_cursor) + (check.ipv6 ? BOUND_W'(8) : BOUND_W'(12));
       start[1] = '0;
       stop[1] = '0;
       swap[1] = check.start[0] ^ check.ip_cursor[0];
+      negate[1] = 1'b0;
       pseudo_words = '0;
       if (pseudo) begin
-        start[1] = address;
-        stop[1] = address + (check.ipv6 ? BOUND_W'(32) : BOUND_W'(8));
+        if ((PASS == 0) || !check.ip_before_base) begin
+          start[1] = address;
+          stop[1]  = address + (check.ipv6 ? BOUND_W'(32) : BOUND_W'(8));
+        end else begin
+          pseudo_words[PSEUDO_WORDS-1] = swap_bytes(check.ip_addr_sum, swap[1]);
+        end
         pseudo_words[0] = swap_bytes({8'h00, protocol}, check.start[0]);
         pseudo_words[1] = swap_bytes(CSUM_W'(length[IP_END_W-1:CSUM_W]), check.start[0]);
         pseudo_words[2] = swap_bytes(length[CSUM_W-1:0], check.start[0]);
@@ -188,8 +222,9 @@ module rpe_csum_window
 
     // outcome that does not depend on the sum, in the order of the result rules
     always_comb begin
-      decided       = '0;
-      decided.stage = check.stage;
+      decided         = '0;
+      decided.stage   = check.stage;
+      decided.realign = offset[0];
       if (!valid || !check.valid) begin
         decided.plan = PLAN_NONE;
       end else if (check.unverified) begin
@@ -200,8 +235,7 @@ module rpe_csum_window
         decided.plan   = whole ? PLAN_FINISH : PLAN_PENDING;
         decided.to_end = !whole;
       end else if (in_window) begin
-        decided.plan = (whole && (IP_END_W'(win_len) >= check.range_end)) ?
-            PLAN_FINISH : PLAN_UNVERIFIED;
+        decided.plan = (whole && reached) ? PLAN_FINISH : PLAN_UNVERIFIED;
       end else if (whole) begin
         decided.plan = PLAN_UNVERIFIED;
       end else begin
@@ -224,6 +258,7 @@ module rpe_csum_window
         .start    (start),
         .stop     (stop),
         .swap     (swap),
+        .negate   (negate),
         .constants(pseudo_words),
         .sum      (l4_sum[j])
     );
@@ -269,7 +304,7 @@ module rpe_csum_window
         PLAN_PENDING: begin
           staged.l4[j].pending   = 1'b1;
           staged.l4[j].to_end    = plan_q[SUM_AT].l4[j].to_end;
-          staged.l4[j].sum       = l4_sum[j];
+          staged.l4[j].sum       = swap_bytes(l4_sum[j], plan_q[SUM_AT].l4[j].realign);
           staged.l4[j].range_end = plan_q[SUM_AT].l4[j].range_end;
         end
         default: begin

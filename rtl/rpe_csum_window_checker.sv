@@ -1,6 +1,7 @@
 module rpe_csum_window_checker
   import rpe_pkg::*;
 #(
+    parameter int PASS    = 0,
     parameter int KEEP_AT = LAT_TLV,
     parameter int OUT_AT  = LAT_TLV + LAT_ASSEMBLE
 ) (
@@ -10,6 +11,7 @@ module rpe_csum_window_checker
     input logic                         valid,
     input logic                         whole,
     input logic                         gap,
+    input logic        [  CURSOR_W-1:0] base,
     input ip4_check_t  [IP4_CHECKS-1:0] ip4_check,
     input l4_check_t   [ L4_CHECKS-1:0] l4_check,
     input logic        [    STAGES-1:0] keep,
@@ -21,6 +23,7 @@ module rpe_csum_window_checker
     logic                  valid;
     logic                  whole;
     logic                  gap;
+    logic [CURSOR_W-1:0]   base;
     logic [IP4_CHECKS-1:0] ip4_valid;
     logic [L4_CHECKS-1:0]  l4_valid;
     logic [L4_CHECKS-1:0]  l4_unverified;
@@ -48,6 +51,7 @@ module rpe_csum_window_checker
     shadow_in.valid = valid;
     shadow_in.whole = whole;
     shadow_in.gap   = gap;
+    shadow_in.base  = (PASS != 0) ? base : '0;
     stage_in        = '0;
     for (int i = 0; i < IP4_CHECKS; i++) begin
       shadow_in.ip4_valid[i] = valid && ip4_check[i].valid;
@@ -128,7 +132,8 @@ module rpe_csum_window_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         l4[j].pending |->
         (l4[j].result == L4_NONE) && (l4[j].to_end ? (l4[j].range_end == '0) :
-         (int'(l4[j].range_end) > (shadow_out.gap ? SEG_BYTES : WINDOW_BYTES))));
+         (int'(l4[j].range_end) > int'(shadow_out.base) +
+          (shadow_out.gap ? SEG_BYTES : WINDOW_BYTES))));
 
     a_l4_finished_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,6 +151,7 @@ module rpe_csum_window_checker
 endmodule
 
 bind rpe_csum_window rpe_csum_window_checker #(
+    .PASS   (PASS),
     .KEEP_AT(KEEP_AT),
     .OUT_AT (OUT_AT)
 ) u_checker (
@@ -155,6 +161,7 @@ bind rpe_csum_window rpe_csum_window_checker #(
     .valid    (valid),
     .whole    (whole),
     .gap      (gap),
+    .base     (base),
     .ip4_check(ip4_check),
     .l4_check (l4_check),
     .keep     (keep),

@@ -1,13 +1,19 @@
 module rpe_delay_line
   import rpe_pkg::*;
 #(
-    parameter int DELAY  = LAT_HEAD + LAT_LANE + 1,
-    parameter int DEPTH  = 1 << $clog2(DELAY),
-    parameter int ADDR_W = $clog2(DEPTH)
+    parameter int DELAY      = LAT_HEAD + LAT_LANE + 1,
+    parameter int DELAY_PASS = DELAY,
+    parameter int DEPTH      = 1 << $clog2((DELAY_PASS > DELAY) ? DELAY_PASS : DELAY),
+    parameter int BANK_DEPTH = 64,
+    parameter int ADDR_W     = $clog2(DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
     input logic advance,
+
+    // delay select and its restart
+    input logic pass_enable,
+    input logic pass_clear,
 
     input  beat_t beat_in,
     output beat_t beat_out,
@@ -17,10 +23,20 @@ module rpe_delay_line
     output logic [SEGMENTS-1:0]                   ahead_sop,
     output logic [SEGMENTS-1:0]                   ahead_eop,
     output logic [SEGMENTS-1:0][SEG_COUNT_W-1:0]  ahead_count,
-    output logic [SEGMENTS-1:0][     CSUM_W-1:0]  ahead_sum
+    output logic [SEGMENTS-1:0][     CSUM_W-1:0]  ahead_sum,
+
+    // no valid beat written and not yet read out
+    output logic empty
 );
 
   localparam int SUM_LAG = 3;
+  localparam int LONGEST = (DELAY_PASS > DELAY) ? DELAY_PASS : DELAY;
+  localparam int SHORTEST = (DELAY_PASS < DELAY) ? DELAY_PASS : DELAY;
+  localparam int BANK_ROWS = (DEPTH < BANK_DEPTH) ? DEPTH : BANK_DEPTH;
+  localparam int BANKS = DEPTH / BANK_ROWS;
+  localparam int ROW_W = $clog2(BANK_ROWS);
+  localparam int BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int FLIGHT_W = ADDR_W + 2;
 
   typedef struct packed {
     logic                                 valid;
@@ -33,13 +49,15 @@ module rpe_delay_line
   } framing_t;
 
   // the sums are written SUM_LAG cycles after their beat and read one entry ahead of it
-  if ((1 << ADDR_W) != DEPTH || DEPTH < DELAY || DELAY < SUM_LAG + 3) begin : g_depth_check
+  if ((1 << ADDR_W) != DEPTH || DEPTH < LONGEST || SHORTEST < SUM_LAG + 3) begin : g_depth_check
     $error("rpe_delay_line: depth must be a power of two of at least the delay");
   end
 
-  // the read trails the write by DELAY - 1 entries, the registered read adds one
-  localparam logic [ADDR_W-1:0] READ_START = ADDR_W'(DEPTH - (DELAY - 1));
+  if (BANKS * BANK_ROWS != DEPTH) begin : g_bank_check
+    $error("rpe_delay_line: depth must be a whole number of banks");
+  end
 
+  // the read trails the write by the delay less one entry, the registered read adds one
   logic     [ADDR_W-1:0] wr_ptr;
   logic     [ADDR_W-1:0] rd_ptr;
   logic     [ADDR_W-1:0] ahead_ptr;
@@ -49,11 +67,22 @@ module rpe_delay_line
   framing_t [ DEPTH-1:0] framing;
   logic     [BEAT_W-1:0] data_out;
 
+  // a mode write restarts the read point at the new delay, in the cycle after the mode changed
+  logic [ADDR_W-1:0] wr_next;
+  logic [ADDR_W-1:0] read_lag;
+
+  assign wr_next  = wr_ptr + ADDR_W'(advance);
+  assign read_lag = pass_enable ? ADDR_W'(DELAY_PASS - 1) : ADDR_W'(DELAY - 1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr    <= '0;
-      rd_ptr    <= READ_START;
-      ahead_ptr <= READ_START + 1'b1;
+      rd_ptr    <= '0 - ADDR_W'(DELAY - 1);
+      ahead_ptr <= '0 - ADDR_W'(DELAY - 2);
+    end else if (pass_clear) begin
+      wr_ptr    <= wr_next;
+      rd_ptr    <= wr_next - read_lag;
+      ahead_ptr <= wr_next - read_lag + 1'b1;
     end else if (advance) begin
       wr_ptr    <= wr_ptr + 1'b1;
       rd_ptr    <= rd_ptr + 1'b1;
@@ -61,20 +90,75 @@ module rpe_delay_line
     end
   end
 
-  // payload, written only for valid beats
-  rpe_ram_1r1w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (advance && beat_in.valid),
-      .wr_addr(wr_ptr),
-      .wr_data(beat_in.data),
-      .rd_en  (advance),
-      .rd_addr(rd_ptr),
-      .rd_data(data_out)
-  );
+  // payload and segment sums in banks of at most BANK_ROWS words, one macro column deep each
+  logic [SEGMENTS-1:0][CSUM_W-1:0]              sum;
+  logic                                         sum_valid;
+  logic [ADDR_W-1:0]                            sum_ptr;
+  logic [BANKS-1:0][BEAT_W-1:0]                 bank_data;
+  logic [BANKS-1:0][SEGMENTS-1:0][CSUM_W-1:0]   bank_sum;
+  logic [BANK_W-1:0]                            data_bank_q;
+  logic [BANK_W-1:0]                            sum_bank_q;
+
+  assign sum_ptr = wr_ptr - ADDR_W'(SUM_LAG);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic data_write;
+    logic sum_write;
+
+    if (BANKS > 1) begin : g_select
+      assign data_write = (wr_ptr[ADDR_W-1:ROW_W] == BANK_W'(b));
+      assign sum_write  = (sum_ptr[ADDR_W-1:ROW_W] == BANK_W'(b));
+    end else begin : g_single
+      assign data_write = 1'b1;
+      assign sum_write  = 1'b1;
+    end
+
+    rpe_ram_1r1w #(
+        .WIDTH(BEAT_W),
+        .DEPTH(BANK_ROWS)
+    ) u_ram (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .wr_en  (advance && beat_in.valid && data_write),
+        .wr_addr(wr_ptr[ROW_W-1:0]),
+        .wr_data(beat_in.data),
+        .rd_en  (advance),
+        .rd_addr(rd_ptr[ROW_W-1:0]),
+        .rd_data(bank_data[b])
+    );
+
+    rpe_ram_1r1w #(
+        .WIDTH(SEGMENTS * CSUM_W),
+        .DEPTH(BANK_ROWS)
+    ) u_sum_ram (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .wr_en  (advance && sum_valid && sum_write),
+        .wr_addr(sum_ptr[ROW_W-1:0]),
+        .wr_data(sum),
+        .rd_en  (advance),
+        .rd_addr(ahead_ptr[ROW_W-1:0]),
+        .rd_data(bank_sum[b])
+    );
+  end
+
+  if (BANKS > 1) begin : g_bank_read
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        data_bank_q <= '0;
+        sum_bank_q  <= '0;
+      end else if (advance) begin
+        data_bank_q <= rd_ptr[ADDR_W-1:ROW_W];
+        sum_bank_q  <= ahead_ptr[ADDR_W-1:ROW_W];
+      end
+    end
+  end else begin : g_bank_single
+    assign data_bank_q = '0;
+    assign sum_bank_q  = '0;
+  end
+
+  assign data_out  = bank_data[data_bank_q];
+  assign ahead_sum = bank_sum[sum_bank_q];
 
   // framing in reset flip-flops, rewritten every unstalled cycle so bubbles clear old entries
   assign framing_in.valid   = beat_in.valid;
@@ -85,12 +169,22 @@ module rpe_delay_line
   assign framing_in.port    = beat_in.port;
   assign framing_in.trunc   = beat_in.trunc;
 
-  // framing one beat ahead of the output, for the checksum running sum
+  // A mode write clears every entry, as reset does. Entries stay valid after they are read, so a
+  // longer delay would send them again. The write of the same cycle is kept.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       framing       <= '0;
       framing_ahead <= '0;
       framing_out   <= '0;
+    end else if (pass_clear) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        framing[i].valid <= 1'b0;
+      end
+      if (advance) begin
+        framing[wr_ptr] <= framing_in;
+      end
+      framing_ahead.valid <= 1'b0;
+      framing_out.valid   <= 1'b0;
     end else if (advance) begin
       framing[wr_ptr] <= framing_in;
       framing_ahead   <= framing[ahead_ptr];
@@ -98,36 +192,34 @@ module rpe_delay_line
     end
   end
 
-  // segment sums, written at their beat's address once formed
-  logic                            sum_valid;
-  logic [SEGMENTS-1:0][CSUM_W-1:0] sum;
+  // valid beats between the write and the output
+  logic [FLIGHT_W-1:0] in_flight;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else if (pass_clear) begin
+      in_flight <= FLIGHT_W'(advance && beat_in.valid);
+    end else if (advance) begin
+      in_flight <= in_flight + FLIGHT_W'(beat_in.valid) - FLIGHT_W'(framing_out.valid);
+    end
+  end
+
+  assign empty = (in_flight == '0) && !beat_in.valid;
+
+  // segment sums, formed SUM_LAG cycles after their beat
   rpe_seg_sum #(
       .LAG(SUM_LAG)
   ) u_seg_sum (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .advance  (advance),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .advance   (advance),
       .beat_valid(beat_in.valid),
       .beat_data (beat_in.data),
       .beat_eop  (beat_in.eop),
       .beat_count(beat_in.count),
-      .sum_valid(sum_valid),
-      .sum      (sum)
-  );
-
-  rpe_ram_1r1w #(
-      .WIDTH(SEGMENTS * CSUM_W),
-      .DEPTH(DEPTH)
-  ) u_sum_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (advance && sum_valid),
-      .wr_addr(wr_ptr - ADDR_W'(SUM_LAG)),
-      .wr_data(sum),
-      .rd_en  (advance),
-      .rd_addr(ahead_ptr),
-      .rd_data(ahead_sum)
+      .sum_valid (sum_valid),
+      .sum       (sum)
   );
 
   assign ahead_valid = framing_ahead.valid;

@@ -1,13 +1,28 @@
 module rpe_egress
   import rpe_pkg::*;
-(
+#(
+    parameter int PASS_LATENCY = LATENCY2
+) (
     input  logic clk,
     input  logic rst_n,
     output logic advance,
 
+    // second pass mode
+    input  logic pass_enable,
+    input  logic pass_clear,
+    output logic empty,
+
     rpe_beat_if.sink     beat_in,
     rpe_lane_out_if.sink lane_0,
     rpe_lane_out_if.sink lane_1,
+    rpe_lane_out_if.sink lane_2,
+
+    // walk reports of the head lanes and the second-pass lane, and the report of each packet
+    rpe_report_if.sink report_0,
+    rpe_report_if.sink report_1,
+    rpe_report_if.sink report_2,
+    rpe_report_if.lane packet_report_0,
+    rpe_report_if.lane packet_report_1,
 
     output logic                            m_axis_tvalid,
     input  logic                            m_axis_tready,
@@ -25,9 +40,11 @@ module rpe_egress
 
   // the delay line ends one cycle after the lanes deliver, the output buffer adds one
   localparam int LINE_DELAY = LAT_HEAD + LAT_LANE + 1;
-  localparam int LINE_DEPTH = 1 << $clog2(LATENCY);
+  localparam int LINE_DELAY_PASS = PASS_LATENCY - 1;
+  localparam int LINE_LONGEST = (LINE_DELAY_PASS > LINE_DELAY) ? LINE_DELAY_PASS : LINE_DELAY;
+  localparam int LINE_DEPTH = 1 << $clog2(LINE_LONGEST);
 
-  if (LINE_DELAY + 1 != LATENCY) begin : g_latency_check
+  if (LINE_DELAY + 1 != LATENCY || PASS_LATENCY < LATENCY) begin : g_latency_check
     $error("rpe_egress: delay line does not match the latency budget");
   end
 
@@ -48,35 +65,69 @@ module rpe_egress
   logic  [SEGMENTS-1:0][SEG_COUNT_W-1:0]  ahead_count;
   logic  [SEGMENTS-1:0][     CSUM_W-1:0]  ahead_sum;
 
+  logic line_empty;
+
   rpe_delay_line #(
-      .DELAY(LINE_DELAY),
-      .DEPTH(LINE_DEPTH)
+      .DELAY     (LINE_DELAY),
+      .DELAY_PASS(LINE_DELAY_PASS),
+      .DEPTH     (LINE_DEPTH)
   ) u_line (
       .clk        (clk),
       .rst_n      (rst_n),
       .advance    (advance),
+      .pass_enable(pass_enable),
+      .pass_clear (pass_clear),
       .beat_in    (beat_in.beat),
       .beat_out   (line_out),
       .ahead_valid(ahead_valid),
       .ahead_sop  (ahead_sop),
       .ahead_eop  (ahead_eop),
       .ahead_count(ahead_count),
-      .ahead_sum  (ahead_sum)
+      .ahead_sum  (ahead_sum),
+      .empty      (line_empty)
   );
 
   // lane outputs, one register to meet the delay line output
-  lane_out_t [SEGMENTS-1:0]               lane_out;
-  logic      [SEGMENTS-1:0]               meta_valid_q;
-  logic      [SEGMENTS-1:0][    MD_W-1:0] meta_q;
-  logic      [SEGMENTS-1:0][STATUS_W-1:0] status_q;
-  logic      [SEGMENTS-1:0][    MD_W-1:0] meta;
-  logic      [SEGMENTS-1:0][STATUS_W-1:0] status;
+  lane_out_t    [SEGMENTS-1:0]               lane_out;
+  walk_report_t [SEGMENTS-1:0]               packet_report;
+  logic         [SEGMENTS-1:0]               meta_valid_q;
+  logic         [SEGMENTS-1:0][    MD_W-1:0] meta_q;
+  logic         [SEGMENTS-1:0][STATUS_W-1:0] status_q;
+  logic         [SEGMENTS-1:0][    MD_W-1:0] meta;
+  logic         [SEGMENTS-1:0][STATUS_W-1:0] status;
 
-  assign lane_out[0] = lane_0.out;
-  assign lane_out[1] = lane_1.out;
+  // a resumed packet takes the second-pass lane's result in place of its head lane's
+  lane_out_t    [SEGMENTS-1:0] head_out;
+  walk_report_t [SEGMENTS-1:0] head_report;
+  logic         [SEGMENTS-1:0] resumed;
+
+  assign head_out[0]    = lane_0.out;
+  assign head_out[1]    = lane_1.out;
+  assign head_report[0] = report_0.report;
+  assign head_report[1] = report_1.report;
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      resumed[s]       = pass_enable && head_out[s].valid && head_out[s].status.resumed;
+      lane_out[s]      = head_out[s];
+      packet_report[s] = head_report[s];
+      if (resumed[s]) begin
+        lane_out[s].md              = lane_2.out.md;
+        lane_out[s].status          = lane_2.out.status;
+        lane_out[s].l4              = lane_2.out.l4;
+        packet_report[s].status     = report_2.report.status;
+        packet_report[s].node_valid = report_2.report.node_valid;
+        packet_report[s].node_trail = report_2.report.node_trail;
+        packet_report[s].par        = report_2.report.par;
+      end
+    end
+  end
+
+  assign packet_report_0.report = packet_report[0];
+  assign packet_report_1.report = packet_report[1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || pass_clear) begin
       meta_valid_q <= '0;
     end else if (advance) begin
       for (int s = 0; s < SEGMENTS; s++) begin
@@ -124,6 +175,7 @@ module rpe_egress
       .clk         (clk),
       .rst_n       (rst_n),
       .advance     (advance),
+      .clear       (pass_clear),
       .ahead_valid (ahead_valid),
       .ahead_sop   (ahead_sop),
       .ahead_eop   (ahead_eop),
@@ -161,6 +213,9 @@ module rpe_egress
       .out_status (out_status),
       .out_l4     (out_l4)
   );
+
+  // nothing between the skid FIFO read side and the transmit port
+  assign empty = line_empty && !m_axis_tvalid;
 
   assign m_axis_tdata   = out_beat.data;
   assign m_axis_tsop    = out_beat.sop;

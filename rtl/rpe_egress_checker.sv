@@ -1,9 +1,17 @@
 module rpe_egress_checker
   import rpe_pkg::*;
-(
+#(
+    parameter int PASS_LATENCY = LATENCY2
+) (
     input logic clk,
     input logic rst_n,
     input logic advance,
+
+    input logic                pass_enable,
+    input logic                pass_clear,
+    input logic [SEGMENTS-1:0] resumed,
+    input logic                second_valid,
+    input logic                second_report_valid,
 
     input beat_t                    beat_in,
     input lane_out_t [SEGMENTS-1:0] lane_out,
@@ -48,7 +56,8 @@ module rpe_egress_checker
   localparam int SEG_W = SEG_BYTES * 8;
   localparam int TAG_BYTES = 8;
   localparam int FOLD_W = 128;
-  localparam int QUEUE_W = $clog2(LATENCY + 4);
+  localparam int LONGEST = (PASS_LATENCY > LATENCY) ? PASS_LATENCY : LATENCY;
+  localparam int QUEUE_W = $clog2(LONGEST + 4);
   localparam int QUEUE_SIZE = 1 << QUEUE_W;
   localparam int STAMP_W = 32;
 
@@ -158,9 +167,31 @@ module rpe_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       first_shown |-> (beat_count != '0) && (beat_out_tag == beat_front));
 
+  logic [STAMP_W-1:0] latency;
+
+  assign latency = pass_enable ? STAMP_W'(PASS_LATENCY) : STAMP_W'(LATENCY);
+
   a_beat_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_shown |-> (stamp_now - beat_front.stamp) == STAMP_W'(LATENCY));
+      first_shown |-> (stamp_now - beat_front.stamp) == latency);
+
+  // second pass: its result is used exactly when one head-lane packet resumed
+  a_second_with_resumed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (second_valid == (resumed != '0)) && !(&resumed));
+
+  a_second_report_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) second_report_valid == second_valid);
+
+  a_second_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !pass_enable |-> !second_valid);
+
+  a_clear_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_clear |-> (beat_count == '0) && !tvalid);
+
+  c_resumed_leaves :
+  cover property (@(posedge clk) disable iff (!rst_n) advance && (resumed != '0));
 
   // metadata queues, one per lane
   for (genvar s = 0; s < SEGMENTS; s++) begin : g_segment
@@ -319,8 +350,7 @@ module rpe_egress_checker
 
   // segment sums travel with their beat: a sum formed here from the entering beat, byte by byte,
   // must come out of the delay line beside the same beat
-  localparam int AHEAD_DELAY = LATENCY - 2;
-  localparam int RING = 1 << $clog2(AHEAD_DELAY + 1);
+  localparam int RING = 1 << $clog2(LONGEST - 1);
 
   typedef struct packed {
     logic                            valid;
@@ -358,7 +388,20 @@ module rpe_egress_checker
     end
   end
 
-  assign sum_due = sum_ring[(stamp_now-STAMP_W'(AHEAD_DELAY))%RING];
+  // a mode write restarts the delay line, so the compare waits one delay after it
+  logic [STAMP_W-1:0] ahead_delay;
+  logic [STAMP_W-1:0] clear_stamp;
+
+  assign ahead_delay = latency - STAMP_W'(2);
+  assign sum_due = sum_ring[(stamp_now-ahead_delay)%RING];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_stamp <= '0;
+    end else if (pass_clear) begin
+      clear_stamp <= stamp_now;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -368,15 +411,22 @@ module rpe_egress_checker
 
   a_sum_with_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance && (stamp_now > STAMP_W'(AHEAD_DELAY)) |->
+      advance && !pass_clear && (stamp_now - clear_stamp > ahead_delay) |->
       ahead_valid == sum_due.valid && (!ahead_valid || ahead_sum == sum_due.sum));
 
 endmodule
 
-bind rpe_egress rpe_egress_checker u_egress_checker (
+bind rpe_egress rpe_egress_checker #(
+    .PASS_LATENCY(PASS_LATENCY)
+) u_egress_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .advance   (advance),
+    .pass_enable(pass_enable),
+    .pass_clear(pass_clear),
+    .resumed   (resumed),
+    .second_valid(lane_2.out.valid),
+    .second_report_valid(report_2.report.valid),
     .beat_in   (beat_in.beat),
     .lane_out  (lane_out),
     .line_valid(line_out.valid),

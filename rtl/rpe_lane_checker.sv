@@ -1,20 +1,19 @@
 module rpe_lane_checker
   import rpe_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         advance,
-    input logic                         head_valid,
-    input logic                         head_epoch,
-    input logic         [WIN_LEN_W-1:0] head_win_len,
-    input logic                         head_trunc,
-    input logic                         head_mac_err,
-    input logic                         head_gap,
-    input logic                         head_full,
-    input logic                         walk_valid,
-    input logic                         walk_running,
-    input lane_out_t                    out,
-    input walk_report_t                 report,
+#(
+    parameter int PASS = 0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         advance,
+    input logic         walk_valid,
+    input logic         walk_running,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the flags and head fields of the partial result are checked
+    input lane_out_t    partial,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input lane_out_t    out,
+    input walk_report_t report,
 
     input slot_t [STAGES:0] stage_slot,
     input logic [LAT_TLV-1:0] tail_valid,
@@ -30,6 +29,9 @@ module rpe_lane_checker
     input logic        [TLV_ENGINES-1:0][TLV_REGION_BYTES-1:0] engine_starts
 );
 
+  localparam int PARTIAL_AT = LAT_TLV;
+  localparam int PARTIAL_TO_OUT = LAT_ASSEMBLE + LAT_HASH;
+
   typedef struct packed {
     logic                 valid;
     logic                 epoch;
@@ -40,37 +42,101 @@ module rpe_lane_checker
     logic                 full;
   } shadow_t;
 
-  // shadow of the head fields carried through the fixed latency
-  shadow_t [LAT_LANE-1:0] shadow;
-  shadow_t                shadow_in;
-  shadow_t                shadow_out;
+  typedef struct packed {
+    logic                valid;
+    logic [STAGE_W-1:0]  resume_stage;
+    logic [CURSOR_W-1:0] base;
+  } handover_t;
 
-  assign shadow_in.valid   = head_valid;
-  assign shadow_in.epoch   = head_epoch;
-  assign shadow_in.win_len = head_win_len;
-  assign shadow_in.trunc   = head_trunc;
-  assign shadow_in.mac_err = head_mac_err;
-  assign shadow_in.gap     = head_gap;
-  assign shadow_in.full    = head_full;
+  // shadow of the head fields carried through the fixed latency. the second-pass lane takes
+  // them from the partial result instead
+  shadow_t   [      LAT_LANE-1:0] shadow;
+  shadow_t                        shadow_in;
+  shadow_t                        shadow_out;
+  shadow_t   [PARTIAL_TO_OUT-1:0] head_fields;
+  shadow_t                        head_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // head lanes compare the epoch with the slot and take no partial result
+  shadow_t                        head_out;
+  handover_t [    PARTIAL_AT-1:0] handover;
+  /* verilator lint_on UNUSEDSIGNAL */
+  handover_t                      handover_in;
+
+  assign shadow_in.valid   = stage_slot[0].valid;
+  assign shadow_in.epoch   = stage_slot[0].epoch;
+  assign shadow_in.win_len = stage_slot[0].win_len;
+  assign shadow_in.trunc   = stage_slot[0].trunc;
+  assign shadow_in.mac_err = stage_slot[0].mac_err;
+  assign shadow_in.gap     = stage_slot[0].gap;
+  assign shadow_in.full    = stage_slot[0].full;
   assign shadow_out        = shadow[LAT_LANE-1];
+
+  always_comb begin
+    head_in         = '0;
+    head_in.valid   = tail_valid[PARTIAL_AT-1] && partial.valid && partial.status.resumed;
+    head_in.win_len = partial.status.win_len;
+    head_in.trunc   = partial.status.trunc;
+    head_in.mac_err = partial.status.mac_err;
+    head_in.gap     = partial.status.gap;
+    head_in.full    = partial.status.full;
+    head_out        = (PASS != 0) ? head_fields[PARTIAL_TO_OUT-1] : shadow_out;
+  end
+
+  assign handover_in.valid = stage_slot[STAGES].valid && stage_slot[STAGES].resumed;
+  assign handover_in.resume_stage = stage_slot[STAGES].resume_stage;
+  assign handover_in.base = stage_slot[STAGES].base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow <= '0;
+      shadow      <= '0;
+      head_fields <= '0;
+      handover    <= '0;
     end else if (advance) begin
       shadow <= {shadow[LAT_LANE-2:0], shadow_in};
+      head_fields <= {head_fields[PARTIAL_TO_OUT-2:0], head_in};
+      handover <= {handover[PARTIAL_AT-2:0], handover_in};
     end
   end
 
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) out.valid == shadow_out.valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out.valid == (shadow_out.valid && ((PASS == 0) || head_out.valid)));
 
   a_head_fields_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       out.valid |-> (out.status.epoch == shadow_out.epoch) &&
-      (out.status.win_len == shadow_out.win_len) && (out.status.trunc == shadow_out.trunc) &&
-      (out.status.mac_err == shadow_out.mac_err) && (out.status.gap == shadow_out.gap) &&
-      (out.status.full == shadow_out.full));
+      (out.status.win_len == head_out.win_len) && (out.status.trunc == head_out.trunc) &&
+      (out.status.mac_err == head_out.mac_err) && (out.status.gap == head_out.gap) &&
+      (out.status.full == head_out.full));
+
+  // handover point, and the partial result of the same packet beside the second-pass tail
+  if (PASS == 0) begin : g_head
+    a_resumed_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out.valid && out.status.resumed |-> (out.status.exc == EXC_NONE));
+
+    a_not_resumed_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !out.status.resumed |-> (out.status.resume_stage == '0) &&
+        (out.status.resume_cursor == '0));
+
+    a_head_stop_cursor :
+    assert property (@(posedge clk) disable iff (!rst_n) !out.status.stop_cursor_hi);
+
+    for (genvar k = 0; k < STATUS_REGIONS; k++) begin : g_offset
+      a_head_offset :
+      assert property (@(posedge clk) disable iff (!rst_n) !out.status.region[k].offset_hi);
+    end
+  end else begin : g_second
+    a_resumed_set :
+    assert property (@(posedge clk) disable iff (!rst_n) out.valid |-> out.status.resumed);
+
+    a_partial_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        partial.valid && partial.status.resumed |-> handover[PARTIAL_AT-1].valid &&
+        (partial.status.resume_stage == handover[PARTIAL_AT-1].resume_stage) &&
+        (partial.status.resume_cursor == handover[PARTIAL_AT-1].base));
+  end
 
   // walk ends inside the stages
   a_walk_ended :
@@ -95,7 +161,8 @@ module rpe_lane_checker
 
   a_none_has_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out.valid && (out.status.exc == EXC_NONE) |-> out.status.hdr_count != '0);
+      out.valid && (out.status.exc == EXC_NONE) && !(out.status.resumed && (PASS == 0)) |->
+      out.status.hdr_count != '0);
 
   a_parity_exception :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,9 +222,10 @@ module rpe_lane_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (report.node_valid & (report.node_valid + 1'b1)) == '0);
 
+  // a handed-over walk has not stopped yet, so the head lane's partial result has no stop node
   a_report_stop_node :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report.valid && (report.node_valid != '0) |->
+      report.valid && (report.node_valid != '0) && !((PASS == 0) && report.status.resumed) |->
       last_node(
       report.node_valid, report.node_trail
   ) == report.status.stop_node);
@@ -199,7 +267,8 @@ module rpe_lane_checker
     always_comb begin
       for (int j = 0; j < STAGES; j++) begin
         trail_valid[j] = stage_slot[k].hash_trail[j].valid;
-        trail_ahead[j] = trail_valid[j] && (j >= k);
+        trail_ahead[j] = trail_valid[j] && (j >= k) && !((PASS != 0) &&
+            stage_slot[k].resumed && (STAGE_W'(j) < stage_slot[k].resume_stage));
       end
     end
 
@@ -259,17 +328,13 @@ module rpe_lane_checker
 
 endmodule
 
-bind rpe_lane rpe_lane_checker u_lane_checker (
+bind rpe_lane rpe_lane_checker #(
+    .PASS(PASS)
+) u_lane_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .advance           (advance),
-    .head_valid        (head.head.valid),
-    .head_epoch        (head.head.epoch),
-    .head_win_len      (head.head.win_len),
-    .head_trunc        (head.head.trunc),
-    .head_mac_err      (head.head.mac_err),
-    .head_gap          (head.head.gap),
-    .head_full         (head.head.full),
+    .partial           (u_tail.partial),
     .walk_valid        (stage_slot[STAGES].valid),
     .walk_running      (stage_slot[STAGES].running),
     .stage_slot        (stage_slot),

@@ -1,6 +1,8 @@
 module rpe_lane_tail
   import rpe_pkg::*;
-(
+#(
+    parameter int PASS = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic advance,
@@ -16,6 +18,11 @@ module rpe_lane_tail
     input hash_store_t [HASH_PROFILES-1:0] hash_prof,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // head lane output of the packet, LAT_TLV cycles after its slot, in the second-pass lane
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lane_out_t partial,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output lane_out_t    out,
     output walk_report_t report
 );
@@ -26,6 +33,19 @@ module rpe_lane_tail
   localparam int RECORDS = RULE_RECORDS + TLV_AREAS;
   localparam int EXTRACT_AT = LAT_TLV_ENGINE - 1;
   localparam int MERGE_AT = LAT_TLV_ENGINE;
+  localparam int PARTIAL_AT = LAT_TLV;
+  localparam bit SECOND = PASS != 0;
+
+  typedef struct packed {
+    logic [IP4_CHECKS-1:0] ip4;
+    logic [L4_CHECKS-1:0]  l4;
+  } take_t;
+
+  // the handover node and everything after it run in the second pass
+  function automatic logic first_pass(input logic resumed, input logic [STAGE_W-1:0] resume_stage,
+                                      input logic [STAGE_W-1:0] stage);
+    return SECOND && resumed && (stage < resume_stage);
+  endfunction
 
   // first two regions in walk order
   region_t [TLV_ENGINES-1:0]              region;
@@ -45,17 +65,29 @@ module rpe_lane_tail
     end
   end
 
+  // checks of first-pass nodes, taken from the partial result
+  take_t take;
+
+  // a region of the first pass was parsed there, so its engine is not run again and counts as
+  // parsed without an exception
+  logic [TLV_ENGINES-1:0] skipped;
+
   always_comb begin
     for (int e = 0; e < TLV_ENGINES; e++) begin
       engine_region[e] = region[e];
-      engine_region[e].valid = region[e].valid && (region[e].length <= 9'(TLV_REGION_BYTES));
+      engine_region[e].valid = region[e].valid && (region[e].length <= 9'(TLV_REGION_BYTES)) &&
+          !first_pass(slot.resumed, slot.resume_stage, region_stage[e]);
+      skipped[e] = region[e].valid && (region[e].length <= 9'(TLV_REGION_BYTES)) &&
+          first_pass(slot.resumed, slot.resume_stage, region_stage[e]);
     end
   end
 
   // walk status as the stages left it
   status_t walk_status;
 
-  rpe_status_build u_status_build (
+  rpe_status_build #(
+      .PASS(PASS)
+  ) u_status_build (
       .slot  (slot),
       .status(walk_status)
   );
@@ -63,6 +95,11 @@ module rpe_lane_tail
   // window and records reach the extractor in the cycle the engines answer, and the rest of the
   // walk waits one more cycle for the stop point
   logic         [ LAT_TLV-1:0]                               tail_valid;
+  logic         [EXTRACT_AT:0][TLV_ENGINES-1:0]              tail_skipped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // head lanes take no check from a partial result
+  take_t        [ LAT_TLV-1:0]                               tail_take;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [EXTRACT_AT:0][   WINDOW_W-1:0]              tail_window;
   record_t      [EXTRACT_AT:0][     STAGES-1:0][  RULES-1:0] tail_records;
   status_t      [  MERGE_AT:0]                               tail_status;
@@ -78,9 +115,13 @@ module rpe_lane_tail
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tail_valid <= '0;
+      tail_valid   <= '0;
+      tail_skipped <= '0;
+      tail_take    <= '0;
     end else if (advance) begin
-      tail_valid <= {tail_valid[LAT_TLV-2:0], slot.valid};
+      tail_valid   <= {tail_valid[LAT_TLV-2:0], slot.valid};
+      tail_skipped <= {tail_skipped[EXTRACT_AT-1:0], slot.valid ? skipped : '0};
+      tail_take    <= {tail_take[LAT_TLV-2:0], slot.valid ? take : '0};
     end
   end
 
@@ -168,7 +209,7 @@ module rpe_lane_tail
       parsed <= '0;
     end else if (advance) begin
       for (int e = 0; e < TLV_ENGINES; e++) begin
-        parsed[e] <= engine_result[e].valid;
+        parsed[e] <= engine_result[e].valid || tail_skipped[EXTRACT_AT][e];
       end
     end
   end
@@ -176,7 +217,7 @@ module rpe_lane_tail
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int e = 0; e < TLV_ENGINES; e++) begin
-        engine_exc[e] <= engine_result[e].exc;
+        engine_exc[e] <= tail_skipped[EXTRACT_AT][e] ? EXC_NONE : engine_result[e].exc;
       end
     end
   end
@@ -233,11 +274,31 @@ module rpe_lane_tail
     end
   end
 
-  // checksums, finished beside assembly
+  // checksums, finished beside assembly. checks taken by first-pass nodes come with the
+  // partial result and are not summed again
+  ip4_check_t  [IP4_CHECKS-1:0] ip4_check;
+  l4_check_t   [ L4_CHECKS-1:0] l4_check;
   ip4_result_e [IP4_CHECKS-1:0] csum_ip4;
   l4_part_t    [ L4_CHECKS-1:0] csum_l4;
 
+  always_comb begin
+    ip4_check = slot.csum.ip4;
+    l4_check  = slot.csum.l4;
+    take      = '0;
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      take.ip4[i] = slot.csum.ip4[i].valid &&
+          first_pass(slot.resumed, slot.resume_stage, slot.csum.ip4[i].stage);
+      ip4_check[i].valid = slot.csum.ip4[i].valid && !take.ip4[i];
+    end
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      take.l4[j] = slot.csum.l4[j].valid &&
+          first_pass(slot.resumed, slot.resume_stage, slot.csum.l4[j].stage);
+      l4_check[j].valid = slot.csum.l4[j].valid && !take.l4[j];
+    end
+  end
+
   rpe_csum_window #(
+      .PASS   (PASS),
       .KEEP_AT(LAT_TLV),
       .OUT_AT (LAT_TLV + LAT_ASSEMBLE)
   ) u_csum_window (
@@ -249,12 +310,47 @@ module rpe_lane_tail
       .win_len  (slot.win_len),
       .whole    (slot.whole),
       .gap      (slot.gap),
-      .ip4_check(slot.csum.ip4),
-      .l4_check (slot.csum.l4),
+      .base     (slot.base),
+      .ip4_check(ip4_check),
+      .l4_check (l4_check),
       .keep     (group_keep_q),
       .ip4      (csum_ip4),
       .l4       (csum_l4)
   );
+
+  // second pass onto the partial result
+  logic                         accept;
+  status_t                      block_status;
+  ip4_result_e [IP4_CHECKS-1:0] lane_ip4;
+  l4_part_t    [ L4_CHECKS-1:0] lane_l4;
+
+  if (SECOND) begin : g_merge
+    rpe_pass_merge #(
+        .CHECK_AT(LAT_ASSEMBLE)
+    ) u_pass_merge (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .advance       (advance),
+        .valid         (tail_valid[PARTIAL_AT-1]),
+        .walk_status   (status_q),
+        .partial_valid (partial.valid),
+        .partial_status(partial.status),
+        .partial_l4    (partial.l4),
+        .ip4_take      (tail_take[PARTIAL_AT-1].ip4),
+        .l4_take       (tail_take[PARTIAL_AT-1].l4),
+        .accept        (accept),
+        .status        (block_status),
+        .own_ip4       (csum_ip4),
+        .own_l4        (csum_l4),
+        .ip4           (lane_ip4),
+        .l4            (lane_l4)
+    );
+  end else begin : g_head
+    assign accept       = tail_valid[PARTIAL_AT-1];
+    assign block_status = status_q;
+    assign lane_ip4     = csum_ip4;
+    assign lane_l4      = csum_l4;
+  end
 
   // metadata
   lane_out_t assembled;
@@ -266,21 +362,22 @@ module rpe_lane_tail
       .ENGINE_RECORDS(TLV_RECORDS),
       .AREA_W        (AREA_W)
   ) u_md_assemble (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .valid_in   (tail_valid[LAT_TLV-1]),
-      .status_in  (status_q),
-      .group_keep (group_keep_q),
-      .group_after(group_after_q),
-      .engine_keep(engine_keep_q),
-      .rule_data  (area_data[RULE_RECORDS-1:0]),
-      .rule_enable(area_enable[RULE_RECORDS-1:0]),
-      .rule_select(area_select[RULE_RECORDS-1:0]),
-      .tlv_data   (area_data[RECORDS-1:RULE_RECORDS]),
-      .tlv_enable (area_enable[RECORDS-1:RULE_RECORDS]),
-      .tlv_select (area_select[RECORDS-1:RULE_RECORDS]),
-      .out        (assembled)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .advance      (advance),
+      .valid_in     (accept),
+      .status_in    (block_status),
+      .initial_block(SECOND ? partial.md : '0),
+      .group_keep   (group_keep_q),
+      .group_after  (group_after_q),
+      .engine_keep  (engine_keep_q),
+      .rule_data    (area_data[RULE_RECORDS-1:0]),
+      .rule_enable  (area_enable[RULE_RECORDS-1:0]),
+      .rule_select  (area_select[RULE_RECORDS-1:0]),
+      .tlv_data     (area_data[RECORDS-1:RULE_RECORDS]),
+      .tlv_enable   (area_enable[RECORDS-1:RULE_RECORDS]),
+      .tlv_select   (area_select[RECORDS-1:RULE_RECORDS]),
+      .out          (assembled)
   );
 
   // hash profile of the last kept node that names one
@@ -291,7 +388,7 @@ module rpe_lane_tail
   always_comb begin
     choice = '0;
     for (int k = 0; k < STAGES; k++) begin
-      if (hash_trail_q[k].valid && group_keep_q[k]) begin
+      if (hash_trail_q[k].valid && group_keep_q[k] && accept) begin
         choice = hash_trail_q[k];
       end
     end
@@ -344,8 +441,8 @@ module rpe_lane_tail
 
   always_comb begin
     finished                = assembled;
-    finished.status.ext.ip4 = csum_ip4;
-    finished.l4             = csum_l4;
+    finished.status.ext.ip4 = lane_ip4;
+    finished.l4             = lane_l4;
   end
 
   always_ff @(posedge clk) begin
@@ -371,7 +468,8 @@ module rpe_lane_tail
       report_trail <= '0;
     end else if (advance) begin
       report_trail[0] <= tail_valid[MERGE_AT] ? kept_trail : '0;
-      for (int i = 1; i <= LAT_ASSEMBLE + LAT_HASH; i++) begin
+      report_trail[1] <= accept ? report_trail[0] : '0;
+      for (int i = 2; i <= LAT_ASSEMBLE + LAT_HASH; i++) begin
         report_trail[i] <= report_trail[i-1];
       end
     end

@@ -12,8 +12,9 @@ module rpe_md_assemble
     input logic rst_n,
     input logic advance,
 
-    input logic    valid_in,
-    input status_t status_in,
+    input logic               valid_in,
+    input status_t            status_in,
+    input logic    [MD_W-1:0] initial_block,
 
     // stop point and region order
     input logic [ GROUPS-1:0]             group_keep,
@@ -47,6 +48,7 @@ module rpe_md_assemble
   mask_t   [ENGINES-1:0]              region_enable;
   logic                               part_valid;
   status_t                            part_status;
+  block_t                             part_initial;
 
   for (genvar p = 0; p < PARTS; p++) begin : g_part
     logic   [PART_RECORDS-1:0][MD_AREA_BYTES-1:0][7:0] leaf_data;
@@ -142,7 +144,7 @@ module rpe_md_assemble
     end
   end
 
-  // second cycle, merge the parts over a zeroed block
+  // second cycle, merge the parts over the initial block
   block_t  merged;
   mask_t   [ENGINES-1:0] later;
   block_t  block_data;
@@ -152,7 +154,7 @@ module rpe_md_assemble
   // a region's record takes a byte unless a rule record of a later stage wrote it, and taking
   // the regions in walk order leaves the latest writer
   always_comb begin
-    merged = '0;
+    merged = part_initial;
     later  = '0;
     for (int p = 0; p < PARTS; p++) begin
       for (int b = 0; b < MD_BYTES; b++) begin
@@ -186,6 +188,7 @@ module rpe_md_assemble
   always_ff @(posedge clk) begin
     if (advance) begin
       part_status  <= status_in;
+      part_initial <= block_t'(initial_block);
       block_status <= part_status;
       block_data   <= merged;
     end

@@ -32,7 +32,8 @@ module rpe_stats
   localparam int IP4_BAD_INDEX = PKT_OUT_INDEX + 1;
   localparam int L4_BAD_INDEX = IP4_BAD_INDEX + 1;
   localparam int L4_UNVERIFIED_INDEX = L4_BAD_INDEX + 1;
-  localparam int TOTAL = L4_UNVERIFIED_INDEX + 1;
+  localparam int RESUMED_INDEX = L4_UNVERIFIED_INDEX + 1;
+  localparam int TOTAL = RESUMED_INDEX + 1;
   localparam int INDEX_W = $clog2(TOTAL);
 
   localparam logic [REG_WORD_W-1:0] WORD_CTRL = REG_STATS_CTRL[11:2];
@@ -41,6 +42,7 @@ module rpe_stats
   localparam logic [REG_WORD_W-1:0] WORD_IP4_BAD = REG_STATS_IP4_BAD[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_L4_BAD = REG_STATS_L4_BAD[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_L4_UNVERIFIED = REG_STATS_L4_UNVERIFIED[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_RESUMED = REG_STATS_RESUMED[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_EXC = REG_STATS_EXC[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_NODE = REG_STATS_NODE[11:2];
 
@@ -64,14 +66,17 @@ module rpe_stats
   logic [SEGMENTS-1:0]             ip4_bad_seen;
   logic [SEGMENTS-1:0]             l4_bad_seen;
   logic [SEGMENTS-1:0]             l4_unverified_seen;
+  logic [SEGMENTS-1:0]             resumed_seen;
 
   // checksum events: a walk with a bad header check, an end segment with a bad or unverified check
   logic [SEGMENTS-1:0] ip4_bad;
   logic [SEGMENTS-1:0] l4_bad;
   logic [SEGMENTS-1:0] l4_unverified;
+  logic [SEGMENTS-1:0] resumed;
 
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
+      resumed[s]       = advance && report[s].valid && report[s].status.resumed;
       ip4_bad[s]       = 1'b0;
       l4_bad[s]        = 1'b0;
       l4_unverified[s] = 1'b0;
@@ -100,6 +105,7 @@ module rpe_stats
       ip4_bad_seen <= '0;
       l4_bad_seen <= '0;
       l4_unverified_seen <= '0;
+      resumed_seen <= '0;
     end else begin
       for (int s = 0; s < SEGMENTS; s++) begin
         for (int k = 0; k < STAGES; k++) begin
@@ -112,6 +118,7 @@ module rpe_stats
       ip4_bad_seen <= ip4_bad;
       l4_bad_seen <= l4_bad;
       l4_unverified_seen <= l4_unverified;
+      resumed_seen <= resumed;
     end
   end
 
@@ -148,6 +155,7 @@ module rpe_stats
   logic [PACKET_W-1:0] ip4_bad_inc;
   logic [PACKET_W-1:0] l4_bad_inc;
   logic [PACKET_W-1:0] l4_unverified_inc;
+  logic [PACKET_W-1:0] resumed_inc;
 
   // compare and count, one tree per node id
   for (genvar n = 0; n < NODES; n++) begin : g_tally
@@ -182,6 +190,7 @@ module rpe_stats
       ip4_bad_inc <= '0;
       l4_bad_inc <= '0;
       l4_unverified_inc <= '0;
+      resumed_inc <= '0;
     end else begin
       node_inc <= node_inc_next;
       exc_inc  <= exc_inc_next;
@@ -190,6 +199,7 @@ module rpe_stats
       ip4_bad_inc <= PACKET_W'(ip4_bad_seen[0]) + PACKET_W'(ip4_bad_seen[1]);
       l4_bad_inc <= PACKET_W'(l4_bad_seen[0]) + PACKET_W'(l4_bad_seen[1]);
       l4_unverified_inc <= PACKET_W'(l4_unverified_seen[0]) + PACKET_W'(l4_unverified_seen[1]);
+      resumed_inc <= PACKET_W'(resumed_seen[0]) + PACKET_W'(resumed_seen[1]);
     end
   end
 
@@ -286,6 +296,18 @@ module rpe_stats
       .carry    (carry[L4_UNVERIFIED_INDEX])
   );
 
+  rpe_stats_counter #(
+      .INC_W(PACKET_W)
+  ) u_resumed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(resumed_inc),
+      .low      (low[RESUMED_INDEX]),
+      .high     (high[RESUMED_INDEX]),
+      .carry    (carry[RESUMED_INDEX])
+  );
+
   // read decode, every counter is a low word and a high word
   logic               rd_counter;
   logic               rd_zero;
@@ -315,6 +337,9 @@ module rpe_stats
     end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_L4_UNVERIFIED[REG_WORD_W-1:1]) begin
       rd_counter = 1'b1;
       rd_index   = INDEX_W'(L4_UNVERIFIED_INDEX);
+    end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_RESUMED[REG_WORD_W-1:1]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(RESUMED_INDEX);
     end else if (regs.rd_word[REG_WORD_W-1:5] == WORD_EXC[REG_WORD_W-1:5]) begin
       if (int'(regs.rd_word[4:1]) < EXC_COUNTERS) begin
         rd_counter = 1'b1;

@@ -5,7 +5,7 @@ module rpe_stats_checker
     parameter int VISIT_COUNT_W = 5,
     parameter int EXC_COUNTERS = 13,
     parameter int PACKET_W = 2,
-    parameter int TOTAL = 82
+    parameter int TOTAL = 83
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -22,6 +22,7 @@ module rpe_stats_checker
     input logic [    PACKET_W-1:0]                    ip4_bad_inc,
     input logic [    PACKET_W-1:0]                    l4_bad_inc,
     input logic [    PACKET_W-1:0]                    l4_unverified_inc,
+    input logic [    PACKET_W-1:0]                    resumed_inc,
     input logic [       TOTAL-1:0][             31:0] low,
     input logic [       TOTAL-1:0][             15:0] high,
     input logic [       TOTAL-1:0]                    carry
@@ -80,6 +81,7 @@ module rpe_stats_checker
     increment[NODES+EXC_COUNTERS+2] = 48'(ip4_bad_inc);
     increment[NODES+EXC_COUNTERS+3] = 48'(l4_bad_inc);
     increment[NODES+EXC_COUNTERS+4] = 48'(l4_unverified_inc);
+    increment[NODES+EXC_COUNTERS+5] = 48'(resumed_inc);
   end
 
   for (genvar i = 0; i < TOTAL; i++) begin : g_counter
@@ -124,6 +126,7 @@ bind rpe_stats rpe_stats_checker #(
     .ip4_bad_inc  (ip4_bad_inc),
     .l4_bad_inc   (l4_bad_inc),
     .l4_unverified_inc(l4_unverified_inc),
+    .resumed_inc  (resumed_inc),
     .low          (low),
     .high         (high),
     .carry        (carry)

@@ -1,6 +1,8 @@
 module rpe_status_build
   import rpe_pkg::*;
-(
+#(
+    parameter int PASS = 0
+) (
     /* verilator lint_off UNUSEDSIGNAL */
     // the walk state past the last stage still holds the window, descriptor and records
     input  slot_t   slot,
@@ -29,6 +31,14 @@ module rpe_status_build
       status.stop_cursor = slot.stop_cursor;
       status.hdr_count   = slot.hdr_count;
       status.depth       = slot.depth;
+    end
+
+    // handover point, the cursor of the resuming node in a head lane and the base of the second
+    // window in the second-pass lane
+    if (slot.resumed) begin
+      status.resumed       = 1'b1;
+      status.resume_stage  = slot.resume_stage;
+      status.resume_cursor = (PASS != 0) ? slot.base : slot.cursor;
     end
 
     if (slot.exc == EXC_CONDITION) begin

@@ -70,6 +70,13 @@ module rpe_tlv_merge
       status.cond_code   = '0;
     end
 
+    // a stop below the handover makes the first pass final
+    if (stopped && walk_status.resumed && (stop_stage < walk_status.resume_stage)) begin
+      status.resumed       = 1'b0;
+      status.resume_stage  = '0;
+      status.resume_cursor = '0;
+    end
+
     // a parsed region leaves its slot, and so does every region past the stop
     for (int k = 0; k < STAGES; k++) begin
       if (!group_keep[k]) begin

@@ -61,18 +61,57 @@ module rpe_top
   logic [        31:0] rx_truncated;
   logic [        31:0] rx_stray;
 
+  // second pass
+  localparam int PASS_LATENCY = pass_latency(HOLD_WAIT);
+  localparam int LANE_DELAY = PASS_LATENCY - LATENCY;
+  // the second-pass tail reads the head lane's result as its assembler starts
+  localparam int PARTIAL_AT = LAT_TLV;
+  localparam int TAP_DELAY = LANE_DELAY - (LAT_TLV + LAT_ASSEMBLE + LAT_HASH) + PARTIAL_AT;
+
+  if (LAT_HEAD + LAT_WALK + pass_wait(HOLD_WAIT) < deep_bound(HOLD_WAIT)) begin : g_deep_check
+    $error("rpe_top: the second pass would start before the deep bytes are captured");
+  end
+
+  logic pass_enable;
+  logic pass_clear;
+  logic ingress_empty;
+  logic egress_empty;
+  slot_t lane_0_pass_slot;
+  slot_t lane_1_pass_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the second lane has no handover, and the handover's own busy flag is covered by the in-flight
+  // counts of the epochs
+  slot_t lane_2_pass_slot;
+  logic  handover_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t resume_slot;
+  lane_out_t tap_0;
+  lane_out_t tap_1;
+  lane_out_t partial;
+
   rpe_beat_if beat_if ();
   rpe_head_if head_if_0 ();
   rpe_head_if head_if_1 ();
+  rpe_head_if head_if_2 ();
   rpe_lane_out_if lane_out_0 ();
   rpe_lane_out_if lane_out_1 ();
+  rpe_lane_out_if lane_out_2 ();
+  rpe_lane_out_if delayed_out_0 ();
+  rpe_lane_out_if delayed_out_1 ();
   rpe_match_if match_if_0 ();
   rpe_match_if match_if_1 ();
+  rpe_match_if match_if_2 ();
+  rpe_deep_if deep_if ();
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
   rpe_report_if report_if_0 ();
   rpe_report_if report_if_1 ();
+  rpe_report_if report_if_2 ();
+  rpe_report_if delayed_report_0 ();
+  rpe_report_if delayed_report_1 ();
+  rpe_report_if packet_report_0 ();
+  rpe_report_if packet_report_1 ();
 
   rpe_ingress #(
       .SKID_DEPTH(SKID_DEPTH),
@@ -94,32 +133,86 @@ module rpe_top
       .head_1       (head_if_1.source),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
+      .deep         (deep_if.capture),
       .admit        (admit),
+      .empty        (ingress_empty),
       .rx_dropped   (rx_dropped),
       .rx_truncated (rx_truncated),
       .rx_stray     (rx_stray)
   );
 
-  rpe_lane u_lane_0 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .advance(advance),
-      .head   (head_if_0.sink),
-      .match  (match_if_0.lane),
-      .prof   (prof_if.lane),
-      .out    (lane_out_0.source),
-      .report (report_if_0.lane)
+  // head lanes
+  rpe_lane #(
+      .PASS(0),
+      .LANE(0)
+  ) u_lane_0 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .pass_enable(pass_enable),
+      .head       (head_if_0.sink),
+      .resume_slot('0),
+      .partial    ('0),
+      .match      (match_if_0.lane),
+      .prof       (prof_if.lane),
+      .out        (lane_out_0.source),
+      .report     (report_if_0.lane),
+      .pass_slot  (lane_0_pass_slot)
   );
 
-  rpe_lane u_lane_1 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .advance(advance),
-      .head   (head_if_1.sink),
-      .match  (match_if_1.lane),
-      .prof   (prof_if.lane),
-      .out    (lane_out_1.source),
-      .report (report_if_1.lane)
+  rpe_lane #(
+      .PASS(0),
+      .LANE(1)
+  ) u_lane_1 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .pass_enable(pass_enable),
+      .head       (head_if_1.sink),
+      .resume_slot('0),
+      .partial    ('0),
+      .match      (match_if_1.lane),
+      .prof       (prof_if.lane),
+      .out        (lane_out_1.source),
+      .report     (report_if_1.lane),
+      .pass_slot  (lane_1_pass_slot)
+  );
+
+  // handover to the second pass
+  rpe_pass_handover #(
+      .HOLD_WAIT(HOLD_WAIT)
+  ) u_handover (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .lane_0_slot(lane_0_pass_slot),
+      .lane_1_slot(lane_1_pass_slot),
+      .deep       (deep_if.handover),
+      .resume     (resume_slot),
+      .busy       (handover_busy)
+  );
+
+  // only one of the two taps can hold a handed-over packet, and when neither does the second
+  // lane drops its result whichever tap it gets
+  assign head_if_2.head = '0;
+  assign partial = (tap_1.valid && tap_1.status.resumed) ? tap_1 : tap_0;
+
+  rpe_lane #(
+      .PASS(1),
+      .LANE(0)
+  ) u_lane_2 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .pass_enable(pass_enable),
+      .head       (head_if_2.sink),
+      .resume_slot(resume_slot),
+      .partial    (partial),
+      .match      (match_if_2.lane),
+      .prof       (prof_if.lane),
+      .out        (lane_out_2.source),
+      .report     (report_if_2.lane),
+      .pass_slot  (lane_2_pass_slot)
   );
 
   rpe_match_bank u_match_bank (
@@ -127,22 +220,67 @@ module rpe_top
       .rst_n (rst_n),
       .tbl   (tbl_if.bank),
       .lane_0(match_if_0.bank),
-      .lane_1(match_if_1.bank)
+      .lane_1(match_if_1.bank),
+      .lane_2(match_if_2.bank)
+  );
+
+  // head lane outputs wait for the second pass of the same packets
+  rpe_lane_delay #(
+      .DELAY    (LANE_DELAY),
+      .TAP_DELAY(TAP_DELAY)
+  ) u_lane_delay_0 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .pass_enable(pass_enable),
+      .pass_clear (pass_clear),
+      .lane_in    (lane_out_0.sink),
+      .report_in  (report_if_0.sink),
+      .lane_out   (delayed_out_0.source),
+      .report_out (delayed_report_0.lane),
+      .tap        (tap_0)
+  );
+
+  rpe_lane_delay #(
+      .DELAY    (LANE_DELAY),
+      .TAP_DELAY(TAP_DELAY)
+  ) u_lane_delay_1 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .pass_enable(pass_enable),
+      .pass_clear (pass_clear),
+      .lane_in    (lane_out_1.sink),
+      .report_in  (report_if_1.sink),
+      .lane_out   (delayed_out_1.source),
+      .report_out (delayed_report_1.lane),
+      .tap        (tap_1)
   );
 
   // a packet leaves the lanes in the unstalled cycle its metadata is handed on
-  assign epoch_if.depart[0]       = lane_out_0.out.valid && advance;
-  assign epoch_if.depart[1]       = lane_out_1.out.valid && advance;
-  assign epoch_if.depart_epoch[0] = lane_out_0.out.status.epoch;
-  assign epoch_if.depart_epoch[1] = lane_out_1.out.status.epoch;
+  assign epoch_if.depart[0]       = delayed_out_0.out.valid && advance;
+  assign epoch_if.depart[1]       = delayed_out_1.out.valid && advance;
+  assign epoch_if.depart_epoch[0] = delayed_out_0.out.status.epoch;
+  assign epoch_if.depart_epoch[1] = delayed_out_1.out.status.epoch;
 
-  rpe_egress u_egress (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .advance       (advance),
-      .beat_in       (beat_if.sink),
-      .lane_0        (lane_out_0.sink),
-      .lane_1        (lane_out_1.sink),
+  rpe_egress #(
+      .PASS_LATENCY(PASS_LATENCY)
+  ) u_egress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance        (advance),
+      .pass_enable    (pass_enable),
+      .pass_clear     (pass_clear),
+      .empty          (egress_empty),
+      .beat_in        (beat_if.sink),
+      .lane_0         (delayed_out_0.sink),
+      .lane_1         (delayed_out_1.sink),
+      .lane_2         (lane_out_2.sink),
+      .report_0       (delayed_report_0.sink),
+      .report_1       (delayed_report_1.sink),
+      .report_2       (report_if_2.sink),
+      .packet_report_0(packet_report_0.lane),
+      .packet_report_1(packet_report_1.lane),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
@@ -165,7 +303,8 @@ module rpe_top
   assign tx_end   = (m_axis_tvalid && m_axis_tready) ? m_axis_teop : '0;
 
   rpe_cfg #(
-      .SKID_DEPTH(SKID_DEPTH)
+      .SKID_DEPTH  (SKID_DEPTH),
+      .PASS_LATENCY(PASS_LATENCY)
   ) u_cfg (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -191,14 +330,17 @@ module rpe_top
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
       .advance       (advance),
-      .report_0      (report_if_0.sink),
-      .report_1      (report_if_1.sink),
+      .report_0      (packet_report_0.sink),
+      .report_1      (packet_report_1.sink),
       .tx_start      (tx_start),
       .tx_end        (tx_end),
       .tx_l4         (m_axis_tl4),
       .rx_dropped    (rx_dropped),
       .rx_truncated  (rx_truncated),
-      .rx_stray      (rx_stray)
+      .rx_stray      (rx_stray),
+      .datapath_empty(ingress_empty && egress_empty),
+      .pass_enable   (pass_enable),
+      .pass_clear    (pass_clear)
   );
 
 endmodule

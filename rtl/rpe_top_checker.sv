@@ -1,9 +1,19 @@
 module rpe_top_checker
   import rpe_pkg::*;
-(
+#(
+    parameter int PASS_LATENCY = LATENCY2
+) (
     input logic clk,
     input logic rst_n,
     input logic advance,
+
+    // second pass mode
+    input logic pass_enable,
+    input logic pass_clear,
+
+    // lane outputs and their reports, head lanes then the second-pass lane
+    input lane_out_t    [SEGMENTS:0] lane_out,
+    input walk_report_t [SEGMENTS:0] lane_report,
 
     // admissions and the start beat entering the delay line
     input logic  [SEGMENTS-1:0] admit,
@@ -35,6 +45,7 @@ module rpe_top_checker
   localparam int SEG_W = SEG_BYTES * 8;
   localparam int MARK_W = 32;
   localparam int INFLIGHT_W = 16;
+  localparam int LONGEST = (PASS_LATENCY > LATENCY) ? PASS_LATENCY : LATENCY;
 
   typedef struct packed {
     logic              valid;
@@ -43,7 +54,7 @@ module rpe_top_checker
   } admission_t;
 
   // admissions by age in unstalled cycles
-  admission_t [SEGMENTS-1:0][LATENCY:0] history;
+  admission_t [SEGMENTS-1:0][LONGEST:0] history;
   admission_t [SEGMENTS-1:0]            due;
   admission_t [SEGMENTS-1:0]            leaving;
   logic       [SEGMENTS-1:0]            served;
@@ -52,27 +63,33 @@ module rpe_top_checker
   logic       [SEGMENTS-1:0]            start_seen;
   logic       [SEGMENTS-1:0]            due_seen;
 
+  // a mode write forgets the admissions that left under the old latency
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || pass_clear) begin
       history <= '0;
     end else if (advance) begin
       for (int s = 0; s < SEGMENTS; s++) begin
         history[s][0].valid <= admit[s];
         history[s][0].port  <= admit_beat.port[s];
         history[s][0].mark  <= admit_beat.data[s*SEG_W+:MARK_W];
-        for (int age = 1; age <= LATENCY; age++) begin
+        for (int age = 1; age <= LONGEST; age++) begin
           history[s][age] <= history[s][age-1];
         end
       end
     end
   end
 
-  // an admission is due once exactly LATENCY unstalled cycles have passed since it, counting
-  // the current cycle when it is unstalled
+  // an admission is due once exactly the latency of the mode in unstalled cycles has passed
+  // since it, counting the current cycle when it is unstalled
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
-      due[s]     = advance ? history[s][LATENCY-1] : history[s][LATENCY];
-      leaving[s] = history[s][LATENCY];
+      if (pass_enable) begin
+        due[s]     = advance ? history[s][PASS_LATENCY-1] : history[s][PASS_LATENCY];
+        leaving[s] = history[s][PASS_LATENCY];
+      end else begin
+        due[s]     = advance ? history[s][LATENCY-1] : history[s][LATENCY];
+        leaving[s] = history[s][LATENCY];
+      end
     end
   end
 
@@ -160,14 +177,38 @@ module rpe_top_checker
 
     a_no_departure_without_admission :
     assert property (@(posedge clk) disable iff (!rst_n) inflight[e] != '1);
+
+    a_mode_write_when_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_clear |-> inflight[e] == '0);
   end
+
+  // the lane output delay keeps only the trail of a report, the rest repeats the lane output
+  for (genvar lane = 0; lane <= SEGMENTS; lane++) begin : g_lane
+    a_report_repeats_output :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (lane_report[lane].valid == lane_out[lane].valid) &&
+        (!lane_out[lane].valid || (lane_report[lane].status == lane_out[lane].status)));
+
+    a_no_result_in_mode_write :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_clear |-> !lane_out[lane].valid);
+  end
+
+  a_second_lane_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pass_enable |-> !lane_out[SEGMENTS].valid);
 
 endmodule
 
-bind rpe_top rpe_top_checker u_top_checker (
+bind rpe_top rpe_top_checker #(
+    .PASS_LATENCY(PASS_LATENCY)
+) u_top_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .advance            (advance),
+    .pass_enable        (pass_enable),
+    .pass_clear         (pass_clear),
+    .lane_out           ({lane_out_2.out, lane_out_1.out, lane_out_0.out}),
+    .lane_report        ({report_if_2.report, report_if_1.report, report_if_0.report}),
     .admit              (admit),
     .admit_beat         (beat_if.beat),
     .m_axis_tvalid      (m_axis_tvalid),

@@ -5,6 +5,7 @@ import logging
 import os
 import random
 import sys
+import tempfile
 
 sys.dont_write_bytecode = True
 from pathlib import Path
@@ -34,6 +35,8 @@ REG_ID = 0x000
 REG_PARAMS = 0x004
 REG_VERSION = 0x008
 REG_EPOCH = 0x010
+REG_PASS_CTRL = 0x018
+REG_PASS_STATUS = 0x01C
 ID_VALUE = 0x52504531
 VERSION_VALUE = 0x00010002
 PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config.STAGES << 12 | 8 << 8
@@ -41,7 +44,8 @@ PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config
 
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
-SEEDED_TESTS = {"random", "throughput", "linerate", "hold", "commit", "stats", "tlv_options", "tlv_errors"}
+SEEDED_TESTS = {"random", "throughput", "linerate", "hold", "commit", "stats", "tlv_options", "tlv_errors",
+                "random_pass"}
 run_seed = int(os.environ.get("SIM_SEED", "1"))
 
 
@@ -61,6 +65,8 @@ class Stim:
         self.counts = {}
         self.stats = counters.Stats()
         self.capture = counters.ParityCapture()
+        # second pass mode of the packets queued from here on
+        self.mode = False
 
     def knobs(self, idle_pct=0, bp_pct=0, rate_gbps=0, bp_mode=0):
         self.lines += [f"M idle_pct {idle_pct}", f"M bp_pct {bp_pct}", f"M rate_gbps {rate_gbps}",
@@ -90,25 +96,42 @@ class Stim:
     def check_stats(self):
         self.lines.append("K")
 
+    def pass_mode(self, on, resp=0):
+        self.write(REG_PASS_CTRL, int(on), resp)
+        if resp == 0:
+            self.mode = bool(on)
+
     def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None, report=True, open_end=False,
-               hold_beat=1):
-        """expect: list of (graph or None, epoch), one E line each."""
+               hold_beat=1, every_beat=False, cuts=False):
+        """expect: list of (graph or None, epoch), one E line each.
+
+        every_beat holds the gap after every beat of the packet, so hold must stay below HOLD_WAIT. cuts adds the
+        whole expectation of every cut past the window, for packets that the skid FIFO may cut.
+        """
         data = bytes(data)
         ident = self.next_id
         self.next_id += 1
-        hold_text = f"{hold}@{hold_beat}" if hold_beat > 1 else f"{hold}"
+        assert not every_beat or hold < rpe_model.HOLD_WAIT
+        hold_text = f"{hold}@0" if every_beat else f"{hold}@{hold_beat}" if hold_beat > 1 else f"{hold}"
         self.lines.append(f"P {ident} {port:x} {'o' if open_end else err} {seg} {hold_text} {data.hex()}")
         model_seg = 1 if seg in (1, "1") else 0
+        mode = {"second_pass": True} if self.mode else {}
         for graph, epoch in expect:
             if graph is None:
-                result = rpe_model.run_empty(data, err, model_seg, hold, epoch, open_end)
+                result = rpe_model.run_empty(data, err, model_seg, hold, epoch, open_end, **mode)
             else:
                 result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults,
-                                              open_end=open_end, hold_beat=hold_beat)
+                                              open_end=open_end, hold_beat=hold_beat, **mode)
             self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()} "
                               f"{result.l4_code:x}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
+            if cuts and graph is not None:
+                for cut in range(3 * rpe_model.SEG_BYTES, len(data), rpe_model.SEG_BYTES):
+                    cut_walk = counters.cut_result(graph, data, port, cut, epoch, faults, **mode)
+                    self.lines.append(f"C {ident} {epoch} {cut} {cut_walk.md_hex()} {cut_walk.status_hex()} "
+                                      f"{cut_walk.l4_code:x}")
+                    self.lines.append(walk_line(ident, epoch, cut, cut_walk))
             self.lines.append(cover_line(ident, epoch, graph, result, data, err, model_seg,
                                          hold if hold_beat == 1 else 0))
             use = hash_use(graph, result)
@@ -125,9 +148,10 @@ class Stim:
         self.lines.append(walk_line(ident, epoch, 0, result))
         if graph is None:
             return
+        mode = {"second_pass": True} if self.mode else {}
         for cut in (rpe_model.SEG_BYTES, rpe_model.WINDOW_BYTES):
             if len(data) > cut:
-                cut_walk = counters.cut_result(graph, data, port, cut, epoch, faults)
+                cut_walk = counters.cut_result(graph, data, port, cut, epoch, faults, **mode)
                 self.lines.append(walk_line(ident, epoch, cut, cut_walk))
 
     def stray(self):
@@ -1068,7 +1092,7 @@ def test_stats(folder):
 
     stim.comment("register block responses")
     stim.read(counters.REG_STATS_CTRL + 4, 0, resp=2)
-    stim.read(counters.REG_L4_UNVERIFIED + 8, 0, resp=2)
+    stim.read(counters.REG_L4_UNVERIFIED + 16, 0, resp=2)
     stim.read(counters.REG_EXC + 8 * counters.EXC_COUNTERS, 0, resp=2)
     stim.write(counters.REG_PKT_IN, 0, 2)
     stim.write(counters.REG_EXC + 8 * rpe_model.NONE, 0, 2)
@@ -3694,6 +3718,922 @@ def test_hash_config(folder):
     return stim.save(folder)
 
 
+# second pass
+
+# L2 as the specification builds it from the head, wait, shift, lane and egress terms
+PASS_HEAD = rpe_config.LAT_HEAD + rpe_config.STAGES * rpe_config.LAT_STAGE
+PASS_LANE = (rpe_config.STAGES * rpe_config.LAT_STAGE + rpe_config.LAT_TLV + rpe_config.LAT_ASSEMBLE
+             + rpe_config.LAT_HASH)
+PASS_WAIT = max(0, 2 * rpe_model.HOLD_WAIT + 1 - PASS_HEAD)
+LATENCY2 = PASS_HEAD + PASS_WAIT + 2 + PASS_LANE + rpe_config.LAT_EGRESS
+PASS_EMPTY = 1 | LATENCY2 << 8
+
+
+def pass_on(stim):
+    stim.read(REG_PASS_STATUS, PASS_EMPTY, 0xFF01)
+    stim.pass_mode(True)
+    stim.read(REG_PASS_CTRL, 1, 1)
+    stim.read(REG_PASS_STATUS, PASS_EMPTY, 0xFF01)
+
+
+def resumed(result):
+    return bool(getattr(result, "resumed", False))
+
+
+def resume_point(result):
+    return getattr(result, "resume_stage", 0), getattr(result, "resume_cursor", 0)
+
+
+def dissectable_options(rng, size):
+    """IPv6 options filling size bytes that scapy and tshark dissect without a malformed option."""
+    out = bytearray()
+    while len(out) < size:
+        room = size - len(out)
+        kind = rng.randrange(5)
+        if room == 1 or kind == 0:
+            out.append(0)
+        elif kind == 1 or room < 4:
+            data = bytes(min(rng.randrange(0, 6), room - 2))
+            out += bytes([1, len(data)]) + data
+        elif kind == 2:
+            out += bytes([5, 2]) + rng.randrange(65536).to_bytes(2, "big")
+        else:
+            data = bytes(rng.randrange(256) for _ in range(min(rng.choice([0, 2, 6, 10, 30]), room - 2)))
+            out += bytes([rng.choice([0x1E, 0x3F, 0x33]), len(data)]) + data
+    return bytes(out)
+
+
+def ext_raw(rng, size, nh, kind="hbh"):
+    """IPv6 hop-by-hop or destination options header of size bytes with random well-formed options."""
+    assert size % 8 == 0 and 8 <= size <= 2048
+    region = dissectable_options(rng, size - 2)
+    return hbh_raw(region, nh) if kind == "hbh" else dst_raw(region, nh)
+
+
+def routing(rng, nh, left=None):
+    addresses = [ipv6_addr(rng) for _ in range(rng.randrange(1, 4))]
+    return IPv6ExtHdrRouting(nh=nh, addresses=addresses, segleft=len(addresses) if left is None else left)
+
+
+def dissect_pass(title, graph, items, folder):
+    """Header offsets of scapy and tshark against the model's passing nodes, and tshark's checksum verdicts.
+
+    Only whole packets of real protocols are given. The rules of dissect_check decide which verdicts tshark judges.
+    """
+    import dissect_check
+    packets = [data for data, _ in items]
+    with tempfile.TemporaryDirectory(dir=folder) as work:
+        dissected = dissect_check.tshark_packets(packets, work)
+        verdicts = dissect_check.tshark_checksums(packets, work)
+    offsets = compared = 0
+    for number, ((data, result), tshark_layers, tshark) in enumerate(zip(items, dissected, verdicts)):
+        model = [(dissect_check.node_kind(step.node), step.cursor) for step in result.trace if step.passed]
+        scapy = [(kind, offset) for kind, offset, _ in dissect_check.scapy_layers(data)]
+        found_tshark = [(kind, offset) for kind, offset, _ in tshark_layers]
+        for source, layers in (("scapy", scapy), ("tshark", found_tshark)):
+            for index, (kind, offset) in enumerate(model):
+                if index >= len(layers) or not dissect_check.same_kind(kind, layers[index][0]) \
+                        or layers[index][1] != offset:
+                    found = layers[index] if index < len(layers) else None
+                    raise AssertionError(f"{title} packet {number}: {source} header {index} is {found}, "
+                                         f"model {kind} at {offset}")
+                offsets += 1
+        checks = [("ipv4", check.result) for check in result.ip4]
+        checks += [(check.kind, check.result) for check in result.l4]
+        seen = {}
+        for kind, verdict in checks:
+            index = seen.get(kind, 0)
+            seen[kind] = index + 1
+            if index >= len(tshark[kind]):
+                continue
+            other = dissect_check.TSHARK_VERDICTS.get(tshark[kind][index])
+            if verdict == rpe_model.CSUM_UNVERIFIED and other != verdict:
+                continue
+            if other != verdict:
+                raise AssertionError(f"{title} packet {number}: {kind} check {index} is {verdict} in the model, "
+                                     f"tshark status {tshark[kind][index]}")
+            compared += 1
+    print(f"{title}: {offsets} header offsets and {compared} checksum verdicts agree with scapy and tshark")
+    return offsets, compared
+
+
+class PassRun:
+    """Packets of one test in the second pass mode, with their results for the dissection check."""
+
+    def __init__(self, stim, graph, epoch):
+        self.stim = stim
+        self.graph = graph
+        self.epoch = epoch
+        self.items = []
+        self.results = []
+
+    def send(self, data, dissect=True, port=0, seg="a", **kw):
+        data = bytes(data)
+        mode = {"second_pass": True} if self.stim.mode else {}
+        model_kw = {key: kw[key] for key in ("err", "hold", "faults", "open_end", "hold_beat") if key in kw}
+        result = rpe_model.run_packet(self.graph, data, port, seg=1 if seg == 1 else 0, epoch=self.epoch,
+                                      **model_kw, **mode)
+        self.stim.packet(data, [(self.graph, self.epoch)], port=port, seg=seg, **kw)
+        self.results.append(result)
+        if dissect and not result.trunc:
+            self.items.append((data, result))
+        return result
+
+    def resumed_count(self):
+        return sum(resumed(result) for result in self.results)
+
+
+def test_pass_ipv6_ext(folder):
+    stim = Stim("pass_ipv6_ext", 150)
+    stim.knobs(idle_pct=10, bp_pct=5)
+    loader = Loader()
+    graph = cpl.case("random")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+    chains = [["dst"], ["rt"], ["dst", "rt"], ["rt", "dst"], ["big_dst"], ["dst", "dst"], []]
+    for index in range(280):
+        chain = chains[index % len(chains)]
+        l4 = tcp(rng) if rng.randrange(2) else udp(rng)
+        headers = [("hbh", rng.randrange(13, 32) * 8)]
+        for kind in chain:
+            if kind == "big_dst":
+                headers.append(("dst", rng.randrange(13, 32) * 8))
+            elif kind == "dst":
+                headers.append(("dst", rng.choice([8, 16, 24, 48, 64])))
+            else:
+                headers.append(("rt", 0))
+        codes = {"hbh": 0, "dst": 60, "rt": 43}
+        pkt = ether(rng) / ipv6(rng, nh=0)
+        for position, (kind, size) in enumerate(headers):
+            nh = codes[headers[position + 1][0]] if position + 1 < len(headers) else (6 if isinstance(l4, TCP) else 17)
+            pkt = pkt / (routing(rng, nh) if kind == "rt" else ext_raw(rng, size, nh, kind))
+        pkt = pkt / l4
+        size = len(pkt) + rng.choice([0, 0, 20, 200, 1200])
+        run.send(pad_to(rng, pkt, size), seg=rng.choice(["a", "a", 0, 1]), port=rng.randrange(12))
+    stim.comment("pad1 and padn beside an empty option at the end of a region in the second window")
+    for size in range(144, 264, 8):
+        options = [Pad1(), PadN(optdata=b"\x00"), HBHOptUnknown(otype=5, optdata=b"")]
+        dst = IPv6ExtHdrDestOpt(nh=17, options=options)
+        pkt = ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, size, 60) / dst / udp(rng)
+        run.send(pad_to(rng, pkt, len(pkt) + 16))
+    stim.drain()
+    stim.check_stats()
+    assert run.resumed_count() >= len(run.results) // 2, run.resumed_count()
+    assert any(resumed(r) and r.exception == rpe_model.NONE for r in run.results)
+    dissect_pass("pass_ipv6_ext", graph, run.items, folder)
+    return stim.save(folder)
+
+
+def bound_chain(lead, body, tail_type):
+    """Ethernet, a blob ending at lead and a blob of body bytes starting there, followed by tail_type."""
+    chain = bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02", type=0x88B5))
+    first = blob(1, lead - 14, 0x11) if lead > 14 else b""
+    return chain + first + blob(tail_type, body, 0x22)
+
+
+def test_pass_bounds(folder):
+    stim = Stim("pass_bounds", 151)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = cpl.case("bounds")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+
+    def send(head, total, expect_cursor=None, seg=None):
+        data = (head + bytes((i * 13 + 5) & 0xFF for i in range(max(total - len(head), 0))))[:total]
+        for place in ((seg,) if seg is not None else ("a", 1)):
+            result = run.send(data, dissect=False, seg=place, port=rng.randrange(16))
+            if expect_cursor is not None:
+                assert resumed(result) and resume_point(result)[1] == expect_cursor, \
+                    f"cursor {expect_cursor}, total {total}: resume {resume_point(result)}"
+        return data
+
+    for c in range(200, 257):
+        stim.comment(f"a blob crossing byte 256 from cursor {c}")
+        for body in sorted({max(4, 257 - c), max(4, 300 - c), 120, 255}):
+            for tail in (4, 3, 2):
+                send(bound_chain(c, body, tail) + far(20), 1000, expect_cursor=c, seg=rng.choice(["a", 0, 1]))
+        stim.comment(f"headers ending at c + 256 and c + 257 of cursor {c}")
+        for body in (256, 257):
+            send(bound_chain(c, body, 4) + b"\x99", 1000, expect_cursor=c, seg=rng.choice(["a", 0, 1]))
+            for total in (c + body - 1, c + body, c + body + 1, c + 256, c + 257):
+                send(bound_chain(c, body, 4) + b"\x99", total, seg=rng.choice(["a", 0, 1]))
+
+    stim.comment("a blob ending at 256 followed by one the second pass parses, and one ending at 257")
+    for total in (300, 400, 1000):
+        send(bound_chain(14, 242, 3) + bytes(8), total, expect_cursor=256)
+        send(bound_chain(14, 242, 4) + b"\x99", total, expect_cursor=256)
+        send(bound_chain(14, 243, 4) + b"\x99", total, expect_cursor=14)
+        send(bound_chain(100, 156, 1) + blob(4, 200, 0x33) + b"\x99", total, expect_cursor=256)
+    stim.comment("a later node of the second pass ending at c + 256 and c + 257, the packet held whole or longer")
+    for c in (200, 229, 243, 256):
+        first = 257 - c + 20
+        for end in (256, 257):
+            head = bound_chain(c, first, 1) + blob(4, end - first, 0x44)
+            for total in (c + 255, c + 256, c + 257, 1200):
+                send(head + b"\x99", total, seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    stim.check_stats()
+    exceptions = {r.exception for r in run.results if resumed(r)}
+    for code in (rpe_model.NONE, rpe_model.LENGTH, rpe_model.TRUNCATED):
+        assert code in exceptions, f"no resumed walk ends with {rpe_model.EXCEPTION_NAMES[code]}"
+    return stim.save(folder)
+
+
+def tunnel_hash_graph(rng):
+    keys = [random_key(rng) for _ in range(3)]
+    address = hash_spec(keys[0], [("current", 0, 8)], 0)
+    ports = hash_spec(keys[1], [("current", 0, 8), ("current", 8, 4), ("base", 6, 2)], 1)
+    return with_hashes("random", "random_tunnel_hash", {
+        "ipv4": address, "ipv6": address, "tcp": ports, "udp": ports,
+        "vxlan": hash_spec(keys[2], [("base", 12, 3), ("frame0", 0, 8)], 2),
+    })
+
+
+def test_pass_tunnels(folder):
+    stim = Stim("pass_tunnels", 152)
+    stim.knobs(idle_pct=10, bp_pct=10)
+    loader = Loader()
+    rng = stim.rng
+    graph = tunnel_hash_graph(random.Random(1520))
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    run = PassRun(stim, graph, epoch)
+
+    def inner():
+        return (ipv4(rng) if rng.randrange(2) else ipv6(rng)) / (tcp(rng) if rng.randrange(2) else udp(rng))
+
+    def big_hbh(nh=17):
+        return ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(18, 32) * 8, nh)
+
+    def gre_chain():
+        words = [rng.choice([5, 8, 10, 15]) for _ in range(3)]
+        flags = [[rng.randrange(2) for _ in range(3)] for _ in range(2)]
+        l4 = tcp(rng, TCP_OPTION_SETS[rng.choice([0, 4, 6, 7])]) if rng.randrange(2) else udp(rng)
+        return (ether(rng) / ipv4(rng, option_words=words[0]) / gre(rng, *flags[0], proto=0x800)
+                / ipv4(rng, option_words=words[1]) / gre(rng, *flags[1], proto=0x800)
+                / ipv4(rng, option_words=words[2]) / l4)
+
+    builds = [
+        ("gre, then ipv6 and a long hop-by-hop header",
+         lambda: (ether(rng) / ipv4(rng, option_words=rng.choice([0, 5, 10])) / gre(rng, 1, 1, 1)
+                  / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(14, 32) * 8, 6) / tcp(rng))),
+        ("two gre levels with long ipv4 headers", gre_chain),
+        ("vxlan behind a long hop-by-hop header",
+         lambda: big_hbh() / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / inner()),
+        ("geneve behind a long hop-by-hop header",
+         lambda: big_hbh() / udp(rng, 6081) / geneve(rng, 0x6558, geneve_options(rng, 2)) / ether(rng) / inner()),
+        ("geneve with long options crossing the window",
+         lambda: (ether(rng) / ipv4(rng) / udp(rng, 6081)
+                  / geneve_raw(rng, 0x6558, geneve_option_bytes(rng, rng.randrange(40, 64))) / ether(rng)
+                  / inner())),
+        ("vxlan in vxlan behind a hop-by-hop header",
+         lambda: (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(6, 20) * 8, 17) / udp(rng, 4789)
+                  / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv4(rng, option_words=rng.choice([0, 10]))
+                  / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / inner())),
+    ]
+    for round_index in range(40):
+        for title, build in builds:
+            if round_index == 0:
+                stim.comment(title)
+            pkt = build()
+            size = len(bytes(pkt)) + rng.choice([0, 0, 30, 400])
+            run.send(pad_to(rng, pkt, size), seg=rng.choice(["a", "a", 0, 1]), port=rng.randrange(12))
+    stim.drain()
+    stim.check_stats()
+    assert run.resumed_count() >= len(run.results) * 3 // 4, run.resumed_count()
+    deep_choices = 0
+    for result in run.results:
+        for step in reversed(result.trace):
+            if step.passed and graph.nodes[step.node].hash is not None:
+                deep_choices += bool(getattr(step, "second", False)) and step.depth > 0
+                break
+    assert deep_choices >= 40, f"{deep_choices} hashes chosen by an inner node of the second pass"
+    dissect_pass("pass_tunnels", graph, run.items, folder)
+    return stim.save(folder)
+
+
+def l4_checksum(data, ip_at, a, proto):
+    """Frame with the TCP or UDP checksum at a computed over the pseudo-header of the IP header at ip_at.
+
+    scapy leaves it zero when a raw extension header lies between the two.
+    """
+    data = bytearray(data)
+    field = a + (16 if proto == 6 else 6)
+    data[field:field + 2] = bytes(2)
+    if data[ip_at] >> 4 == 6:
+        pseudo = data[ip_at + 8:ip_at + 40] + (len(data) - a).to_bytes(4, "big") + bytes([0, 0, 0, proto])
+    else:
+        pseudo = data[ip_at + 12:ip_at + 20] + bytes([0, proto]) + (len(data) - a).to_bytes(2, "big")
+    value = checksum(bytes(pseudo) + bytes(data[a:]))
+    data[field:field + 2] = (value or (0xFFFF if proto == 17 else 0)).to_bytes(2, "big")
+    return bytes(data)
+
+
+def first_crossing(layers):
+    """Start of the first header that ends past the window, from (start, length) pairs, or None."""
+    for start, length in layers:
+        if start + length > rpe_model.WINDOW_BYTES:
+            return start
+    return None
+
+
+def pass_csum_case(rng, inner4, hbh_size, l4_kind, size, fault, trailer):
+    """Frame of IPv6, a hop-by-hop header and TCP or UDP, the L4 over IPv4 in IPv6 when inner4 is set.
+
+    Returns (label, data, l4 code, ipv4 results) with the results the frame is built to carry. fault is None,
+    "field" or "deep" (a payload byte near the frame's end). trailer adds bytes past the ip end.
+    """
+    l4 = tcp(rng, TCP_OPTION_SETS[rng.choice([0, 2, 7])]) if l4_kind == "tcp" else udp(rng)
+    hbh = ext_raw(rng, hbh_size, 4 if inner4 else (6 if l4_kind == "tcp" else 17))
+    head = ether(rng) / ipv6(rng, nh=0) / hbh
+    if inner4:
+        head = head / ipv4(rng, option_words=rng.choice([0, 2, 10]))
+    head = head / l4
+    body = max(size - trailer - len(bytes(head)), 0)
+    pkt = head / payload(rng, body)
+    a = layer_offset(pkt, type(l4))
+    data = l4_checksum(bytes(pkt), layer_offset(pkt, IP) if inner4 else 14, a, 6 if l4_kind == "tcp" else 17)
+    layers = [(0, 14), (14, 40), (54, hbh_size)]
+    ip4 = []
+    if inner4:
+        at = layer_offset(pkt, IP)
+        layers.append((at, 4 * (data[at] & 0x0F)))
+        ip4 = [CS_GOOD]
+    layers.append((a, 4 * (data[a + 12] >> 4) if l4_kind == "tcp" else 8))
+    c = first_crossing(layers)
+    result = CS_GOOD
+    if fault == "field":
+        data = spoil(data, a + L4_FIELD[type(l4)])
+        result = CS_BAD
+    elif fault == "deep" and body > 2:
+        data = bytearray(data)
+        data[len(data) - 1 - rng.randrange(min(body, 40))] ^= 1 << rng.randrange(8)
+        data = bytes(data)
+        result = CS_BAD
+    r = len(data)
+    if trailer:
+        data += bytes(rng.randrange(256) for _ in range(trailer))
+    # rule 3 with the capacity of the window the l4 node is read from
+    capacity = rpe_model.WINDOW_BYTES if c is None or a < c else c + rpe_model.WINDOW_BYTES
+    n = len(data)
+    if not (n == r or r <= n <= capacity):
+        result = CS_UNVERIFIED
+
+    # a header that passes the second window ends the walk, so it and the nodes after it check nothing
+    if c is not None:
+        stop = next((start for start, length in layers if start + length > c + rpe_model.WINDOW_BYTES), None)
+        if stop is not None and stop <= a:
+            result = CS_NONE
+        if stop is not None and inner4 and stop <= layers[3][0]:
+            ip4 = []
+    label = (f"{'ipv4 in ' if inner4 else ''}ipv6, hop-by-hop {hbh_size}, {l4_kind} at {a}, {n} bytes, "
+             f"fault {fault}, trailer {trailer}, handover at {c}")
+    return label, data, result, ip4
+
+
+def test_pass_csum(folder):
+    stim = Stim("pass_csum", 153)
+    loader = Loader()
+    graph = cpl.case("csum")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    cases = []
+    # the graph's hop-by-hop node leads to tcp and ipv4 only
+    for inner4, l4_kind in ((False, "tcp"), (True, "tcp"), (True, "udp")):
+        for hbh_size in (176, 184, 192, 200, 208, 216, 248, 256, 400, 1000):
+            for size in (0, 300, 400, 530, 1500, 9216):
+                fault = rng.choice([None, None, "field", "deep"])
+                trailer = rng.choice([0, 0, 0, 6, 100, 300])
+                cases.append(pass_csum_case(rng, inner4, hbh_size, l4_kind, size, fault, trailer))
+    mode = {"second_pass": True}
+    deep = 0
+    for label, data, l4, ip4 in cases:
+        result = rpe_model.run_packet(graph, data, epoch=epoch, **mode)
+        seen = [check.result for check in result.ip4]
+        if (result.l4_code, seen) != (l4, ip4):
+            raise AssertionError(f"{label}: the model gives l4 {result.l4_code:x} and ipv4 {seen}, "
+                                 f"built for {l4:x} and {ip4}")
+        deep += resumed(result)
+    assert deep >= len(cases) // 2, deep
+    run = PassRun(stim, graph, epoch)
+    for round_index, (bp_pct, bp_mode) in enumerate(((20, 0), (30, 1))):
+        stim.knobs(rate_gbps=300, bp_pct=bp_pct, bp_mode=bp_mode)
+        for label, data, _, _ in cases[round_index::2]:
+            stim.comment(label)
+            run.send(data, port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+    stim.drain()
+    stim.check_stats()
+    dissect_pass("pass_csum", graph, run.items, folder)
+    return stim.save(folder)
+
+
+def test_pass_tlv(folder):
+    stim = Stim("pass_tlv", 154)
+    stim.knobs(idle_pct=10)
+    loader = Loader()
+    graph = cpl.case("random")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+
+    def bad_region(size):
+        """Region of size bytes that fails in its walk, with TLV_LIMIT only where 17 pads fit."""
+        kinds = ["long", "short"] + (["pads"] if size >= 17 else [])
+        kind = rng.choice(kinds)
+        if kind == "long":
+            return bytes([5, size]) + bytes(size - 2)
+        if kind == "short":
+            return bytes([5, 0]) + bytes(size - 2)
+        return bytes(size)
+
+    for index in range(60):
+        if index == 0:
+            stim.comment("first-pass region errors before the resuming node")
+        region = bad_region(rng.choice([8, 16, 24, 32, 48, 64]) - 2)
+        pkt = (ether(rng) / ipv6(rng, nh=0) / hbh_raw(region, 60) / ext_raw(rng, rng.randrange(26, 40) * 8, 6, "dst")
+               / tcp(rng))
+        result = run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 100])), seg=rng.choice(["a", 0, 1]))
+        assert not resumed(result) and result.exception in (rpe_model.TLV_LENGTH, rpe_model.TLV_LIMIT), \
+            (result.exception, resume_point(result))
+
+        if index == 0:
+            stim.comment("regions over both passes, the third and later in slots")
+        first = rng.choice([8, 16, 64])
+        second = rng.randrange(146 - first, 194 - first) // 8 * 8
+        pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, first, 60) / ext_raw(rng, second, 60, "dst")
+               / ext_raw(rng, rng.choice([16, 24, 48, 64]), 6, "dst")
+               / tcp(rng, TCP_OPTION_SETS[rng.choice([4, 6, 7])]))
+        run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 40])), seg=rng.choice(["a", 0, 1]))
+
+        if index == 0:
+            stim.comment("region errors in the second pass")
+        region = bad_region(rng.choice([22, 30, 46]))
+        pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(26, 31) * 8, 60) / dst_raw(region, 17)
+               / udp(rng))
+        run.send(pad_to(rng, pkt, len(pkt) + 20))
+
+        if index == 0:
+            stim.comment("tcp options past byte 256 and a geneve region in the second window")
+        pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(20, 30) * 8, 17) / udp(rng, 6081)
+               / geneve(rng, 0x6558, geneve_options(rng, rng.randrange(1, 4))) / ether(rng) / ipv4(rng)
+               / tcp(rng, TCP_OPTION_SETS[rng.choice([1, 2, 4, 6])]))
+        run.send(pad_to(rng, pkt, len(pkt) + 10))
+    stim.drain()
+    stim.check_stats()
+    slots_past = sum(any(result.status >> (80 + 20 * k + 17) & 1 for k in range(12)) for result in run.results)
+    assert slots_past >= 20, slots_past
+    assert run.resumed_count() >= 100, run.resumed_count()
+    dissect_pass("pass_tlv", graph, run.items, folder)
+    return stim.save(folder)
+
+
+def test_pass_limits(folder):
+    stim = Stim("pass_limits", 155)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = cpl.case("random")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+    mixed_ports = list(range(12))
+    tunnel_ports = [12, 13]
+
+    def vlans(count, last=0x86DD):
+        pkt = ether(rng, 0x8100 if count else last)
+        for index in range(count):
+            pkt = pkt / Dot1Q(vlan=rng.randrange(4096), type=0x8100 if index + 1 < count else last)
+        return pkt
+
+    # a hop-by-hop header of this size moves the handover to the udp, vxlan or inner ether node, so that the
+    # second window reaches far enough for the limits
+    def late():
+        return rng.choice([160, 168, 176, 184])
+
+    def vxlan_inner(tags=0):
+        return udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / vlans(tags, 0x800) / ipv4(rng) / udp(rng)
+
+    groups = [
+        ("a resume at stage 11", mixed_ports, lambda: vlans(9) / ipv6(rng, nh=0)
+         / ext_raw(rng, rng.choice([176, 200, 256, 344, 352, 2048]), 6) / tcp(rng), (11,)),
+        ("a resume at stage 10", mixed_ports, lambda: vlans(8) / ipv6(rng, nh=0)
+         / ext_raw(rng, rng.choice([184, 208, 248]), 6) / tcp(rng), (10,)),
+        ("the header limit of 8 in the second pass", tunnel_ports, lambda: vlans(1) / ipv6(rng, nh=0)
+         / ext_raw(rng, late(), 17) / vxlan_inner(), None),
+        ("the vlan counter limit of 1 in the second pass", tunnel_ports, lambda: vlans(1) / ipv6(rng, nh=0)
+         / ext_raw(rng, late(), 17) / vxlan_inner(1), None),
+        ("counters carried into the second pass", mixed_ports, lambda: vlans(2) / ipv6(rng, nh=0)
+         / ext_raw(rng, late(), 17) / vxlan_inner(2), None),
+        ("the encapsulation limit of 1 in the second pass", tunnel_ports, lambda: ether(rng, 0x86DD)
+         / ipv6(rng, nh=0) / ext_raw(rng, late(), 17) / udp(rng, 4789) / VXLAN(vni=1)
+         / ether(rng) / ipv4(rng) / gre(rng, 0, 1, 0, 0x800) / ipv4(rng) / udp(rng), None),
+        ("the encapsulation limit of 2 in the second pass", mixed_ports, lambda: ether(rng, 0x86DD)
+         / ipv6(rng, nh=0) / ext_raw(rng, late(), 17) / udp(rng, 4789) / VXLAN(vni=1)
+         / ether(rng) / ipv4(rng) / gre(rng, 0, 1, 0, 0x800) / ipv4(rng) / gre(rng, 0, 0, 0, 0x800)
+         / ipv4(rng) / udp(rng), None),
+    ]
+    for title, ports, build, stages in groups:
+        stim.comment(title)
+        for _ in range(24):
+            pkt = build()
+            result = run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 50])), port=rng.choice(ports),
+                              seg=rng.choice(["a", 0, 1]))
+            if stages is not None and resumed(result):
+                assert resume_point(result)[0] in stages, (title, resume_point(result))
+    stim.drain()
+    stim.check_stats()
+    codes = {r.exception for r in run.results if resumed(r)}
+    for code in (rpe_model.HEADER_LIMIT, rpe_model.COUNTER_LIMIT, rpe_model.ENCAP_LIMIT):
+        assert code in codes, f"no resumed walk ends with {rpe_model.EXCEPTION_NAMES[code]}"
+    assert any(resume_point(r)[0] == 11 for r in run.results), "no resume at stage 11"
+    dissect_pass("pass_limits", graph, run.items, folder)
+    return stim.save(folder)
+
+
+PAIR_TABLES = {
+    "ether_table": ["0x800", "0x86dd"],
+    "ip_table": ["0x11"],
+    "ip6_table": ["0x6", "0x11", "0x0"],
+    "ext_table": ["0x6", "0x11"],
+    "udp_table": ["0x12b5", "0x17c1"],
+    "geneve_table": ["0x6558"],
+}
+
+
+def pass_pair_graph(name, hashes=None):
+    """The random graph cut down so that it fits both epochs at once, with two tlv profiles and a third of the
+    transition entries. hashes names a hash profile spec per node."""
+    source = copy.deepcopy(cpl.case("random").source)
+    keep = ("ether", "ipv4", "ipv6", "ext", "udp", "tcp", "vxlan", "geneve")
+    source["parse-nodes"] = [node for node in source["parse-nodes"] if node["name"] in keep]
+    for node in source["parse-nodes"]:
+        if node["name"] == "tcp":
+            del node["tlvs"]
+        if hashes and node["name"] in hashes:
+            node["hash"] = hashes[node["name"]]
+    tables = []
+    for table in source["proto-tables"]:
+        if table["name"] in PAIR_TABLES:
+            table["ents"] = [ent for ent in table["ents"] if ent.get("key") in PAIR_TABLES[table["name"]]]
+            tables.append(table)
+        elif table["name"] == "vxlan_table":
+            tables.append(table)
+    source["proto-tables"] = tables
+    return cpl.load_graph(source, name)
+
+
+def pass_parity_traffic(stim, graph, epoch, faults, count=40):
+    """Resuming and short walks, returning how many of them the model ends with PARITY."""
+    rng = stim.rng
+    met = 0
+    for _ in range(count):
+        pick = rng.randrange(4)
+        if pick == 0:
+            pkt = ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(26, 32) * 8, 6) / tcp(rng)
+        elif pick == 1:
+            pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(26, 32) * 8, 17) / udp(rng, 6081)
+                   / geneve(rng, 0x6558, [GeneveOptions(classid=1, type=1, length=1, data=b"\x01\x02\x03\x04")])
+                   / ether(rng) / ipv4(rng) / udp(rng))
+        elif pick == 2:
+            pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(26, 32) * 8, 17) / udp(rng, 4789)
+                   / VXLAN(vni=3) / ether(rng) / ipv6(rng) / tcp(rng))
+        else:
+            pkt = ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, 16, 6) / tcp(rng)
+        data = pad_to(rng, pkt, len(pkt) + rng.choice([0, 64]))
+        port = rng.randrange(12)
+        result = rpe_model.run_packet(graph, data, port, epoch=epoch, faults=faults, second_pass=True)
+        met += result.exception == rpe_model.PARITY and resumed(result)
+        stim.packet(data, [(graph, epoch)], port=port, seg=rng.choice(["a", 0, 1]), faults=faults)
+    return met
+
+
+def test_pass_parity(folder):
+    stim = Stim("pass_parity", 156)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = pass_pair_graph("pass_pair")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    par_reset(stim)
+    pass_parity_traffic(stim, graph, epoch, loader.faults(epoch))
+    par_check(stim)
+
+    cases = [
+        ("the ext transitions at stage 2", ("match", 2, "ext", 0)),
+        ("the udp transitions at stage 3", ("match", 3, "udp", 1)),
+        ("the inner ether transitions at stage 5", ("match", 5, "ether", 0)),
+        ("the geneve tlv profile", ("profile", graph.nodes["geneve"].tlvs)),
+    ]
+    for title, role in cases:
+        stim.comment(f"bad parity in {title}")
+        stim.ops(loader.load(graph))
+        key = loader.locate(role)
+        stim.ops(loader.write_bad(*key))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        epoch = loader.active
+        faults = loader.faults(epoch)
+        par_reset(stim)
+        met = pass_parity_traffic(stim, graph, epoch, faults)
+        par_check(stim)
+        assert met >= 5, f"{title}: {met} resumed walks meet the bad entry"
+        stim.comment(f"clean {graph.name}")
+        epoch = setup(stim, loader, graph)
+        epoch = setup(stim, loader, graph)
+        assert not loader.entries[key].bad
+    stim.check_stats()
+
+    stim.comment("a commit while packets are in the second pass, and a load of the old epoch after the drain")
+    rng = stim.rng
+    keys = random.Random(1560)
+    ports = hash_spec(random_key(keys), [("current", 0, 8), ("current", 8, 4)])
+    other = pass_pair_graph("pass_pair_hash", {"tcp": ports, "udp": ports})
+    stim.ops(loader.load(other))
+    stim.drain()
+    stim.wait(10)
+    graphs = {loader.active: graph, loader.idle: other}
+    for round_index in range(4):
+        for _ in range(60):
+            pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(26, 32) * 8, 17) / udp(rng, 4789)
+                   / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv4(rng) / tcp(rng))
+            stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 100])), [(graphs[0], 0), (graphs[1], 1)],
+                        port=rng.randrange(12))
+        stim.lines.append(f"J {60 + 7 * round_index}")
+        stim.ops(loader.commit())
+        stim.read(REG_EPOCH, 2 | loader.active, 3)
+        stim.lines.append(f"U {REG_EPOCH:03x} 0 2 5000")
+        # the old epoch is loaded again at once, so a walk still in its second pass would see the change
+        replacement = cpl.case("five_tuple") if round_index % 2 == 0 else graphs[loader.idle]
+        stim.ops(loader.load(replacement))
+        stim.drain()
+        stim.wait(10)
+        if replacement is not graphs[loader.idle]:
+            stim.ops(loader.load(graphs[loader.idle]))
+    stim.drain()
+    return stim.save(folder)
+
+
+def mode_traffic(stim, graph, epoch, count):
+    rng = stim.rng
+    for _ in range(count):
+        pick = rng.randrange(4)
+        if pick == 0:
+            pkt = ether(rng) / ipv4(rng) / udp(rng)
+            data = pad_to(rng, pkt, rng.choice([64, 128, 300]))
+        elif pick == 1:
+            pkt = ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(20, 32) * 8, 6) / tcp(rng)
+            data = pad_to(rng, pkt, len(pkt) + rng.choice([0, 100, 700]))
+        else:
+            pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(16, 24) * 8, 17) / udp(rng, 4789)
+                   / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv4(rng) / udp(rng))
+            data = pad_to(rng, pkt, len(pkt) + rng.choice([0, 300]))
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(12), seg=rng.choice(["a", "a", 0, 1]))
+
+
+def test_pass_mode(folder):
+    stim = Stim("pass_mode", 157)
+    stim.knobs(idle_pct=10, bp_pct=10)
+    loader = Loader()
+    graph = pass_pair_graph("pass_pair")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    stim.read(REG_PASS_CTRL, 0, 1)
+    stim.read(REG_PASS_STATUS, PASS_EMPTY, 0xFF01)
+
+    def busy_write(value):
+        stim.lines.append("J 40")
+        stim.read(REG_PASS_STATUS, 0, 1)
+        stim.pass_mode(value, resp=2)
+        stim.read(REG_PASS_CTRL, int(stim.mode), 1)
+
+    def switch(value):
+        stim.drain()
+        stim.wait(4)
+        stim.read(REG_PASS_STATUS, PASS_EMPTY, 0xFF01)
+        stim.pass_mode(value)
+        stim.read(REG_PASS_CTRL, int(value), 1)
+        stim.pass_mode(value)
+        stim.ops(loader.load(graph))
+        stim.ops(loader.commit())
+        stim.wait(8)
+        return loader.active
+
+    for phase, value in enumerate((None, True, False, True)):
+        if value is not None:
+            stim.comment(f"second pass {'on' if value else 'off'}")
+            epoch = switch(value)
+        mode_traffic(stim, graph, epoch, 120)
+        busy_write(not stim.mode)
+        stim.check_stats()
+
+    stim.comment("a packet cut by the hold wait, its remainder still to come")
+    for seg in (0, 1):
+        pkt = ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, 200, 6) / tcp(rng)
+        stim.packet(pad_to(rng, pkt, 700), [(graph, epoch)], seg=seg, hold=600)
+        stim.lines.append("J 300")
+        stim.read(REG_PASS_STATUS, 0, 1)
+        stim.pass_mode(not stim.mode, resp=2)
+        stim.drain()
+        stim.wait(4)
+        stim.read(REG_PASS_STATUS, PASS_EMPTY, 0xFF01)
+    mode_traffic(stim, graph, epoch, 40)
+    stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
+def gap_chain(rng, lead, second, total):
+    """Ethernet, a blob to lead, a blob of second bytes and an end byte, padded to total bytes.
+
+    The addresses are random, because the overflow rounds tell packets apart by their first segment.
+    """
+    data = bytes(rng.randrange(256) for _ in range(12)) + bound_chain(lead, second, 4)[12:] + b"\x77"
+    return pad_to(rng, data, total)[:total]
+
+
+def test_pass_gaps(folder):
+    stim = Stim("pass_gaps", 158)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("bounds")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+    small = rpe_config.STAGES < 3
+
+    def deep(total):
+        if small:
+            return gap_chain(rng, 14, rng.choice([243, 250, 255, 256, 257, 300]), total)
+        return gap_chain(rng, rng.choice([14, 100, 200, 229, 250]), rng.choice([60, 120, 134, 160, 180, 200, 250]),
+                         total)
+
+    stim.comment("start beat released by the hold wait, a head gap packet never resumes")
+    for hold in (15, 16, 20, 30):
+        for _ in range(3):
+            run.send(deep(rng.choice([300, 600])), dissect=False, seg=1, hold=hold)
+    stim.comment("a later beat held past the hold wait, the deep bytes missing")
+    for hold_beat in (2, 3):
+        for hold in (15, 16, 25):
+            for seg in (0, 1):
+                # past a cut at 384 and short of it, and a random chain
+                chains = [deep(rng.choice([500, 700, 1000]))]
+                if small:
+                    chains += [deep(700), deep(700)]
+                else:
+                    chains += [gap_chain(rng, 229, 160, 700), gap_chain(rng, 250, 120, 700)]
+                for data in chains:
+                    run.send(data, dissect=False, seg=seg, hold=hold, hold_beat=hold_beat)
+                    # the next start takes a beat of its own, so that the gap stays behind this packet
+                    run.send(deep(64), dissect=False, seg=0)
+    stim.comment("every beat at the longest allowed gap")
+    for seg in ("a", 0, 1):
+        for _ in range(6):
+            run.send(deep(rng.choice([300, 500, 900])), dissect=False, seg=seg, hold=rpe_model.HOLD_WAIT - 1,
+                     every_beat=True)
+    stim.comment("back to back, the pool of the overflow rounds")
+    for _ in range(40):
+        run.send(deep(rng.choice([200, 384, 400, 512, 600, 800])), dissect=False, port=rng.randrange(16),
+                 cuts=True)
+    stim.drain()
+    assert run.resumed_count() >= 40, run.resumed_count()
+    cut_deep = [r for r in run.results if r.trunc and r.out_len > rpe_model.WINDOW_BYTES and resumed(r)]
+    if not small:
+        assert any(r.exception == rpe_model.TRUNCATED for r in cut_deep), "no resumed walk meets a cut"
+    return stim.save(folder)
+
+
+def test_pass_throughput(folder):
+    stim = Stim("pass_throughput", 159)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("csum")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+
+    stim.comment("64-byte frames back to back")
+    templates = []
+    for _ in range(512):
+        kind = rng.choice(["tcp4", "udp4", "udp4", "udp6", "icmp4", "bare_icmp"])
+        fault = rng.choice([None] * 12 + ["field", "header", 0])
+        data, _, _ = full_frame(rng, kind, rng.choice([54, 60, 64]) if kind == "tcp4" else 64, fault)
+        templates.append(pad_to(rng, data, 64))
+    for index in range(20000):
+        stim.packet(templates[index % len(templates)], [(graph, epoch)], port=index & 15)
+    stim.lines.append("Y 64-byte")
+
+    stim.comment("64- to 9,216-byte mix at line rate")
+    stim.knobs(rate_gbps=400)
+    for _ in range(600):
+        pick = rng.randrange(100)
+        size = 64 if pick < 40 else rng.randrange(65, 1519) if pick < 80 else rng.randrange(1519, 9217)
+        if rng.randrange(3) == 0 and size >= 400:
+            label, data, _, _ = pass_csum_case(rng, rng.randrange(2), rng.randrange(20, 32) * 8,
+                                               rng.choice(["tcp", "udp"]), size, rng.choice([None, "field"]), 0)
+        else:
+            kind = rng.choice([k for k in FULL_KINDS if len(bytes(full_head(rng, k)[0])) <= size] or ["bare_icmp"])
+            data, _, _ = full_frame(rng, kind, size, rng.choice([None, None, "field", 0]))
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(16))
+    stim.lines.append("Y line-rate")
+
+    stim.comment("257- to 600-byte frames back to back, every one resumed")
+    stim.knobs()
+    mode = {"second_pass": True}
+    sent = 0
+    while sent < 2000:
+        size = rng.randrange(257, 601)
+        hbh = rng.randrange(26, 32) * 8
+        l4 = tcp(rng, []) if rng.randrange(2) else udp(rng)
+        pkt = ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, hbh, 6 if isinstance(l4, TCP) else 17) / l4
+        if len(pkt) > size:
+            continue
+        data = pad_to(rng, pkt, size)
+        assert resumed(rpe_model.run_packet(graph, data, epoch=epoch, **mode)), (hbh, size)
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(16))
+        sent += 1
+    stim.lines.append("Y resuming")
+    stim.drain()
+    return stim.save(folder)
+
+
+def ip6_chain(rng, upper):
+    """IPv6 with up to two extension headers, some long enough to reach past the window, before upper."""
+    kinds = [rng.choice(["hbh", "dst", "rt"]) for _ in range(rng.choice([0, 1, 1, 2]))]
+    codes = {"hbh": 0, "dst": 60, "rt": 43}
+    net = ipv6(rng, nh=codes[kinds[0]] if kinds else upper)
+    for position, kind in enumerate(kinds):
+        nh = codes[kinds[position + 1]] if position + 1 < len(kinds) else upper
+        if kind == "rt":
+            net = net / routing(rng, nh, rng.choice([0, None]))
+        else:
+            net = net / ext_raw(rng, rng.choice([8, 16, 64, 120, 200, 248, 400]), nh, kind)
+    return net
+
+
+def deep_layers(rng, budget, depth):
+    """Network layers like the random test's, with long extension headers and options that reach past the window."""
+    choice = 0 if budget <= 0 else rng.randrange(10)
+    upper = {8: 47, 9: 1}.get(choice, 17 if choice in (4, 5, 6, 7) else 6)
+    if rng.randrange(2):
+        net = ipv4(rng, option_words=rng.choice([0, 5, 10, 10]), proto=upper)
+    else:
+        net = ip6_chain(rng, upper)
+    if choice < 4:
+        return net / tcp(rng)
+    if choice < 6:
+        return net / udp(rng)
+    if choice == 6:
+        return net / udp(rng, 4789) / VXLAN(vni=rng.randrange(1 << 24)) / deep_packet(rng, budget - 1, depth + 1)
+    if choice == 7:
+        inner = deep_packet(rng, budget - 1, depth + 1)
+        words = rng.choice([0, 2, 10, 40, 63])
+        return net / udp(rng, 6081) / geneve_raw(rng, 0x6558, geneve_option_bytes(rng, words)) / inner
+    if choice == 8:
+        flags = [rng.randrange(2) for _ in range(3)]
+        inner = deep_layers(rng, budget - 1, depth + 1)
+        return net / gre(rng, *flags, proto=0x800 if isinstance(inner, IP) else 0x86DD) / inner
+    return net / ICMP()
+
+
+def deep_packet(rng, budget=3, depth=0):
+    pkt = ether(rng)
+    for _ in range(rng.choice([0, 0, 0, 1, 2])):
+        pkt = pkt / (Dot1Q(vlan=rng.randrange(4096)) if rng.randrange(2) else Dot1AD(vlan=rng.randrange(4096)))
+    return pkt / deep_layers(rng, budget, depth)
+
+
+def test_random_pass(folder):
+    stim = Stim("random_pass", 160)
+    stim.knobs(idle_pct=30, bp_pct=10)
+    loader = Loader()
+    graph = random_hash_graph(random.Random(test_seed("random_pass", 160) + 1))
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+    for _ in range(2500):
+        data = bytes(deep_packet(rng))
+        size = len(data) + rng.choice([0, 0, 8, 30, 100, 300, 1000])
+        if rng.randrange(8) == 0:
+            size = rng.randrange(14, max(len(data), 15))
+        data = pad_to(rng, data[:size], size)
+        seg = rng.choice(["a", "a", 0, 1])
+        hold = rng.choice([0] * 30 + [15, 16])
+        run.send(data, dissect=False, port=rng.randrange(16), err=int(rng.randrange(50) == 0), seg=seg, hold=hold)
+    stim.drain()
+    stim.check_stats()
+    assert run.resumed_count() >= 300, run.resumed_count()
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -3737,6 +4677,17 @@ TESTS = {
     "hash_commit": test_hash_commit,
     "hash_parity": test_hash_parity,
     "hash_config": test_hash_config,
+    "pass_ipv6_ext": test_pass_ipv6_ext,
+    "pass_bounds": test_pass_bounds,
+    "pass_tunnels": test_pass_tunnels,
+    "pass_csum": test_pass_csum,
+    "pass_tlv": test_pass_tlv,
+    "pass_limits": test_pass_limits,
+    "pass_parity": test_pass_parity,
+    "pass_mode": test_pass_mode,
+    "pass_gaps": test_pass_gaps,
+    "pass_throughput": test_pass_throughput,
+    "random_pass": test_random_pass,
 }
 
 

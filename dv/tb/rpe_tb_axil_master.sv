@@ -83,6 +83,7 @@ module rpe_tb_axil_master
     end
     effect_cycle = (address_cycle > data_cycle) ? address_cycle : data_cycle;
     if (address == REG_COMMIT && data[0]) commit_add(effect_cycle);
+    if (address == REG_PASS_CTRL) pass_add(effect_cycle, data[0]);
     note_progress();
   endtask
 
@@ -99,6 +100,7 @@ module rpe_tb_axil_master
       end
     end
     if (address == REG_COMMIT && data[0] && resp != RESP_OKAY) commit_remove(effect_cycle);
+    if (address == REG_PASS_CTRL && resp != RESP_OKAY) pass_remove(effect_cycle);
     note_progress();
   endtask
 

@@ -4,6 +4,16 @@ package rpe_tb_pkg;
   localparam int MD_BITS = 1024;
   localparam int STATUS_BITS = 384;
   localparam int LATENCY = rpe_pkg::LATENCY;
+  localparam int HOLD_WAIT = 16;
+`ifdef RPE_CONFIG_SMALL
+  localparam int PASS_HEAD_CYCLES = 8;
+  localparam int PASS_LANE_CYCLES = 18;
+`else
+  localparam int PASS_HEAD_CYCLES = 38;
+  localparam int PASS_LANE_CYCLES = 48;
+`endif
+  localparam int PASS_WAIT = (2 * HOLD_WAIT + 1 > PASS_HEAD_CYCLES) ? 2 * HOLD_WAIT + 1 - PASS_HEAD_CYCLES : 0;
+  localparam int LATENCY2 = PASS_HEAD_CYCLES + PASS_WAIT + 2 + PASS_LANE_CYCLES + 2;
   localparam int LATENCY_LIMIT = 56;
   localparam int COMMIT_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 200000;
@@ -13,6 +23,8 @@ package rpe_tb_pkg;
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_EPOCH = 12'h010;
   localparam logic [11:0] REG_COMMIT = 12'h014;
+  localparam logic [11:0] REG_PASS_CTRL = 12'h018;
+  localparam logic [11:0] REG_PASS_STATUS = 12'h01c;
   localparam logic [11:0] REG_TBL_CMD = 12'h020;
   localparam logic [11:0] REG_TBL_TAG = 12'h024;
   localparam logic [11:0] REG_RX_DROPPED = 12'h0a0;
@@ -23,6 +35,7 @@ package rpe_tb_pkg;
   localparam logic [11:0] REG_STATS_IP4_BAD = 12'h490;
   localparam logic [11:0] REG_STATS_L4_BAD = 12'h498;
   localparam logic [11:0] REG_STATS_L4_UNVERIFIED = 12'h4a0;
+  localparam logic [11:0] REG_STATS_RESUMED = 12'h4a8;
   localparam logic [11:0] REG_STATS_EXC = 12'h500;
   localparam logic [11:0] REG_STATS_NODE = 12'h600;
 
@@ -37,6 +50,7 @@ package rpe_tb_pkg;
   localparam int ST_TRUNC = 22;
   localparam int ST_FULL = 25;
   localparam int ST_WIN_LEN = 37;
+  localparam int ST_RESUMED = 46;
   localparam int ST_HASH_VALID = 348;
   localparam int ST_HASH_PROF = 349;
   localparam int HASH_AREAS = 5;
@@ -107,6 +121,8 @@ package rpe_tb_pkg;
     int l4;
     // by cut length, 0 for the packet as sent
     tb_walk walk[int];
+    // whole expectation of a packet cut past the window, by cut length
+    tb_expect cut[int];
   endclass
 
   class tb_packet;
@@ -192,6 +208,7 @@ package rpe_tb_pkg;
   longint stat_ip4_bad = 0;
   longint stat_l4_bad = 0;
   longint stat_l4_unverified = 0;
+  longint stat_resumed = 0;
   longint stat_exc[EXC_COUNTERS];
   longint stat_node[NODE_COUNTERS];
 
@@ -201,6 +218,7 @@ package rpe_tb_pkg;
     stat_ip4_bad = 0;
     stat_l4_bad = 0;
     stat_l4_unverified = 0;
+    stat_resumed = 0;
     foreach (stat_exc[i]) stat_exc[i] = 0;
     foreach (stat_node[i]) stat_node[i] = 0;
   endfunction
@@ -217,7 +235,8 @@ package rpe_tb_pkg;
   bit stat_log_enable = 0;
   tb_stat_record stat_log[$];
 
-  function automatic void stats_add(tb_walk walk, int l4);
+  function automatic void stats_add(tb_walk walk, int l4, bit resumed = 0);
+    if (resumed) stat_resumed++;
     stat_exc[walk.exc]++;
     foreach (walk.nodes[i]) stat_node[walk.nodes[i]]++;
     if (walk.ip4_bad) stat_ip4_bad++;
@@ -229,9 +248,10 @@ package rpe_tb_pkg;
   int errors = 0;
   int errors_shown = 20;
   string first_error = "";
-  int latency_min = 0;
-  int latency_max = 0;
-  int latency_count = 0;
+  // by mode, 0 for the second pass off
+  int latency_min[2] = '{0, 0};
+  int latency_max[2] = '{0, 0};
+  int latency_count[2] = '{0, 0};
   int packets_out = 0;
   int packets_in = 0;
   int truncated_out = 0;
@@ -255,6 +275,38 @@ package rpe_tb_pkg;
     int epoch = 0;
     foreach (commit_cycles[i]) if (commit_cycles[i] + COMMIT_DELAY <= admit_cycle) epoch ^= 1;
     return epoch;
+  endfunction
+
+  // second pass mode writes in effect, by the cycle both write handshakes completed
+  longint pass_cycles[$];
+  bit pass_values[$];
+  bit pass_used = 0;
+
+  function automatic void pass_add(longint c, bit value);
+    pass_cycles.push_back(c);
+    pass_values.push_back(value);
+    pass_used = 1;
+  endfunction
+
+  function automatic void pass_remove(longint c);
+    foreach (pass_cycles[i]) begin
+      if (pass_cycles[i] == c) begin
+        pass_cycles.delete(i);
+        pass_values.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // the block is empty when a write is accepted, so the admission cycle decides the mode
+  function automatic bit predict_pass(longint admit_cycle);
+    bit mode = 0;
+    foreach (pass_cycles[i]) if (pass_cycles[i] <= admit_cycle) mode = pass_values[i];
+    return mode;
+  endfunction
+
+  function automatic int mode_latency(bit mode);
+    return mode ? LATENCY2 : LATENCY;
   endfunction
 
   function automatic void commit_add(longint c);

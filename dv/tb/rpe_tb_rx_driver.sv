@@ -95,7 +95,8 @@ module rpe_tb_rx_driver
     end
     foreach (touched[i]) begin
       touched[i].beats++;
-      if (touched[i].beats == touched[i].hold_beat && touched[i].hold > hold_max)
+      if ((touched[i].hold_beat == 0 || touched[i].beats == touched[i].hold_beat) &&
+          touched[i].hold > hold_max)
         hold_max = touched[i].hold;
     end
     s_axis_tvalid = 1'b1;

@@ -96,13 +96,14 @@ module rpe_tb_tx_monitor
 
   function automatic void record_latency(tb_admission admission);
     int latency = int'(unstalled - admission.unstalled);
-    if (latency_count == 0 || latency < latency_min) latency_min = latency;
-    if (latency_count == 0 || latency > latency_max) latency_max = latency;
-    latency_count++;
-    if (latency != LATENCY && latency_errors < 5) begin
+    bit mode = predict_pass(admission.cycle);
+    if (latency_count[mode] == 0 || latency < latency_min[mode]) latency_min[mode] = latency;
+    if (latency_count[mode] == 0 || latency > latency_max[mode]) latency_max[mode] = latency;
+    latency_count[mode]++;
+    if (latency != mode_latency(mode) && latency_errors < 5) begin
       latency_errors++;
-      fail($sformatf("latency %0d unstalled cycles for the packet admitted in cycle %0d",
-                     latency, admission.cycle));
+      fail($sformatf("latency %0d unstalled cycles for the packet admitted in cycle %0d, expected %0d",
+                     latency, admission.cycle, mode_latency(mode)));
     end
   endfunction
 
@@ -192,6 +193,7 @@ module rpe_tb_tx_monitor
   function automatic void finish_packet(int s);
     tb_packet packet = open_packet;
     tb_expect variant = open_variant;
+    tb_expect cut_variant = null;
     int out_len = got.size();
     bit trunc_seen = m_axis_ttrunc[s];
     int count = int'(m_axis_tcount[8*s+:8]);
@@ -209,6 +211,7 @@ module rpe_tb_tx_monitor
 
     cut = tolerate_drops && trunc_seen && !variant.trunc && out_len < variant.out_len;
     if (cut) cut_packets++;
+    if (cut && variant.cut.exists(out_len)) cut_variant = variant.cut[out_len];
     expected_len = cut ? out_len : variant.out_len;
 
     // framing
@@ -244,16 +247,21 @@ module rpe_tb_tx_monitor
 
     // l4 checks and statistics
     begin
-      int walk_cut = (cut && out_len <= 2 * SEG_BYTES) ? out_len : 0;
+      int walk_cut = (cut && (out_len <= 2 * SEG_BYTES || cut_variant != null)) ? out_len : 0;
+      bit resumed = 0;
+      if (cut_variant != null) resumed = cut_variant.status[ST_RESUMED];
+      else if (walk_cut == 0) resumed = variant.status[ST_RESUMED];
       if (variant.walk.exists(walk_cut)) begin
-        // a cut past the window keeps the walk, and its truncated end decides the l4 results
+        // a cut past the window keeps the walk, and its truncated end decides the l4 results,
+        // unless the second pass read past the window
         if (!cut) l4_expected = variant.l4;
+        else if (cut_variant != null) l4_expected = cut_variant.l4;
         else if (walk_cut != 0) l4_expected = variant.walk[walk_cut].l4;
         else l4_expected = l4_truncated(variant.l4);
         if (l4_seen != l4_expected)
           fail($sformatf("packet %0d m_axis_tl4 %h on its end, expected %h", packet.id, l4_seen,
                          l4_expected));
-        stats_add(variant.walk[walk_cut], l4_expected);
+        stats_add(variant.walk[walk_cut], l4_expected, resumed);
         tb_top.u_coverage.sample_checksum(s, l4_seen, open_status);
         if (stat_log_enable) begin
           tb_stat_record record = new();
@@ -268,7 +276,14 @@ module rpe_tb_tx_monitor
     end
 
     // metadata and status
-    if (cut && out_len <= 256) begin
+    if (cut_variant != null) begin
+      if (open_status !== cut_variant.status)
+        fail($sformatf("packet %0d cut at %0d bytes: status %h, expected %h", packet.id, out_len,
+                       open_status, cut_variant.status));
+      if (open_md !== cut_variant.md)
+        fail($sformatf("packet %0d cut at %0d bytes: metadata %h, expected %h", packet.id, out_len,
+                       open_md, cut_variant.md));
+    end else if (cut && out_len <= 256) begin
       if (!open_status[ST_TRUNC] || open_status[ST_FULL] ||
           int'(open_status[ST_WIN_LEN+:9]) != out_len)
         fail($sformatf("packet %0d cut at %0d bytes: status truncated %0d full %0d window %0d",

@@ -307,12 +307,43 @@ module tb_top;
     end
     foreach (lines[i]) begin
       split(lines[i], fields);
+      if (fields.size() == 0 || fields[0] != "C") continue;
+      if (!parse_cut(fields)) begin
+        fail($sformatf("parse error, %s line %0d", stim_path, line_numbers[i]));
+        return 0;
+      end
+    end
+    foreach (lines[i]) begin
+      split(lines[i], fields);
       if (fields.size() == 0 || fields[0] != "N") continue;
       if (!parse_walk(fields)) begin
         fail($sformatf("parse error, %s line %0d", stim_path, line_numbers[i]));
         return 0;
       end
     end
+    return 1;
+  endfunction
+
+  // C <id> <epoch> <cut> <metadata> <status> <l4>
+  function automatic bit parse_cut(string fields[$]);
+    tb_expect item = new();
+    logic [MD_BITS-1:0] value;
+    int id;
+    int epoch;
+    if (fields.size() != 7 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+        !is_decimal(fields[3]) || !is_hex(fields[6]) || fields[6].len() != 1)
+      return 0;
+    id = fields[1].atoi();
+    epoch = fields[2].atoi();
+    if (epoch > 1 || !expects.exists(id) || expects[id][epoch] == null) return 0;
+    if (!hex_vector(fields[4], MD_BITS, value)) return 0;
+    item.md = value;
+    if (!hex_vector(fields[5], STATUS_BITS, value)) return 0;
+    item.status = value[STATUS_BITS-1:0];
+    item.l4 = fields[6].atohex();
+    item.out_len = fields[3].atoi();
+    item.trunc = 1;
+    expects[id][epoch].cut[item.out_len] = item;
     return 1;
   endfunction
 
@@ -402,13 +433,15 @@ module tb_top;
     int mismatches = 0;
     longint exc_total = 0;
     foreach (stat_exc[c]) exc_total += stat_exc[c];
-    $display("statistics expected: in %0d out %0d exceptions %0d, ip4 bad %0d l4 bad %0d unverified %0d",
-             stat_pkt_in, stat_pkt_out, exc_total, stat_ip4_bad, stat_l4_bad, stat_l4_unverified);
+    $display("statistics expected: in %0d out %0d exceptions %0d, ip4 bad %0d l4 bad %0d unverified %0d resumed %0d",
+             stat_pkt_in, stat_pkt_out, exc_total, stat_ip4_bad, stat_l4_bad, stat_l4_unverified,
+             stat_resumed);
     check_counter("PKT_IN", REG_STATS_PKT_IN, stat_pkt_in, mismatches);
     check_counter("PKT_OUT", REG_STATS_PKT_OUT, stat_pkt_out, mismatches);
     check_counter("IP4_BAD", REG_STATS_IP4_BAD, stat_ip4_bad, mismatches);
     check_counter("L4_BAD", REG_STATS_L4_BAD, stat_l4_bad, mismatches);
     check_counter("L4_UNVERIFIED", REG_STATS_L4_UNVERIFIED, stat_l4_unverified, mismatches);
+    if (pass_used) check_counter("RESUMED", REG_STATS_RESUMED, stat_resumed, mismatches);
     foreach (stat_exc[c])
       check_counter($sformatf("EXC[%0d]", c), REG_STATS_EXC + 12'(8 * c), stat_exc[c],
                     mismatches);
@@ -451,13 +484,15 @@ module tb_top;
     rx_queue.delete();
     expected.delete();
     commit_cycles.delete();
+    pass_cycles.delete();
+    pass_values.delete();
     repeat (count) @(posedge clk);
     rst_n <= 1'b1;
     reset_end_cycle = cycle + 1;
     note_progress();
   endtask
 
-  // the next admission's report cycle r is LATENCY - 2 unstalled cycles after its window close,
+  // the next admission's report cycle r is two unstalled cycles before its output,
   // and the write is placed at r - offset. every cycle must advance, so no backpressure is allowed
   task automatic timed_write(logic [11:0] address, logic [31:0] data, int expect_resp, int offset,
                              string trace, string where);
@@ -475,7 +510,7 @@ module tb_top;
         return;
       end
     end
-    target = admit_last_cycle + LATENCY - 2 - offset;
+    target = admit_last_cycle + mode_latency(predict_pass(admit_last_cycle)) - 2 - offset;
     irq_trace.delete();
     irq_trace_enable = 1;
     while (cycle < target - 1) begin
@@ -643,7 +678,8 @@ module tb_top;
         if (at > 0) begin
           packet.hold_beat = hold_text.substr(at + 1, hold_text.len() - 1).atoi();
           hold_text = hold_text.substr(0, at - 1);
-          if (!is_decimal(fields[5].substr(at + 1, fields[5].len() - 1)) || packet.hold_beat < 1) ok = 0;
+          // beat 0 holds after every beat of the packet
+          if (!is_decimal(fields[5].substr(at + 1, fields[5].len() - 1))) ok = 0;
         end
         if (!ok || !is_decimal(fields[1]) || !is_hex(fields[2]) ||
             !(is_decimal(fields[3]) || fields[3] == "o") || !is_decimal(hold_text)) begin
@@ -723,7 +759,7 @@ module tb_top;
         tbl_given = 1;
       end
 
-      "E", "N": ;
+      "E", "N", "C": ;
 
       "V": u_coverage.note_features(fields);
 
@@ -739,6 +775,23 @@ module tb_top;
       end
 
       "D": wait_done();
+
+      "J": begin
+        if (fields.size() != 2 || !is_decimal(fields[1])) begin
+          ok = 0;
+          return;
+        end
+        wait_cycles(fields[1].atoi());
+      end
+
+      "Y": begin
+        if (fields.size() != 2) begin
+          ok = 0;
+          return;
+        end
+        wait_done();
+        rate_phase(fields[1]);
+      end
 
       "Z": begin
         if (fields.size() != 2 || !is_decimal(fields[1])) begin
@@ -1260,13 +1313,37 @@ module tb_top;
     wait_done();
   endtask
 
+  // one phase of a rate test, from its first accepted beat to the mark
+  int phase_base_in = 0;
+  int phase_base_out = 0;
+
+  function automatic void rate_phase(string label);
+    longint in_cycles = last_in_cycle - first_in_cycle + 1;
+    int count_in = packets_in - phase_base_in;
+    int count_out = packets_out - phase_base_out;
+    if (first_in_cycle < 0 || count_in == 0) begin
+      fail($sformatf("rate phase %s sent no packet", label));
+      return;
+    end
+    $display("throughput %s: %0d packets in %0d cycles = %0.1f Mpps, %0.1f Gb/s offered at 384 MHz",
+             label, count_out, in_cycles, count_out * 384.0 / in_cycles,
+             bytes_offered * 8 * 0.384 / in_cycles);
+    if (count_out != count_in) fail($sformatf("rate phase %s: %0d packets in, %0d out", label, count_in, count_out));
+    first_in_cycle = -1;
+    bytes_offered = 0;
+    phase_base_in = packets_in;
+    phase_base_out = packets_out;
+  endfunction
+
   // results
   task automatic check_rate_test();
     logic [31:0] dropped;
     logic [31:0] truncated;
     longint in_cycles = last_in_cycle - first_in_cycle + 1;
     longint span = last_out_cycle - first_in_cycle + 1;
-    if (test_name == "throughput") begin
+    if (test_name == "pass_throughput") begin
+      // figures come from its phases
+    end else if (test_name == "throughput") begin
       $display("throughput %0d packets in %0d cycles = %0.1f Mpps at 384 MHz", packets_out,
                in_cycles, packets_out * 384.0 / in_cycles);
       $display("first beat in to last beat out %0d cycles = %0.1f Mpps", span,
@@ -1313,7 +1390,7 @@ module tb_top;
       "commit_offsets": directed_commit_offsets();
       "drain": directed_drain();
       "tbl_timing": directed_tbl_timing();
-      "overflow", "csum_overflow": directed_overflow();
+      "overflow", "csum_overflow", "pass_gaps": directed_overflow();
       "stats": directed_stats_clear();
       default: ;
     endcase
@@ -1322,14 +1399,18 @@ module tb_top;
     wait_cycles(300);
     if (u_monitor.pending_admissions() != 0)
       fail($sformatf("%0d admissions never left the transmit port", u_monitor.pending_admissions()));
-    if (latency_count > 0) begin
-      $display("latency min %0d max %0d cycles", latency_min, latency_max);
-      if (latency_min != latency_max) fail("latency is not fixed");
-      if (latency_max > LATENCY_LIMIT) fail("latency above 56 cycles");
-    end else begin
-      $display("latency not measured, no packet left");
+    if (latency_count[0] > 0) begin
+      $display("latency min %0d max %0d cycles", latency_min[0], latency_max[0]);
+      if (latency_min[0] != latency_max[0]) fail("latency is not fixed");
+      if (latency_max[0] > LATENCY_LIMIT) fail("latency above 56 cycles");
     end
-    if (test_name == "throughput" || test_name == "linerate") check_rate_test();
+    if (latency_count[1] > 0) begin
+      $display("latency min %0d max %0d cycles with the second pass", latency_min[1], latency_max[1]);
+      if (latency_min[1] != latency_max[1]) fail("latency with the second pass is not fixed");
+    end
+    if (latency_count[0] + latency_count[1] == 0) $display("latency not measured, no packet left");
+    if (test_name == "throughput" || test_name == "linerate" || test_name == "pass_throughput")
+      check_rate_test();
     check_statistics();
     $display("packets in %0d out %0d, dropped by expectation %0d, truncated %0d", packets_in,
              packets_out, dropped_expected, truncated_out);

@@ -7,6 +7,8 @@ module tb_cfg;
   localparam logic [11:0] A_VERSION = 12'h008;
   localparam logic [11:0] A_EPOCH = 12'h010;
   localparam logic [11:0] A_COMMIT = 12'h014;
+  localparam logic [11:0] A_PASS_CTRL = 12'h018;
+  localparam logic [11:0] A_PASS_STATUS = 12'h01c;
   localparam logic [11:0] A_TBL_CMD = 12'h020;
   localparam logic [11:0] A_TBL_TAG = 12'h024;
   localparam logic [11:0] A_TBL_DATA = 12'h040;
@@ -20,6 +22,7 @@ module tb_cfg;
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
   localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0002;
   localparam logic [31:0] PARAMS_EXPECTED = {8'd52, 8'd32, 4'd12, 4'd8, 8'd64};
+  localparam logic [7:0] PASS_LATENCY_EXPECTED = 8'd90;
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -85,6 +88,16 @@ module tb_cfg;
   logic [ 1:0] rresp;
   logic        irq;
 
+  // second pass mode
+  logic        datapath_empty = 1'b1;
+  logic        pass_enable;
+  logic        pass_clear;
+  int          pass_clears = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && pass_clear) pass_clears++;
+  end
+
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
@@ -126,7 +139,10 @@ module tb_cfg;
       .tx_l4         (8'h00),
       .rx_dropped    (RX_DROPPED_VALUE),
       .rx_truncated  (RX_TRUNCATED_VALUE),
-      .rx_stray      (RX_STRAY_VALUE)
+      .rx_stray      (RX_STRAY_VALUE),
+      .datapath_empty(datapath_empty),
+      .pass_enable   (pass_enable),
+      .pass_clear    (pass_clear)
   );
 
   // behavioural match storage in place of the bank
@@ -185,6 +201,11 @@ module tb_cfg;
 
   departure_t departures[2][$];
 
+  // what the mode write of a cycle meets: packets in flight and the rest of the block
+  logic   empty_random = 1'b0;
+  int     inflight_log[longint];
+  logic   empty_log[longint];
+
   // busy as the model saw it in each cycle
   logic model_busy_log[longint];
 
@@ -232,6 +253,9 @@ module tb_cfg;
         if (cycle >= drain_commit + 4 && model_inflight[drain_old] == 0) model_drain = 1'b0;
       end
       model_busy = model_drain;
+      if (empty_random) datapath_empty = ($urandom % 3 != 0);
+      inflight_log[cycle] = model_inflight[0] + model_inflight[1];
+      empty_log[cycle] = datapath_empty;
 
       // admissions stamped with what the block offers
       if (epoch_if.active !== model_active_at(cycle, 4)) begin
@@ -721,8 +745,8 @@ module tb_cfg;
     logic [31:0] value;
     logic [11:0] unmapped[12] = '{
         12'h00c,
-        12'h018,
-        12'h01c,
+        12'h02c,
+        12'h038,
         12'h028,
         12'h03c,
         12'h08c,
@@ -793,6 +817,74 @@ module tb_cfg;
   endtask
 
   // address and data in either order, responses held back
+  task automatic test_pass_mode();
+    logic [1:0] resp;
+    logic       model_pass;
+    logic       bit_value;
+    logic       accept;
+    int         clears;
+    int         refused;
+
+    // after reset: off and empty, L2 in bits 15:8
+    expect_read(A_PASS_CTRL, 32'h0);
+    expect_read(A_PASS_STATUS, {16'd0, PASS_LATENCY_EXPECTED, 8'h01});
+    expect_write(A_PASS_STATUS, 32'h1, SLVERR);
+    if (pass_enable !== 1'b0) fail("second pass on after reset");
+
+    // accepted writes, one clear each, the same value included
+    for (int i = 0; i < 3; i++) begin
+      clears = pass_clears;
+      bit_value = (i != 2);
+      expect_write(A_PASS_CTRL, {31'h7fff_ffff, bit_value});
+      tick();
+      tick();
+      if (pass_clears != clears + 1) fail($sformatf("mode write %0d made %0d clears", i, pass_clears - clears));
+      if (pass_enable !== bit_value) fail("mode not taken");
+      expect_read(A_PASS_CTRL, {31'd0, bit_value});
+    end
+
+    // refused while the datapath holds a beat or a packet
+    datapath_empty = 1'b0;
+    expect_read(A_PASS_STATUS, {16'd0, PASS_LATENCY_EXPECTED, 8'h00});
+    clears = pass_clears;
+    expect_write(A_PASS_CTRL, 32'h1, SLVERR);
+    tick();
+    tick();
+    if (pass_clears != clears || pass_enable !== 1'b0) fail("refused mode write took effect");
+    datapath_empty = 1'b1;
+
+    // random writes against admissions in flight and a random datapath
+    model_pass = 1'b0;
+    refused = 0;
+    traffic = 1'b1;
+    empty_random = 1'b1;
+    tick();
+    for (int i = 0; i < 120; i++) begin
+      traffic = ($urandom % 4 == 0);
+      clears = pass_clears;
+      bit_value = 1'($urandom);
+      write_reg(A_PASS_CTRL, {31'd0, bit_value}, resp);
+      accept = (inflight_log[last_write_cycle] == 0) && empty_log[last_write_cycle];
+      if (resp !== (accept ? OKAY : SLVERR)) begin
+        fail($sformatf("mode write in cycle %0d gave %0d with %0d in flight", last_write_cycle,
+                       resp, inflight_log[last_write_cycle]));
+      end
+      if (accept) model_pass = bit_value;
+      else refused++;
+      tick();
+      tick();
+      if (pass_clears != clears + int'(accept)) fail("clear pulses do not follow the accepted writes");
+      if (pass_enable !== model_pass) fail("mode differs from the accepted writes");
+      repeat ($urandom % 30) tick();
+    end
+    traffic = 1'b0;
+    empty_random = 1'b0;
+    datapath_empty = 1'b1;
+    repeat (FLIGHT + 4) tick();
+    expect_write(A_PASS_CTRL, 32'h0);
+    if (refused == 0 || refused == 120) fail("mode writes not mixed between accepted and refused");
+  endtask
+
   task automatic test_write_orders();
     logic [ 1:0] resp;
     logic [31:0] data;
@@ -1359,6 +1451,8 @@ module tb_cfg;
     test_registers();
     $display("[%0d] write_orders", cycle);
     test_write_orders();
+    $display("[%0d] pass_mode", cycle);
+    test_pass_mode();
     $display("[%0d] tables", cycle);
     test_tables();
     $display("[%0d] commit_timing", cycle);

@@ -1,6 +1,7 @@
 rtl/rpe_pkg.sv
 rtl/rpe_beat_if.sv
 rtl/rpe_lane_out_if.sv
+rtl/rpe_report_if.sv
 rtl/rpe_ram_1r1w.sv
 rtl/rpe_seg_sum.sv
 rtl/rpe_delay_line.sv

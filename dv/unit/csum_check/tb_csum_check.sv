@@ -36,13 +36,36 @@ module tb_csum_check;
   logic [   SEGMENTS*STATUS_W-1:0] tstatus;
   logic [                L4_W-1:0] tl4;
 
+  // the second pass stays off here, its lane and reports idle
+  rpe_lane_out_if lane_2 ();
+  rpe_report_if report_0 ();
+  rpe_report_if report_1 ();
+  rpe_report_if report_2 ();
+  rpe_report_if packet_report_0 ();
+  rpe_report_if packet_report_1 ();
+  logic empty;
+
+  assign lane_2.out = '0;
+  assign report_0.report = '0;
+  assign report_1.report = '0;
+  assign report_2.report = '0;
+
   rpe_egress u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .advance       (advance),
+      .pass_enable   (1'b0),
+      .pass_clear    (1'b0),
+      .empty         (empty),
       .beat_in       (beat_if.sink),
       .lane_0        (lane_0.sink),
       .lane_1        (lane_1.sink),
+      .lane_2        (lane_2.sink),
+      .report_0      (report_0.sink),
+      .report_1      (report_1.sink),
+      .report_2      (report_2.sink),
+      .packet_report_0(packet_report_0.lane),
+      .packet_report_1(packet_report_1.lane),
       .m_axis_tvalid (tvalid),
       .m_axis_tready (tready),
       .m_axis_tdata  (tdata),

@@ -35,6 +35,7 @@ module tb_csum_window;
       .win_len  (win_len),
       .whole    (whole),
       .gap      (gap),
+      .base     ('0),
       .ip4_check(ip4_check),
       .l4_check (l4_check),
       .keep     (keep),
@@ -495,6 +496,472 @@ module tb_csum_window;
     return part;
   endfunction
 
+  // second-pass window: packet bytes from the base c, packet offsets in the checks
+  localparam int PACKET_BYTES = 2048;
+  localparam int SECOND_PACKETS = 6000;
+
+  logic        [  WINDOW_W-1:0] second_window;
+  logic        [ WIN_LEN_W-1:0] second_win_len;
+  logic                         second_valid;
+  logic                         second_whole;
+  logic        [  CURSOR_W-1:0] second_base;
+  ip4_check_t  [IP4_CHECKS-1:0] second_ip4_check;
+  l4_check_t   [ L4_CHECKS-1:0] second_l4_check;
+  logic        [    STAGES-1:0] second_keep;
+  ip4_result_e [IP4_CHECKS-1:0] second_ip4;
+  l4_part_t    [ L4_CHECKS-1:0] second_l4;
+  logic                         second_advance;
+
+  rpe_csum_window #(
+      .PASS   (1),
+      .KEEP_AT(KEEP_AT),
+      .OUT_AT (OUT_AT)
+  ) u_second (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (second_advance),
+      .valid    (second_valid),
+      .window   (second_window),
+      .win_len  (second_win_len),
+      .whole    (second_whole),
+      .gap      (1'b0),
+      .base     (second_base),
+      .ip4_check(second_ip4_check),
+      .l4_check (second_l4_check),
+      .keep     (second_keep),
+      .ip4      (second_ip4),
+      .l4       (second_l4)
+  );
+
+  typedef struct {
+    logic       valid;
+    int         base;
+    int         length;
+    logic       whole;
+    logic [7:0] bytes[PACKET_BYTES];
+    ip4_check_t ip4[IP4_CHECKS];
+    l4_check_t  l4[L4_CHECKS];
+    int         tlv_stop;
+  } deep_t;
+
+  // a pending check is judged as the egress completes it, from packet byte 256 to its end
+  typedef struct packed {
+    logic        pending;
+    logic        to_end;
+    logic [16:0] range_end;
+    logic [15:0] later_sum;
+    logic        good;
+    logic        zero;
+    l4_part_t    exact;
+  } second_l4_t;
+
+  typedef struct packed {
+    logic                         valid;
+    logic [STAGES-1:0]            keep;
+    ip4_result_e [IP4_CHECKS-1:0] ip4;
+    second_l4_t [L4_CHECKS-1:0]   l4;
+  } second_expect_t;
+
+  function automatic int packet_byte(input deep_t d, input int offset);
+    if (offset < 0 || offset >= d.length || offset >= PACKET_BYTES) return 0;
+    return int'(d.bytes[offset]);
+  endfunction
+
+  function automatic longint packet_sum(input deep_t d, input int first, input int last);
+    longint total;
+    total = 0;
+    for (int offset = first; offset < last; offset++) begin
+      if (offset % 2 == 0) total += longint'(packet_byte(d, offset)) << 8;
+      else total += longint'(packet_byte(d, offset));
+    end
+    return total;
+  endfunction
+
+  function automatic int second_win_len_of(input deep_t d);
+    return (d.length - d.base < WINDOW_BYTES) ? d.length - d.base : WINDOW_BYTES;
+  endfunction
+
+  // packet offset of the paired layer's addresses
+  function automatic int second_address(input deep_t d, input l4_check_t c);
+    return (c.ip_before_base ? 0 : d.base) + int'(c.ip_cursor) + (c.ipv6 ? 8 : 12);
+  endfunction
+
+  // the handover's sum of the addresses, in packet alignment
+  function automatic logic [CSUM_W-1:0] address_sum(input deep_t d, input l4_check_t c);
+    return CSUM_W'(fold(packet_sum(d, second_address(d, c), second_address(d, c) +
+                                   address_bytes(c))));
+  endfunction
+
+  function automatic int second_pseudo(input deep_t d, input l4_check_t c);
+    longint total;
+    longint length;
+    int first;
+    int a;
+    if (!has_pseudo(c)) return 0;
+    a = d.base + int'(c.start);
+    first = second_address(d, c);
+    total = 0;
+    for (int i = 0; i < address_bytes(c); i += 2) begin
+      total += (longint'(packet_byte(d, first + i)) << 8) + longint'(packet_byte(d, first + i + 1));
+    end
+    length = longint'(c.range_end) - longint'(a);
+    total += longint'(protocol_of(c.kind));
+    total += (length >> 16) & 'hffff;
+    total += length & 'hffff;
+    if (a % 2 == 1) return swap16(fold(total));
+    return fold(total);
+  endfunction
+
+  // the whole L4 sum over [a, last) as the specification defines it
+  function automatic int second_direct(input deep_t d, input l4_check_t c, input int last);
+    int a;
+    a = d.base + int'(c.start);
+    return fold(packet_sum(d, a, last) + longint'(second_pseudo(d, c)));
+  endfunction
+
+  function automatic second_l4_t second_l4_model(input deep_t d, input l4_check_t c);
+    second_l4_t part;
+    int capacity;
+    int last;
+    int direct;
+    part = '0;
+    capacity = d.base + WINDOW_BYTES;
+    if (!d.valid || !c.valid || !((d.tlv_stop < 0) || (int'(c.stage) <= d.tlv_stop))) return part;
+    if (c.unverified) begin
+      part.exact.result = L4_UNVERIFIED;
+      return part;
+    end
+    if (c.no_sum) return part;
+    if (c.to_end) begin
+      if (d.whole) begin
+        part.exact.result = (second_direct(d, c, d.length) == 'hffff) ? L4_GOOD : L4_BAD;
+        return part;
+      end
+      part.to_end = 1'b1;
+      last = d.length;
+    end else if (int'(c.range_end) <= capacity) begin
+      part.exact.result = (d.whole && d.length >= int'(c.range_end) &&
+          second_direct(d, c, int'(c.range_end)) == 'hffff) ? L4_GOOD :
+          (d.whole && d.length >= int'(c.range_end)) ? L4_BAD : L4_UNVERIFIED;
+      return part;
+    end else if (d.whole) begin
+      part.exact.result = L4_UNVERIFIED;
+      return part;
+    end else begin
+      part.range_end = c.range_end;
+      last = int'(c.range_end);
+    end
+    part.pending = 1'b1;
+    part.later_sum = 16'(fold(packet_sum(d, WINDOW_BYTES, last)));
+    direct = second_direct(d, c, last);
+    part.good = (direct == 'hffff);
+    part.zero = (direct == 0);
+    return part;
+  endfunction
+
+  function automatic second_expect_t second_model(input deep_t d);
+    second_expect_t e;
+    e = '0;
+    e.valid = d.valid;
+    for (int k = 0; k < STAGES; k++) e.keep[k] = (d.tlv_stop < 0) || (k <= d.tlv_stop);
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      if (d.valid && d.ip4[i].valid && ((d.tlv_stop < 0) || (int'(d.ip4[i].stage) <= d.tlv_stop)))
+      begin
+        e.ip4[i] = (fold(packet_sum(d, d.base + int'(d.ip4[i].start),
+                                    d.base + int'(d.ip4[i].stop))) == 'hffff) ?
+            IP4_GOOD : IP4_BAD;
+      end
+    end
+    for (int j = 0; j < L4_CHECKS; j++) e.l4[j] = second_l4_model(d, d.l4[j]);
+    return e;
+  endfunction
+
+  // one word at an even packet offset in [first, last) made to bring the sum to 0xffff
+  function automatic void second_fix(inout deep_t d, input l4_check_t c, input int first,
+                                     input int last);
+    int word;
+    int total;
+    int address;
+    first = first + first % 2;
+    if (last > d.length) last = d.length;
+    if (last - first < 2) return;
+    word = first + 2 * $urandom_range(0, (last - first) / 2 - 1);
+    address = second_address(d, c);
+    if (has_pseudo(c) && word + 1 >= address && word < address + address_bytes(c)) return;
+    d.bytes[word]   = 8'h00;
+    d.bytes[word+1] = 8'h00;
+    total           = second_direct(d, c, c.to_end ? d.length : int'(c.range_end));
+    d.bytes[word]   = 8'(~total >> 8);
+    d.bytes[word+1] = 8'(~total);
+  endfunction
+
+  function automatic l4_check_t second_random_l4(input deep_t d);
+    l4_check_t c;
+    int a;
+    int r;
+    int min_len;
+    int split;
+    c = '0;
+    c.valid = ($urandom_range(0, 3) != 0);
+    c.stage = STAGE_W'($urandom_range(0, STAGES - 1));
+    case ($urandom_range(0, 3))
+      0: c.kind = CSUM_TCP;
+      1: c.kind = CSUM_UDP;
+      2: c.kind = CSUM_ICMPV4;
+      default: c.kind = CSUM_ICMPV6;
+    endcase
+    c.ip_valid = ($urandom_range(0, 7) != 0);
+    c.ipv6 = 1'($urandom());
+    c.ip_before_base = c.ip_valid && ($urandom_range(0, 1) == 0);
+    c.ip_cursor = CURSOR_W'($urandom_range(0, 200));
+
+    // starts on both sides of packet byte 256
+    split = WINDOW_BYTES - d.base;
+    case ($urandom_range(0, 3))
+      0: a = split + $urandom_range(0, 6) - 3;
+      1: a = $urandom_range(0, split);
+      default: a = $urandom_range(0, WINDOW_BYTES - 1);
+    endcase
+    if (a < 0) a = 0;
+    if (a > WINDOW_BYTES - 1) a = WINDOW_BYTES - 1;
+    c.start = CURSOR_W'(a);
+    a = d.base + a;
+    case ($urandom_range(0, 9))
+      0, 1: r = a + $urandom_range(0, d.base + WINDOW_BYTES - a);
+      2: r = d.length + $urandom_range(0, 2) - 1;
+      3: r = d.base + WINDOW_BYTES + $urandom_range(0, 1);
+      4: r = a + $urandom_range(0, 40);
+      5, 6, 7: r = d.base + WINDOW_BYTES + 1 + $urandom_range(0, 500);
+      8: r = d.length;
+      default: r = $urandom_range(0, PACKET_BYTES - 1);
+    endcase
+    if (r < 0) r = 0;
+    if (r > PACKET_BYTES - 1) r = PACKET_BYTES - 1;
+    c.range_end = IP_END_W'(r);
+    min_len = (c.kind == CSUM_TCP) ? 20 : 8;
+    c.to_end = (c.kind == CSUM_ICMPV4) && !c.ip_valid;
+    if (c.to_end) c.range_end = '0;
+    c.unverified = (!c.ip_valid && (c.kind != CSUM_ICMPV4)) ||
+        (c.ip_valid && (r < a + min_len)) || ($urandom_range(0, 11) == 0);
+    c.no_sum = (c.kind == CSUM_UDP) && ($urandom_range(0, 7) == 0);
+    if (c.ip_before_base) c.ip_addr_sum = address_sum(d, c);
+    return c;
+  endfunction
+
+  function automatic deep_t second_packet();
+    deep_t d;
+    d.valid = ($urandom_range(0, 11) != 0);
+    case ($urandom_range(0, 5))
+      0: d.base = WINDOW_BYTES;
+      1: d.base = 2 * $urandom_range(0, WINDOW_BYTES / 2) + 1;
+      default: d.base = $urandom_range(0, WINDOW_BYTES);
+    endcase
+    if (d.base > WINDOW_BYTES) d.base = WINDOW_BYTES - 1;
+    d.whole = (d.base > 0) && ($urandom_range(0, 2) == 0);
+    if (d.whole) d.length = $urandom_range(WINDOW_BYTES + 1, d.base + WINDOW_BYTES);
+    else d.length = d.base + WINDOW_BYTES + $urandom_range(1, 600);
+    for (int b = 0; b < PACKET_BYTES; b++) d.bytes[b] = (b < d.length) ? 8'($urandom()) : 8'h00;
+    if ($urandom_range(0, 15) == 0) begin
+      for (int b = 0; b < PACKET_BYTES; b++) d.bytes[b] = 8'h00;
+    end
+    d.tlv_stop = ($urandom_range(0, 2) == 0) ? $urandom_range(0, STAGES - 1) : -1;
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      d.l4[j] = second_random_l4(d);
+      if ($urandom_range(0, 1) == 0) begin
+        if (d.whole || (!d.l4[j].to_end && int'(d.l4[j].range_end) <= d.base + WINDOW_BYTES)) begin
+          second_fix(d, d.l4[j], d.base + int'(d.l4[j].start), d.base + WINDOW_BYTES);
+        end else begin
+          second_fix(d, d.l4[j], d.base + WINDOW_BYTES, d.l4[j].to_end ? d.length :
+                     int'(d.l4[j].range_end));
+        end
+      end
+    end
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      int first;
+      int length;
+      longint total;
+      d.ip4[i].valid = ($urandom_range(0, 3) != 0);
+      d.ip4[i].stage = STAGE_W'($urandom_range(0, STAGES - 1));
+      length = 20 + 4 * $urandom_range(0, 10);
+      first = $urandom_range(0, second_win_len_of(d) - length);
+      d.ip4[i].start = CURSOR_W'(first);
+      d.ip4[i].stop = CURSOR_W'(first + length);
+      if ($urandom_range(0, 1) == 0) begin
+        first = d.base + first;
+        d.bytes[first+10] = 8'h00;
+        d.bytes[first+11] = 8'h00;
+        total = 0;
+        for (int b = first; b < first + length; b += 2) begin
+          total += (longint'(d.bytes[b]) << 8) + longint'(d.bytes[b+1]);
+        end
+        d.bytes[first+10] = 8'(~fold(total) >> 8);
+        d.bytes[first+11] = 8'(~fold(total));
+      end
+    end
+
+    // the address sums the handover forms from the final bytes
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      if (d.l4[j].ip_before_base) d.l4[j].ip_addr_sum = address_sum(d, d.l4[j]);
+    end
+    return d;
+  endfunction
+
+  second_expect_t second_shadow[OUT_AT];
+  int             second_checked;
+  int             second_pending_low;
+  int             second_pending_high;
+  int             second_pending_good;
+  int             second_before_base;
+  int             second_zero;
+  int             second_finished[4];
+
+  task automatic second_clear();
+    for (int i = 0; i < OUT_AT; i++) second_shadow[i] = '0;
+  endtask
+
+  task automatic second_check();
+    second_expect_t e;
+    e = second_shadow[OUT_AT-1];
+    if (second_ip4 !== e.ip4) begin
+      errors++;
+      if (errors < 20) $display("cycle %0d: second ip4 %h, expected %h", cycle, second_ip4, e.ip4);
+    end
+    for (int j = 0; j < L4_CHECKS; j++) begin
+      l4_part_t got;
+      got = second_l4[j];
+      if (!e.l4[j].pending) begin
+        if (got !== e.l4[j].exact) begin
+          errors++;
+          if (errors < 20) begin
+            $display("cycle %0d: second l4 %0d %h, expected %h", cycle, j, got, e.l4[j].exact);
+          end
+        end else if (e.valid) begin
+          second_finished[int'(got.result)]++;
+        end
+      end else begin
+        logic good;
+        good = (fold(longint'(got.sum) + longint'(e.l4[j].later_sum)) == 'hffff);
+        if (!got.pending || got.result != L4_NONE || got.to_end != e.l4[j].to_end ||
+            got.range_end != e.l4[j].range_end) begin
+          errors++;
+          if (errors < 20) begin
+            $display("cycle %0d: second l4 %0d %h, expected pending %h", cycle, j, got, e.l4[j]);
+          end
+        end else if (e.l4[j].zero) begin
+          // an all-zero range without a pseudo-header cannot be told from a good one by a
+          // running sum that starts at byte 256, and is not compared
+          second_zero++;
+        end else if (good != e.l4[j].good) begin
+          errors++;
+          if (errors < 20) begin
+            $display("cycle %0d: second l4 %0d sum %h completes to %0b, expected %0b", cycle, j,
+                     got.sum, good, e.l4[j].good);
+          end
+        end else if (got.to_end || got.range_end > 0) begin
+          if (e.l4[j].good) second_pending_good++;
+        end
+      end
+    end
+    if (e.valid) second_checked++;
+  endtask
+
+  task automatic second_drive(input deep_t d, input logic go);
+    for (int b = 0; b < WINDOW_BYTES; b++) begin
+      second_window[8*b+:8] = 8'(packet_byte(d, d.base + b));
+    end
+    second_valid = d.valid;
+    second_win_len = WIN_LEN_W'(second_win_len_of(d));
+    second_whole = d.whole;
+    second_base = CURSOR_W'(d.base);
+    for (int i = 0; i < IP4_CHECKS; i++) second_ip4_check[i] = d.ip4[i];
+    for (int j = 0; j < L4_CHECKS; j++) second_l4_check[j] = d.l4[j];
+    second_advance = go;
+    second_keep = second_shadow[KEEP_AT-1].keep;
+    if (go) begin
+      for (int i = OUT_AT - 1; i > 0; i--) second_shadow[i] = second_shadow[i-1];
+      second_shadow[0] = second_model(d);
+      if (d.valid) begin
+        for (int j = 0; j < L4_CHECKS; j++) begin
+          if (second_shadow[0].l4[j].pending) begin
+            if (d.base + int'(d.l4[j].start) < WINDOW_BYTES) second_pending_low++;
+            else second_pending_high++;
+          end
+          if (d.l4[j].valid && d.l4[j].ip_before_base && second_shadow[0].l4[j].exact.result ==
+              L4_GOOD) begin
+            second_before_base++;
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic deep_t second_idle();
+    deep_t d;
+    d.valid = 1'b0;
+    d.base = 0;
+    d.length = 0;
+    d.whole = 1'b0;
+    d.tlv_stop = -1;
+    for (int b = 0; b < PACKET_BYTES; b++) d.bytes[b] = 8'h00;
+    for (int i = 0; i < IP4_CHECKS; i++) d.ip4[i] = '0;
+    for (int j = 0; j < L4_CHECKS; j++) d.l4[j] = '0;
+    return d;
+  endfunction
+
+  task automatic second_step(input deep_t d, input logic go);
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST csum_window FAIL watchdog");
+      $fatal(1);
+    end
+    second_check();
+    second_drive(d, go);
+  endtask
+
+  task automatic run_second();
+    deep_t idle;
+    idle = second_idle();
+    second_checked = 0;
+    second_pending_low = 0;
+    second_pending_high = 0;
+    second_pending_good = 0;
+    second_before_base = 0;
+    second_zero = 0;
+    for (int i = 0; i < 4; i++) second_finished[i] = 0;
+    for (int n = 0; n < SECOND_PACKETS; n++) second_step(second_packet(), $urandom_range(0, 4) != 0);
+
+    // reset in mid-traffic, then traffic from the first cycle after it
+    for (int n = 0; n < 5; n++) second_step(second_packet(), 1'b1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    second_drive(idle, 1'b1);
+    second_clear();
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (second_ip4 !== '0 || second_l4 !== '0) begin
+      errors++;
+      $display("second-pass outputs not cleared by reset");
+    end
+    for (int n = 0; n < 500; n++) second_step(second_packet(), 1'b1);
+    for (int n = 0; n < OUT_AT + 1; n++) second_step(idle, 1'b1);
+
+    $display("second pass: checked %0d, l4 none %0d good %0d bad %0d unverified %0d",
+             second_checked, second_finished[0], second_finished[1], second_finished[2],
+             second_finished[3]);
+    $display("second pass: pending from below 256 %0d, from 256 on %0d, completing good %0d",
+             second_pending_low, second_pending_high, second_pending_good);
+    $display("second pass: good with the addresses before the base %0d, all-zero ranges %0d",
+             second_before_base, second_zero);
+    if (second_finished[1] < MIN_SEEN || second_finished[2] < MIN_SEEN ||
+        second_finished[3] < MIN_SEEN || second_pending_low < MIN_SEEN ||
+        second_pending_high < MIN_SEEN || second_pending_good < MIN_SEEN ||
+        second_before_base < MIN_SEEN) begin
+      errors++;
+      $display("too few of some second-pass result");
+    end
+  endtask
+
   initial begin
     packet_t p;
     ip4_result_e [IP4_CHECKS-1:0] want_ip4;
@@ -517,7 +984,9 @@ module tb_csum_window;
       seen_l4[i]  = 0;
     end
     clear_shadow();
+    second_clear();
     drive(idle_packet(), 1'b1);
+    second_drive(second_idle(), 1'b1);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -758,6 +1227,9 @@ module tb_csum_window;
     end
     for (int n = 0; n < 500; n++) step(random_packet(), 1'b1);
     flush();
+
+    // the second-pass window, with the first DUT idle
+    run_second();
 
     $display("checked %0d packets: ip4 none %0d good %0d bad %0d", checked, seen_ip4[0],
              seen_ip4[1], seen_ip4[2]);

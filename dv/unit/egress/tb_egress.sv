@@ -1,9 +1,9 @@
 module tb_egress;
   import rpe_pkg::*;
 
-  // timing from the package
-  localparam int LATENCY_EXPECTED = LATENCY;
-  localparam int LANE_DELAY = LATENCY - LAT_EGRESS;
+  // timing from the package, and the second pass latency of the specification at full size
+  localparam int LATENCY_OFF = LATENCY;
+  localparam int LATENCY_ON = 90;
   localparam longint WATCHDOG = 200000;
 
   logic clk = 1'b0;
@@ -17,6 +17,21 @@ module tb_egress;
   rpe_beat_if beat_if ();
   rpe_lane_out_if lane_0 ();
   rpe_lane_out_if lane_1 ();
+  rpe_lane_out_if lane_2 ();
+  rpe_report_if report_0 ();
+  rpe_report_if report_1 ();
+  rpe_report_if report_2 ();
+  rpe_report_if packet_report_0 ();
+  rpe_report_if packet_report_1 ();
+
+  // second pass mode, changed only while the block is empty, as the registers allow
+  logic pass_enable = 1'b0;
+  logic pass_clear = 1'b0;
+  logic empty;
+  int   latency_expected = LATENCY_OFF;
+  int   lane_delay = LATENCY_OFF - LAT_EGRESS;
+  int   resumed_percent = 0;
+  int   resumed_seen = 0;
 
   logic                            advance;
   logic                            tvalid;
@@ -32,13 +47,24 @@ module tb_egress;
   logic [   SEGMENTS*STATUS_W-1:0] tstatus;
   logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tl4;
 
-  rpe_egress u_dut (
+  rpe_egress #(
+      .PASS_LATENCY(LATENCY_ON)
+  ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .advance       (advance),
+      .pass_enable   (pass_enable),
+      .pass_clear    (pass_clear),
+      .empty         (empty),
       .beat_in       (beat_if.sink),
       .lane_0        (lane_0.sink),
       .lane_1        (lane_1.sink),
+      .lane_2        (lane_2.sink),
+      .report_0      (report_0.sink),
+      .report_1      (report_1.sink),
+      .report_2      (report_2.sink),
+      .packet_report_0(packet_report_0.lane),
+      .packet_report_1(packet_report_1.lane),
       .m_axis_tvalid (tvalid),
       .m_axis_tready (tready),
       .m_axis_tdata  (tdata),
@@ -73,6 +99,8 @@ module tb_egress;
   expect_t   expected               [  $];
   lane_out_t history_0              [128];
   lane_out_t history_1              [128];
+  lane_out_t history_2              [128];
+  trail_t    trail_history          [128][SEGMENTS + 1];
   longint    unstalled = 0;
   logic      head_seen = 1'b0;
   int        sent = 0;
@@ -95,6 +123,7 @@ module tb_egress;
 
   // framing of the beats entered so far, which keeps one packet open at most
   logic packet_open = 1'b0;
+  logic closing = 1'b0;
 
   function automatic beat_t random_beat(logic valid);
     beat_t beat;
@@ -115,11 +144,29 @@ module tb_egress;
     beat = random_beat(valid);
     if (!valid) return beat;
     for (int s = 0; s < SEGMENTS; s++) begin
-      beat.sop[s] = !packet_open && ($urandom_range(0, 2) != 0);
-      beat.eop[s] = (packet_open || beat.sop[s]) && ($urandom_range(0, 2) == 0);
+      beat.sop[s] = !packet_open && !closing && ($urandom_range(0, 2) != 0);
+      beat.eop[s] = (packet_open || beat.sop[s]) && (closing || ($urandom_range(0, 2) == 0));
       packet_open = (packet_open || beat.sop[s]) && !beat.eop[s];
     end
     return beat;
+  endfunction
+
+  function automatic trail_t random_trail();
+    trail_t trail;
+    trail.node_valid = STAGES'($urandom());
+    for (int k = 0; k < STAGES; k++) trail.node_trail[k] = NODE_W'($urandom());
+    trail.par = par_report_t'($urandom());
+    return trail;
+  endfunction
+
+  function automatic walk_report_t report_of(lane_out_t out, trail_t trail);
+    walk_report_t report;
+    report.valid      = out.valid;
+    report.status     = out.status;
+    report.node_valid = trail.node_valid;
+    report.node_trail = trail.node_trail;
+    report.par        = trail.par;
+    return report;
   endfunction
 
   // source side: a new beat in every unstalled cycle, junk otherwise
@@ -127,6 +174,10 @@ module tb_egress;
     beat_if.beat = '0;
     lane_0.out   = '0;
     lane_1.out   = '0;
+    lane_2.out   = '0;
+    report_0.report = '0;
+    report_1.report = '0;
+    report_2.report = '0;
     forever begin
       @(posedge clk);
       #1;
@@ -134,6 +185,10 @@ module tb_egress;
         beat_if.beat = '0;
         lane_0.out   = '0;
         lane_1.out   = '0;
+        lane_2.out   = '0;
+        report_0.report = '0;
+        report_1.report = '0;
+        report_2.report = '0;
         continue;
       end
       if (advance) begin
@@ -141,7 +196,9 @@ module tb_egress;
         beat_t     beat;
         expect_t   entry;
         lane_out_t lanes [SEGMENTS];
+        lane_out_t second;
         int        slot;
+        int        resumed_segment;
         valid = ($urandom_range(0, 99) < valid_percent);
         beat  = framed_beat(valid);
         for (int s = 0; s < SEGMENTS; s++) begin
@@ -149,12 +206,28 @@ module tb_egress;
           lanes[s].valid = valid && beat.sop[s];
           lanes[s].md = random_meta();
           lanes[s].status = STATUS_W'({$urandom(), $urandom(), $urandom(), $urandom()});
+          lanes[s].status.resumed = 1'b0;
           entry.meta[s] = lanes[s].valid ? lanes[s].md : '0;
           entry.status[s] = lanes[s].valid ? lanes[s].status : '0;
+        end
+
+        // at most one packet of a beat resumes, and its result comes from the second lane
+        second = '0;
+        resumed_segment = $urandom_range(0, 1);
+        if (pass_enable && lanes[resumed_segment].valid && ($urandom_range(0, 99) < resumed_percent))
+            begin
+          lanes[resumed_segment].status.resumed = 1'b1;
+          second.valid = 1'b1;
+          second.md = random_meta();
+          second.status = STATUS_W'({$urandom(), $urandom(), $urandom(), $urandom()});
+          entry.meta[resumed_segment] = second.md;
+          entry.status[resumed_segment] = second.status;
         end
         slot = int'(unstalled % 128);
         history_0[slot] = lanes[0];
         history_1[slot] = lanes[1];
+        history_2[slot] = second;
+        for (int lane = 0; lane <= SEGMENTS; lane++) trail_history[slot][lane] = random_trail();
         if (valid) begin
           entry.beat    = beat;
           entry.entered = unstalled;
@@ -166,13 +239,23 @@ module tb_egress;
         beat_if.beat = random_beat($urandom_range(0, 1) == 1);
       end
 
-      // lanes hand on what entered LANE_DELAY unstalled cycles ago, held while stalled
-      if (unstalled >= LANE_DELAY) begin
-        lane_0.out = history_0[int'((unstalled-LANE_DELAY)%128)];
-        lane_1.out = history_1[int'((unstalled-LANE_DELAY)%128)];
+      // lanes hand on what entered lane_delay unstalled cycles ago, held while stalled
+      if (unstalled >= lane_delay) begin
+        int slot;
+        slot = int'((unstalled - lane_delay) % 128);
+        lane_0.out = history_0[slot];
+        lane_1.out = history_1[slot];
+        lane_2.out = history_2[slot];
+        report_0.report = report_of(history_0[slot], trail_history[slot][0]);
+        report_1.report = report_of(history_1[slot], trail_history[slot][1]);
+        report_2.report = report_of(history_2[slot], trail_history[slot][2]);
       end else begin
         lane_0.out = '0;
         lane_1.out = '0;
+        lane_2.out = '0;
+        report_0.report = '0;
+        report_1.report = '0;
+        report_2.report = '0;
       end
 
       // receiver
@@ -184,6 +267,29 @@ module tb_egress;
         default: tready = ($urandom_range(0, 9) != 0);
       endcase
       if (waits_for_valid && !tvalid) tready = 1'b0;
+    end
+  end
+
+  // the report of each packet, from the second lane where it resumed
+  initial begin
+    forever begin
+      @(posedge clk);
+      #2;
+      if (rst_n) begin
+        walk_report_t expected_report[SEGMENTS];
+        expected_report[0] = report_0.report;
+        expected_report[1] = report_1.report;
+        for (int s = 0; s < SEGMENTS; s++) begin
+          if (expected_report[s].valid && expected_report[s].status.resumed) begin
+            expected_report[s] = report_2.report;
+            if (advance) resumed_seen++;
+          end
+        end
+        if (packet_report_0.report !== expected_report[0] ||
+            packet_report_1.report !== expected_report[1]) begin
+          fail("packet report differs");
+        end
+      end
     end
   end
 
@@ -207,7 +313,7 @@ module tb_egress;
           if (!head_seen) begin
             longint passed;
             passed = unstalled + longint'(advance) - (head.entered + 1);
-            if (passed != LATENCY_EXPECTED) begin
+            if (passed != latency_expected) begin
               fail($sformatf("beat from unstalled cycle %0d shown after %0d", head.entered, passed
                    ));
             end
@@ -244,8 +350,37 @@ module tb_egress;
 
   task automatic drain_out();
     ready_mode = 0;
-    repeat (LATENCY_EXPECTED + 8) @(posedge clk);
+    repeat (latency_expected + 8) @(posedge clk);
     valid_percent = 70;
+  endtask
+
+  // a mode write on an idle block: the mode changes in cycle c, the clear follows in c+1
+  task automatic switch_mode(logic enable);
+    // the registers refuse a mode write while a packet is open, so the last one is closed first
+    closing = 1'b1;
+    valid_percent = 100;
+    while (packet_open) @(posedge clk);
+    @(posedge clk);
+    closing = 1'b0;
+    valid_percent = 0;
+    ready_mode = 0;
+    repeat (latency_expected + 8) @(posedge clk);
+    #1;
+    if (!empty) fail("block not empty after draining");
+    @(posedge clk);
+    #1;
+    pass_enable = enable;
+    for (int i = 0; i < 128; i++) begin
+      history_0[i] = '0;
+      history_1[i] = '0;
+      history_2[i] = '0;
+    end
+    latency_expected = enable ? LATENCY_ON : LATENCY_OFF;
+    lane_delay = latency_expected - LAT_EGRESS;
+    pass_clear = 1'b1;
+    @(posedge clk);
+    #1;
+    pass_clear = 1'b0;
   endtask
 
   task automatic apply_reset();
@@ -286,7 +421,7 @@ module tb_egress;
     valid_percent = 0;
     ready_mode = 0;
     apply_reset();
-    repeat (2 * LATENCY_EXPECTED) begin
+    repeat (2 * latency_expected) begin
       @(posedge clk);
       #3;
       if (tvalid) fail("stale beat after reset");
@@ -295,7 +430,48 @@ module tb_egress;
     valid_percent = 0;
     drain_out();
     if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
-    if (received < 5000) fail($sformatf("only %0d beats checked", received));
+
+    // traffic, idle, second pass on, traffic, idle, off, traffic: nothing leaves twice
+    run(800, 0, 100);
+    valid_percent = 0;
+    drain_out();
+    switch_mode(1'b1);
+    resumed_percent = 40;
+    run(3000, 1, 90);
+    run(2000, 4, 100);
+    valid_percent = 0;
+    drain_out();
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+    switch_mode(1'b1);
+    run(1500, 2, 100);
+    valid_percent = 0;
+    drain_out();
+    switch_mode(1'b0);
+    run(1500, 1, 80);
+    valid_percent = 0;
+    drain_out();
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+
+    // reset in mid-traffic with the second pass on
+    switch_mode(1'b1);
+    run(500, 4, 100);
+    valid_percent = 0;
+    ready_mode = 0;
+    apply_reset();
+    pass_enable = 1'b0;
+    latency_expected = LATENCY_OFF;
+    lane_delay = LATENCY_OFF - LAT_EGRESS;
+    repeat (2 * LATENCY_ON) begin
+      @(posedge clk);
+      #3;
+      if (tvalid) fail("stale beat after reset");
+    end
+    run(1000, 1, 90);
+    valid_percent = 0;
+    drain_out();
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+    if (received < 8000) fail($sformatf("only %0d beats checked", received));
+    if (resumed_seen < 300) fail($sformatf("only %0d resumed packets", resumed_seen));
 
     if (errors == 0) begin
       $display("TEST tb_egress PASS");

@@ -4,6 +4,7 @@ rtl/rpe_md_extract.sv
 rtl/rpe_md_merge.sv
 rtl/rpe_md_assemble.sv
 rtl/rpe_tlv_merge.sv
+rtl/rpe_pass_merge.sv
 rtl/rpe_csum_compress.sv
 rtl/rpe_csum_range.sv
 rtl/rpe_csum_window.sv

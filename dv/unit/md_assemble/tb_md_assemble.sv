@@ -27,6 +27,7 @@ module tb_md_assemble;
       .engine_region(engine_region),
       .engine_result(engine_result),
       .hash_prof    ('0),
+      .partial      ('0),
       .out          (out),
       .report       (report)
   );
@@ -171,6 +172,13 @@ module tb_md_assemble;
     end
     e.status[27] = |e.status[75:64];
 
+    // a handed-over walk shows its stage and cursor unless a region below the stage failed
+    if (s.resumed && !(fail >= 0 && stop < int'(s.resume_stage))) begin
+      e.status[46] = 1'b1;
+      e.status[50:47] = s.resume_stage;
+      e.status[59:51] = s.cursor;
+    end
+
     for (int k = 0; k <= stop; k++) begin
       e.node_valid[k] = s.node_valid[k];
       e.node_trail[k] = s.node_trail[k];
@@ -268,6 +276,12 @@ module tb_md_assemble;
     end
     s.node_valid = STAGES'((1 << stop) - 1);
     s.par = par_report_t'($urandom());
+    s.cursor = CURSOR_W'($urandom_range(0, 256));
+    if (s.exc != EXC_NO_ROOT && $urandom_range(0, 3) == 0) begin
+      s.resumed = 1'b1;
+      s.resume_stage = STAGE_W'($urandom_range(0, STAGES - 1));
+      s.exc = EXC_NONE;
+    end
     return s;
   endfunction
 
@@ -487,6 +501,347 @@ module tb_md_assemble;
     return region;
   endfunction
 
+  // second-pass tail: the walk merged onto the head lane's partial result
+  localparam int PARTIAL_AT = LAT_TLV;
+  localparam int SECOND_PACKETS = 3000;
+
+  slot_t                          second_stim;
+  region_t      [TLV_ENGINES-1:0] second_region;
+  answer_t                        second_result;
+  lane_out_t                      second_partial;
+  lane_out_t                      second_out;
+  walk_report_t                   second_report;
+  logic                           second_advance;
+
+  rpe_lane_tail #(
+      .PASS(1)
+  ) u_second (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .advance      (second_advance),
+      .slot         (second_stim),
+      .engine_region(second_region),
+      .engine_result(second_result),
+      .hash_prof    ('0),
+      .partial      (second_partial),
+      .out          (second_out),
+      .report       (second_report)
+  );
+
+  typedef struct {
+    logic                          valid;
+    logic [7:0]                    md[MD_BYTES];
+    status_t                       status;
+    l4_part_t [L4_CHECKS-1:0]      l4;
+    logic [STAGES-1:0]             node_valid;
+    logic [STAGES-1:0][NODE_W-1:0] node_trail;
+    par_report_t                   par;
+    int                            id;
+  } second_expect_t;
+
+  function automatic logic below_handover(input slot_t s, input pick_t p, input int e);
+    return p.present[e] && (p.stage[e] < int'(s.resume_stage));
+  endfunction
+
+  function automatic second_expect_t second_model(input slot_t s, input answer_t a,
+                                                  input lane_out_t partial, input int id);
+    second_expect_t e;
+    pick_t p;
+    int fail;
+    int stop;
+    int c;
+    int j;
+    int position;
+    logic parsed_at[STAGES];
+    e.valid = s.valid && partial.valid && partial.status.resumed;
+    e.id = id;
+    e.status = '0;
+    e.l4 = '0;
+    e.node_valid = '0;
+    e.node_trail = '0;
+    e.par = '0;
+    for (int i = 0; i < MD_BYTES; i++) e.md[i] = 8'h00;
+    if (!e.valid) return e;
+    c = int'(s.base);
+    j = int'(s.resume_stage);
+
+    // regions below the handover were parsed by the head lane and count as clean
+    p = pick_regions(s);
+    fail = -1;
+    stop = STAGES - 1;
+    for (int k = 0; k < STAGES; k++) parsed_at[k] = 1'b0;
+    for (int n = 0; n < TLV_ENGINES; n++) begin
+      if (below_handover(s, p, n)) begin
+        if (parse_request(p, n)) parsed_at[p.stage[n]] = 1'b1;
+        continue;
+      end
+      if (!a[n].valid) continue;
+      parsed_at[p.stage[n]] = 1'b1;
+      if (fail < 0 && a[n].exc != EXC_NONE) begin
+        fail = n;
+        stop = p.stage[n];
+      end
+    end
+
+    // the partial block, then this pass's records in walk order
+    for (int i = 0; i < MD_BYTES; i++) e.md[i] = partial.md[8*i+:8];
+    for (int k = 0; k <= stop; k++) begin
+      for (int r = 0; r < RULES; r++) write_record(e.md, s, s.records[k][r]);
+      for (int n = 0; n < TLV_ENGINES; n++) begin
+        if (!a[n].valid || p.stage[n] != k || below_handover(s, p, n)) continue;
+        if (fail >= 0 && n > fail) continue;
+        for (int r = 0; r < TLV_RECORDS; r++) write_record(e.md, s, a[n].records[r]);
+      end
+    end
+
+    e.status.exc = s.exc;
+    e.status.epoch = s.epoch;
+    if (s.exc == EXC_CONDITION) e.status.cond_code = s.cond_code;
+    e.status.trunc = partial.status.trunc;
+    e.status.mac_err = partial.status.mac_err;
+    e.status.gap = partial.status.gap;
+    e.status.full = partial.status.full;
+    e.status.win_len = partial.status.win_len;
+    e.status.parity_err = s.parity_err;
+    e.status.stop_node = s.stop_node;
+    e.status.hdr_count = s.hdr_count;
+    e.status.depth = s.depth;
+    position = c + int'(s.stop_cursor);
+    if (fail >= 0) begin
+      e.status.exc = a[fail].exc;
+      e.status.stop_node = p.region[fail].node_id;
+      e.status.hdr_count = 4'(stop + 1);
+      e.status.depth = p.region[fail].depth;
+      e.status.cond_code = '0;
+      position = c + int'(p.region[fail].cursor);
+    end
+    e.status.stop_cursor = CURSOR_W'(position % 512);
+    e.status.stop_cursor_hi = (position >= 512);
+    for (int k = 0; k <= stop; k++) begin
+      if (s.regions[k].valid && !parsed_at[k]) begin
+        position = int'(s.regions[k].offset) + ((k >= j) ? c : 0);
+        e.status.region_valid[k] = 1'b1;
+        e.status.region[k].offset = 8'(position % 256);
+        e.status.region[k].offset_hi = (position >= 256);
+        e.status.region[k].length = s.regions[k].length;
+      end
+    end
+    e.status.tlv_unparsed = |e.status.region_valid;
+    e.status.resumed = 1'b1;
+    e.status.resume_stage = s.resume_stage;
+    e.status.resume_cursor = s.base;
+
+    // checks of first-pass nodes come from the partial result
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      if (s.csum.ip4[i].valid && int'(s.csum.ip4[i].stage) < j) begin
+        e.status.ext.ip4[i] = partial.status.ext.ip4[i];
+      end
+    end
+    for (int i = 0; i < L4_CHECKS; i++) begin
+      if (s.csum.l4[i].valid && int'(s.csum.l4[i].stage) < j) e.l4[i] = partial.l4[i];
+    end
+
+    for (int k = 0; k <= stop; k++) begin
+      e.node_valid[k] = s.node_valid[k];
+      e.node_trail[k] = s.node_trail[k];
+    end
+    e.par = s.par;
+    return e;
+  endfunction
+
+  // a resumed slot as the second-pass stages leave it: no records below the handover, and
+  // first-pass checks whose window fields mean nothing here
+  function automatic slot_t second_slot();
+    slot_t s;
+    int stop;
+    s = random_slot();
+    if (s.exc == EXC_NO_ROOT) s.exc = EXC_NO_TRANSITION;
+    stop = $countones(s.node_valid);
+    s.resumed = 1'b1;
+    s.resume_stage = STAGE_W'($urandom_range(0, (stop < STAGES) ? stop : STAGES - 1));
+    s.base = CURSOR_W'(($urandom_range(0, 3) == 0) ? 256 : $urandom_range(0, 256));
+    s.stop_cursor = CURSOR_W'(($urandom_range(0, 3) == 0) ? 256 : $urandom_range(0, 256));
+    for (int k = 0; k < STAGES; k++) begin
+      if (k < int'(s.resume_stage)) begin
+        for (int r = 0; r < RULES; r++) s.records[k][r].valid = 1'b0;
+      end
+      s.regions[k].cursor = CURSOR_W'($urandom_range(0, 256));
+    end
+    for (int i = 0; i < IP4_CHECKS; i++) begin
+      s.csum.ip4[i] = ip4_check_t'({$urandom(), $urandom()});
+      s.csum.ip4[i].valid = ($urandom_range(0, 1) == 0);
+      s.csum.ip4[i].stage = STAGE_W'($urandom_range(0, int'(s.resume_stage)));
+      if (!(int'(s.csum.ip4[i].stage) < int'(s.resume_stage))) s.csum.ip4[i].valid = 1'b0;
+    end
+    for (int i = 0; i < L4_CHECKS; i++) begin
+      s.csum.l4[i] = l4_check_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      s.csum.l4[i].valid = ($urandom_range(0, 1) == 0);
+      s.csum.l4[i].stage = STAGE_W'($urandom_range(0, int'(s.resume_stage)));
+      if (!(int'(s.csum.l4[i].stage) < int'(s.resume_stage))) s.csum.l4[i].valid = 1'b0;
+    end
+    return s;
+  endfunction
+
+  function automatic lane_out_t random_partial();
+    lane_out_t partial;
+    for (int i = 0; i < $bits(lane_out_t) / 32; i++) partial[32*i+:32] = $urandom();
+    partial.valid = ($urandom_range(0, 7) != 0);
+    partial.status.resumed = ($urandom_range(0, 4) != 0);
+    return partial;
+  endfunction
+
+  // engines answer only regions at or above the handover
+  function automatic answer_t second_answer(input slot_t s);
+    answer_t a;
+    pick_t   p;
+    a = random_answer(s, 1'b0);
+    p = pick_regions(s);
+    for (int n = 0; n < TLV_ENGINES; n++) begin
+      if (below_handover(s, p, n)) a[n].valid = 1'b0;
+    end
+    return a;
+  endfunction
+
+  second_expect_t second_shadow [PIPE_LATENCY];
+  answer_t        second_answers[LAT_TLV_ENGINE];
+  lane_out_t      second_partials[PARTIAL_AT];
+  int             second_checked;
+  int             second_dropped;
+  int             second_high;
+  int             second_skipped;
+
+  task automatic second_clear();
+    for (int i = 0; i < PIPE_LATENCY; i++) begin
+      second_shadow[i].valid = 1'b0;
+      second_shadow[i].status = '0;
+      second_shadow[i].l4 = '0;
+      second_shadow[i].node_valid = '0;
+      second_shadow[i].node_trail = '0;
+      second_shadow[i].par = '0;
+      second_shadow[i].id = -1;
+      for (int b = 0; b < MD_BYTES; b++) second_shadow[i].md[b] = 8'h00;
+    end
+    for (int i = 0; i < LAT_TLV_ENGINE; i++) second_answers[i] = '0;
+    for (int i = 0; i < PARTIAL_AT; i++) second_partials[i] = '0;
+    second_result  = '0;
+    second_partial = '0;
+  endtask
+
+  task automatic second_check();
+    second_expect_t e;
+    e = second_shadow[PIPE_LATENCY-1];
+    if (second_out.valid !== e.valid) begin
+      errors++;
+      $display("cycle %0d: second valid %0b, expected %0b (packet %0d)", cycle, second_out.valid,
+               e.valid, e.id);
+      return;
+    end
+    for (int b = 0; b < MD_BYTES; b++) begin
+      if (second_out.md[8*b+:8] !== e.md[b]) begin
+        errors++;
+        $display("cycle %0d packet %0d: second md byte %0d is %02x, expected %02x", cycle, e.id,
+                 b, second_out.md[8*b+:8], e.md[b]);
+        return;
+      end
+    end
+    if (second_out.status !== e.status || second_out.l4 !== e.l4) begin
+      errors++;
+      $display("cycle %0d packet %0d: second status %h l4 %h, expected %h %h", cycle, e.id,
+               second_out.status, second_out.l4, e.status, e.l4);
+      return;
+    end
+    if (second_report.valid !== e.valid || second_report.status !== e.status ||
+        second_report.node_valid !== e.node_valid || second_report.node_trail !== e.node_trail ||
+        second_report.par !== e.par) begin
+      errors++;
+      $display("cycle %0d packet %0d: second report %h", cycle, e.id, second_report);
+      return;
+    end
+    if (e.valid) begin
+      second_checked++;
+      if (e.status.stop_cursor_hi) second_high++;
+      for (int k = 0; k < STATUS_REGIONS; k++) begin
+        if (e.status.region[k].offset_hi) second_high++;
+      end
+    end
+  endtask
+
+  task automatic second_drive(input slot_t s, input answer_t a, input lane_out_t partial,
+                              input logic go);
+    pick_t p;
+    second_stim = s;
+    second_advance = go;
+    second_partial = second_partials[PARTIAL_AT-1];
+    #1;
+    p = pick_regions(s);
+    for (int n = 0; n < TLV_ENGINES; n++) begin
+      region_t want;
+      want = p.region[n];
+      want.valid = parse_request(p, n) && !below_handover(s, p, n);
+      if (s.valid && below_handover(s, p, n) && parse_request(p, n) && go) second_skipped++;
+      if (second_region[n].valid !== want.valid || (want.valid && second_region[n] !== want)) begin
+        errors++;
+        $display("cycle %0d: second engine %0d request %h, expected %h", cycle, n,
+                 second_region[n], want);
+      end
+    end
+    if (go) begin
+      second_result = second_answers[LAT_TLV_ENGINE-1];
+      for (int i = LAT_TLV_ENGINE - 1; i > 0; i--) second_answers[i] = second_answers[i-1];
+      second_answers[0] = a;
+      for (int i = PARTIAL_AT - 1; i > 0; i--) second_partials[i] = second_partials[i-1];
+      second_partials[0] = partial;
+      for (int i = PIPE_LATENCY - 1; i > 0; i--) second_shadow[i] = second_shadow[i-1];
+      second_shadow[0] = second_model(s, a, partial, packet_id);
+      if (s.valid && !second_shadow[0].valid) second_dropped++;
+      packet_id++;
+    end
+  endtask
+
+  task automatic second_step(input slot_t s, input logic go);
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST md_assemble FAIL watchdog");
+      $fatal(1);
+    end
+    second_check();
+    second_drive(s, second_answer(s), random_partial(), go);
+  endtask
+
+  task automatic run_second();
+    slot_t idle;
+    idle = '0;
+    second_checked = 0;
+    second_dropped = 0;
+    second_high = 0;
+    second_skipped = 0;
+    for (int n = 0; n < SECOND_PACKETS; n++) second_step(second_slot(), $urandom_range(0, 4) != 0);
+
+    // reset in mid-traffic, then traffic from the first cycle after it
+    for (int n = 0; n < 3; n++) second_step(second_slot(), 1'b1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    second_stim = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    second_clear();
+    if (second_out !== '0) begin
+      errors++;
+      $display("second output not cleared by reset");
+    end
+    for (int n = 0; n < 200; n++) second_step(second_slot(), 1'b1);
+    for (int n = 0; n < PIPE_LATENCY + 1; n++) second_step(idle, 1'b1);
+
+    $display("second pass: %0d blocks checked, %0d dropped, %0d skipped regions, %0d high bits",
+             second_checked, second_dropped, second_skipped, second_high);
+    if (second_checked < SECOND_PACKETS / 3 || second_dropped < 100 || second_skipped < 100 ||
+        second_high < 100) begin
+      errors++;
+      $display("too few of some second-pass case");
+    end
+  endtask
+
   initial begin
     slot_t   s;
     answer_t a;
@@ -498,8 +853,11 @@ module tb_md_assemble;
     cycle = 0;
     packet_id = 0;
     clear_shadow();
+    second_clear();
     stim = '0;
+    second_stim = '0;
     advance = 1'b1;
+    second_advance = 1'b1;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -692,6 +1050,9 @@ module tb_md_assemble;
     end
     for (int n = 0; n < 200; n++) send_random(random_slot(), 1'b1);
     flush();
+
+    // the second-pass tail, with the head tail idle
+    run_second();
 
     if (errors == 0 && checked > RANDOM_PACKETS / 2) begin
       $display("TEST md_assemble PASS");

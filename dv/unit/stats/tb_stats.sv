@@ -11,6 +11,7 @@ module tb_stats;
   localparam logic [11:0] A_IP4_BAD = 12'h490;
   localparam logic [11:0] A_L4_BAD = 12'h498;
   localparam logic [11:0] A_L4_UNVERIFIED = 12'h4a0;
+  localparam logic [11:0] A_RESUMED = 12'h4a8;
   localparam logic [11:0] A_EXC = 12'h500;
   localparam logic [11:0] A_NODE = 12'h600;
 
@@ -18,12 +19,13 @@ module tb_stats;
   localparam int TB_CODES = 16;
   localparam int PRODUCED_CODES = 13;
   localparam int TB_STAGES = 12;
-  localparam int COUNTERS = TB_NODES + TB_CODES + 5;
+  localparam int COUNTERS = TB_NODES + TB_CODES + 6;
   localparam int IN_INDEX = TB_NODES + TB_CODES;
   localparam int OUT_INDEX = IN_INDEX + 1;
   localparam int IP4_BAD_INDEX = OUT_INDEX + 1;
   localparam int L4_BAD_INDEX = OUT_INDEX + 2;
   localparam int L4_UNVERIFIED_INDEX = OUT_INDEX + 3;
+  localparam int RESUMED_INDEX = OUT_INDEX + 4;
   localparam int READ_AGE = 4;
   localparam int CYCLES = 40000;
   localparam int SEED = 17;
@@ -101,6 +103,7 @@ module tb_stats;
     if (address[11:3] == A_IP4_BAD[11:3]) return IP4_BAD_INDEX;
     if (address[11:3] == A_L4_BAD[11:3]) return L4_BAD_INDEX;
     if (address[11:3] == A_L4_UNVERIFIED[11:3]) return L4_UNVERIFIED_INDEX;
+    if (address[11:3] == A_RESUMED[11:3]) return RESUMED_INDEX;
     if (address >= A_EXC && address < A_EXC + 12'h080) return TB_NODES + int'(address[6:3]);
     if (address >= A_NODE) return int'(address[8:3]);
     return -1;
@@ -114,6 +117,7 @@ module tb_stats;
     report.status.exc = exc_e'($urandom % PRODUCED_CODES);
     // header checks: 0 none, 1 good, 2 bad
     for (int k = 0; k < IP4_CHECKS; k++) report.status.ext.ip4[k] = ip4_result_e'($urandom % 3);
+    report.status.resumed = ($urandom % 3 == 0);
     visits = busy ? TB_STAGES : $urandom % (TB_STAGES + 1);
     for (int k = 0; k < TB_STAGES; k++) begin
       report.node_valid[k] = k < visits;
@@ -151,6 +155,9 @@ module tb_stats;
         if (advance && report[s].valid && (report[s].status.ext.ip4[0] == IP4_BAD ||
                                            report[s].status.ext.ip4[1] == IP4_BAD)) begin
           count_after[cycle][IP4_BAD_INDEX]++;
+        end
+        if (advance && report[s].valid && report[s].status.resumed) begin
+          count_after[cycle][RESUMED_INDEX]++;
         end
         // bits 4s+1:4s and 4s+3:4s+2, 2 bad and 3 unverified
         if (tx_end[s] && (tx_l4[4*s+:2] == 2'd2 || tx_l4[4*s+2+:2] == 2'd2)) begin
@@ -284,7 +291,7 @@ module tb_stats;
 
   function automatic logic [11:0] random_address();
     case ($urandom % 9)
-      0: return A_PKT_IN + 12'(($urandom % 5) * 8);
+      0: return A_PKT_IN + 12'(($urandom % 7) * 8);
       1, 2: return A_EXC + 12'(($urandom % TB_CODES) * 8);
       3: return 12'h400 + 12'(($urandom % 256) * 4);
       default: return A_NODE + 12'((($urandom % 4 == 0) ? $urandom % 64 : $urandom % 3) * 8);

@@ -1,0 +1,3 @@
+rtl/rpe_pkg.sv
+rtl/rpe_pass_merge.sv
+dv/unit/pass_merge/tb_pass_merge.sv
