@@ -6,8 +6,9 @@ The plan was reviewed before design work by working concrete cases through
 it, and reviewed again later from the requirements and the plan alone. The
 plan for TLV parsing, parity capture, the digest and the statistics was
 reviewed the same way, and its cases follow as rows 17 to 23. Rows 24
-to 26 come from the review of the checksum validation plan, and rows 27 and
-28 from the review of the steering hash plan. The
+to 26 come from the review of the checksum validation plan, rows 27 and
+28 from the review of the steering hash plan, and rows 29 to 31 from the
+review of the second pass plan. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. A run that covers only part of a case
@@ -296,3 +297,44 @@ says which part.
        profiles. A central check keeps one parity-good bit per profile for
        the stages, so a walk still makes at most one parity report.
      - ``hash_parity``
+   * - 29
+     - Traffic stops, the block holds no packet, and the second pass is
+       switched on. The delay line's read point moves from L to L2 and
+       reads entries written up to 38 cycles earlier whose framing is still
+       valid, so the last packets leave again without metadata, are counted
+       twice, and a departure that never had an admission can keep the
+       epoch drain from ending.
+     - high
+     - An accepted ``PASS_CTRL`` write clears the framing valid bits of the
+       delay line, the valid bits of the lane output delays and the egress
+       state of the open packet, as reset does, and the read point starts
+       again at the new delay. A write while a packet is held gets
+       ``SLVERR``.
+     - ``pass_mode`` (traffic, idle, on, traffic, idle, off, traffic, with
+       a commit after each switch and a refused write), ``unit_egress``
+       (switches with resumed packets in flight)
+   * - 30
+     - Small configuration with the default wait of 16: a 600-byte packet
+       starting in segment 1 with beats 15 idle cycles apart has its bytes
+       384 to 511 leave the FIFO near w + 33, while the head lanes hand
+       over at w + 8, so the second pass could not be built at the
+       configuration the proofs and CI use.
+     - high
+     - The handed-over slot waits a fixed number of cycles in a RAM before
+       the window shift wherever the head lanes finish before the deep
+       bound of 2 × ``HOLD_WAIT`` + 1, and L2 follows from the stages and
+       the wait. An elaboration check ties them.
+     - ``small_pass_gaps`` (beats at the longest allowed gap),
+       ``unit_deep_capture`` (reads at exactly the bound),
+       ``unit_pass_handover`` (waits of 0, 1 and 23 cycles). The framing
+       proofs do not yet cover the second pass.
+   * - 31
+     - A header ends exactly at byte 256 and the next node hands over at
+       cursor 256, so a second-window offset limited to 255 could not hold
+       it.
+     - medium
+     - The handover cursor c runs from 0 to 256, and the status word
+       gives it in nine bits.
+     - ``pass_bounds`` (a header ending at byte 256 followed by one the
+       second pass parses, and one ending at 257), ``unit_pass_handover``
+       (every cursor from 0 to 256)

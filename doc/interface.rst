@@ -1241,11 +1241,14 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``PASS_CTRL``
      - RW
      - 0 second pass on, written only while the block is empty, otherwise
-       ``SLVERR`` and no change, see `Second pass`_
+       ``SLVERR`` and no change, see `Second pass`_. Bits 31:1 read 0 and
+       are ignored. A write does not depend on the drain, the digest or a
+       table command.
    * - 0x01c
      - ``PASS_STATUS``
      - RO
-     - 0 empty (the block holds no packet), 15:8 latency L2
+     - 0 empty (the block holds no packet), 15:8 latency L2, other bits
+       0. ``PARAMS`` 31:24 reads L in both modes.
    * - 0x020
      - ``TBL_CMD``
      - WO
@@ -1477,7 +1480,8 @@ start beat are admitted in the same cycle and so always share an epoch.
 ``EPOCH`` shows the new active epoch, and the drain as busy, from cycle
 c+1. The drain ends in the first cycle, at c+4 or later, in which no packet
 admitted in the old epoch is still being parsed, which is at most L cycles
-after the last such admission plus any stalled cycles. While the drain is
+(L2 with the second pass on) after the last such admission plus any
+stalled cycles. While the drain is
 busy, a commit and every table command but ``READ`` respond with
 ``SLVERR``. A table command or commit whose cycle c is the cycle in which
 the drain ends is accepted. A packet is therefore parsed with the tables of

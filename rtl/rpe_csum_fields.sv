@@ -3,7 +3,7 @@ module rpe_csum_fields
 (
     input  logic       [             7:2][7:0] head,
     input  csum_kind_e                         kind,
-    input  logic       [PKT_CURSOR_W-1:0]      packet_cursor,
+    input  logic       [PKT_CURSOR_W-1:0]      cursor,
     input  logic       [             7:0]      min_len,
     input  logic                               ip_valid,
     input  logic       [    IP_END_W-1:0]      ip_end,
@@ -29,7 +29,7 @@ module rpe_csum_fields
   assign word_six = {head[6], head[7]};
 
   // ip end, or the udp range end from the same adder, as packet offsets
-  assign end_base = {1'b0, packet_cursor} +
+  assign end_base = {1'b0, cursor} +
       ((kind == CSUM_IPV6) ? (PKT_CURSOR_W + 1)'(IPV6_FIXED) : '0);
   assign end_sum = IP_END_W'(end_base) +
       IP_END_W'((kind == CSUM_IPV4) ? total_length : payload_length);
@@ -41,7 +41,7 @@ module rpe_csum_fields
   assign udp_short = (payload_length < 16'(UDP_HEADER));
 
   // current layer ends before the l4 minimum header
-  assign min_end = IP_END_W'(packet_cursor) + IP_END_W'(min_len);
+  assign min_end = IP_END_W'(cursor) + IP_END_W'(min_len);
   assign ip_short = ip_valid && (ip_end < min_end);
 
 endmodule

@@ -28,46 +28,42 @@ module rpe_lane
 
   // entry slot
   slot_t [STAGES:0] stage_slot;
-  slot_t            head_slot;
 
   always_comb begin
-    head_slot = '0;
-    head_slot.valid = head.head.valid;
-    head_slot.window = head.head.window;
-    head_slot.win_len = head.head.win_len;
-    head_slot.whole = head.head.whole;
-    head_slot.full = head.head.full;
-    head_slot.trunc = head.head.trunc;
-    head_slot.gap = head.head.gap;
-    head_slot.mac_err = head.head.mac_err;
-    head_slot.port = head.head.port;
-    head_slot.epoch = head.head.epoch;
-    head_slot.lane = 1'(LANE);
-    head_slot.deep_index = head.head.deep_index;
-    head_slot.running = head.head.valid && head.head.root_hit && !head.head.root_parity_err;
-    head_slot.parity_err = head.head.root_parity_err;
-    head_slot.par.valid = head.head.valid && head.head.root_parity_err;
-    head_slot.par.table_id = TBL_ROOT;
-    head_slot.par.index = TABLE_IDX_W'(head.head.root_par_index);
-    head_slot.desc = head.head.root.root;
-    head_slot.header_limit = head.head.root.header_limit;
-    head_slot.encap_limit = head.head.root.encap_limit;
-    head_slot.count_limit = head.head.root.count_limit;
+    stage_slot[0] = '0;
+    stage_slot[0].valid = head.head.valid;
+    stage_slot[0].window = head.head.window;
+    stage_slot[0].win_len = head.head.win_len;
+    stage_slot[0].whole = head.head.whole;
+    stage_slot[0].full = head.head.full;
+    stage_slot[0].trunc = head.head.trunc;
+    stage_slot[0].gap = head.head.gap;
+    stage_slot[0].mac_err = head.head.mac_err;
+    stage_slot[0].port = head.head.port;
+    stage_slot[0].epoch = head.head.epoch;
+    stage_slot[0].lane = 1'(LANE);
+    stage_slot[0].deep_index = head.head.deep_index;
+    stage_slot[0].running = head.head.valid && head.head.root_hit && !head.head.root_parity_err;
+    stage_slot[0].parity_err = head.head.root_parity_err;
+    stage_slot[0].par.valid = head.head.valid && head.head.root_parity_err;
+    stage_slot[0].par.table_id = TBL_ROOT;
+    stage_slot[0].par.index = TABLE_IDX_W'(head.head.root_par_index);
+    stage_slot[0].desc = head.head.root.root;
+    stage_slot[0].header_limit = head.head.root.header_limit;
+    stage_slot[0].encap_limit = head.head.root.encap_limit;
+    stage_slot[0].count_limit = head.head.root.count_limit;
 
     // parity is checked ahead of the root match itself
     if (head.head.root_parity_err) begin
-      head_slot.exc = EXC_PARITY;
+      stage_slot[0].exc = EXC_PARITY;
     end else if (!head.head.root_hit) begin
-      head_slot.exc = EXC_NO_ROOT;
+      stage_slot[0].exc = EXC_NO_ROOT;
     end else begin
-      head_slot.exc = EXC_NONE;
+      stage_slot[0].exc = EXC_NONE;
     end
-  end
 
-  always_comb begin
-    if (PASS == 0) begin
-      stage_slot[0] = head_slot;
-    end else begin
+    // the second-pass lane enters from the handover instead
+    if (PASS != 0) begin
       stage_slot[0] = resume_slot;
     end
   end

@@ -75,10 +75,12 @@ module rpe_lane_tail
   always_comb begin
     for (int e = 0; e < TLV_ENGINES; e++) begin
       engine_region[e] = region[e];
-      engine_region[e].valid = region[e].valid && (region[e].length <= 9'(TLV_REGION_BYTES)) &&
-          !first_pass(slot.resumed, slot.resume_stage, region_stage[e]);
-      skipped[e] = region[e].valid && (region[e].length <= 9'(TLV_REGION_BYTES)) &&
-          first_pass(slot.resumed, slot.resume_stage, region_stage[e]);
+      engine_region[e].valid = region[e].valid && (region[e].length <= 9'(TLV_REGION_BYTES));
+      skipped[e] = engine_region[e].valid && first_pass(slot.resumed, slot.resume_stage,
+                                                        region_stage[e]);
+      if (skipped[e]) begin
+        engine_region[e].valid = 1'b0;
+      end
     end
   end
 
@@ -388,9 +390,12 @@ module rpe_lane_tail
   always_comb begin
     choice = '0;
     for (int k = 0; k < STAGES; k++) begin
-      if (hash_trail_q[k].valid && group_keep_q[k] && accept) begin
+      if (hash_trail_q[k].valid && group_keep_q[k]) begin
         choice = hash_trail_q[k];
       end
+    end
+    if (!accept) begin
+      choice = '0;
     end
   end
 

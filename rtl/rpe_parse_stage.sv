@@ -281,7 +281,7 @@ module rpe_parse_stage
   rpe_csum_fields u_csum_fields (
       .head         (view_1[7:2]),
       .kind         (slot_1.desc.csum_kind),
-      .packet_cursor(packet_cursor_1),
+      .cursor       (packet_cursor_1),
       .min_len      (slot_1.desc.min_len),
       .ip_valid     (slot_1.csum.ip.valid),
       .ip_end       (slot_1.csum.ip.ip_end),

@@ -93,11 +93,11 @@ module rpe_top
   rpe_head_if head_if_0 ();
   rpe_head_if head_if_1 ();
   rpe_head_if head_if_2 ();
+  rpe_lane_out_if head_out_0 ();
+  rpe_lane_out_if head_out_1 ();
+  rpe_lane_out_if lane_out_2 ();
   rpe_lane_out_if lane_out_0 ();
   rpe_lane_out_if lane_out_1 ();
-  rpe_lane_out_if lane_out_2 ();
-  rpe_lane_out_if delayed_out_0 ();
-  rpe_lane_out_if delayed_out_1 ();
   rpe_match_if match_if_0 ();
   rpe_match_if match_if_1 ();
   rpe_match_if match_if_2 ();
@@ -155,7 +155,7 @@ module rpe_top
       .partial    ('0),
       .match      (match_if_0.lane),
       .prof       (prof_if.lane),
-      .out        (lane_out_0.source),
+      .out        (head_out_0.source),
       .report     (report_if_0.lane),
       .pass_slot  (lane_0_pass_slot)
   );
@@ -173,7 +173,7 @@ module rpe_top
       .partial    ('0),
       .match      (match_if_1.lane),
       .prof       (prof_if.lane),
-      .out        (lane_out_1.source),
+      .out        (head_out_1.source),
       .report     (report_if_1.lane),
       .pass_slot  (lane_1_pass_slot)
   );
@@ -234,9 +234,9 @@ module rpe_top
       .advance    (advance),
       .pass_enable(pass_enable),
       .pass_clear (pass_clear),
-      .lane_in    (lane_out_0.sink),
+      .lane_in    (head_out_0.sink),
       .report_in  (report_if_0.sink),
-      .lane_out   (delayed_out_0.source),
+      .lane_out   (lane_out_0.source),
       .report_out (delayed_report_0.lane),
       .tap        (tap_0)
   );
@@ -250,18 +250,18 @@ module rpe_top
       .advance    (advance),
       .pass_enable(pass_enable),
       .pass_clear (pass_clear),
-      .lane_in    (lane_out_1.sink),
+      .lane_in    (head_out_1.sink),
       .report_in  (report_if_1.sink),
-      .lane_out   (delayed_out_1.source),
+      .lane_out   (lane_out_1.source),
       .report_out (delayed_report_1.lane),
       .tap        (tap_1)
   );
 
   // a packet leaves the lanes in the unstalled cycle its metadata is handed on
-  assign epoch_if.depart[0]       = delayed_out_0.out.valid && advance;
-  assign epoch_if.depart[1]       = delayed_out_1.out.valid && advance;
-  assign epoch_if.depart_epoch[0] = delayed_out_0.out.status.epoch;
-  assign epoch_if.depart_epoch[1] = delayed_out_1.out.status.epoch;
+  assign epoch_if.depart[0]       = lane_out_0.out.valid && advance;
+  assign epoch_if.depart[1]       = lane_out_1.out.valid && advance;
+  assign epoch_if.depart_epoch[0] = lane_out_0.out.status.epoch;
+  assign epoch_if.depart_epoch[1] = lane_out_1.out.status.epoch;
 
   rpe_egress #(
       .PASS_LATENCY(PASS_LATENCY)
@@ -273,8 +273,8 @@ module rpe_top
       .pass_clear     (pass_clear),
       .empty          (egress_empty),
       .beat_in        (beat_if.sink),
-      .lane_0         (delayed_out_0.sink),
-      .lane_1         (delayed_out_1.sink),
+      .lane_0         (lane_out_0.sink),
+      .lane_1         (lane_out_1.sink),
       .lane_2         (lane_out_2.sink),
       .report_0       (delayed_report_0.sink),
       .report_1       (delayed_report_1.sink),

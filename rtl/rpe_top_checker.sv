@@ -207,7 +207,7 @@ bind rpe_top rpe_top_checker #(
     .advance            (advance),
     .pass_enable        (pass_enable),
     .pass_clear         (pass_clear),
-    .lane_out           ({lane_out_2.out, lane_out_1.out, lane_out_0.out}),
+    .lane_out           ({lane_out_2.out, head_out_1.out, head_out_0.out}),
     .lane_report        ({report_if_2.report, report_if_1.report, report_if_0.report}),
     .admit              (admit),
     .admit_beat         (beat_if.beat),

@@ -4339,7 +4339,7 @@ def test_pass_parity(folder):
         stim.ops(loader.commit())
         stim.wait(8)
         epoch = loader.active
-        faults = loader.faults(epoch)
+        faults = counters.parity_faults(loader, epoch)
         par_reset(stim)
         met = pass_parity_traffic(stim, graph, epoch, faults)
         par_check(stim)

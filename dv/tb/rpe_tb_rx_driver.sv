@@ -101,6 +101,8 @@ module rpe_tb_rx_driver
     end
     s_axis_tvalid = 1'b1;
     hold_left = hold_max;
+    // a held gap is exact, so no random idle beat may lengthen it past the wait
+    if (hold_max > 0) idle_drawn = 1;
     bytes_offered += cost;
     if (rate_gbps > 0) tokens -= cost * TOKEN_SCALE;
   endtask

@@ -1193,7 +1193,8 @@ module tb_top;
     for (int trial = 0; trial < 4; trial++) begin
       wait_done();
       copy_pool(pool, 240, trial * 3);
-      wait_cycles(60);
+      // the freeze starts once the first beats can reach the output, in the mode in force
+      wait_cycles(60 + mode_latency(predict_pass(cycle)) - LATENCY);
       force_tready_low = 1;
       wait_cycles(70 + trial);
       force_tready_low = 0;

@@ -20,7 +20,12 @@ module rpe_frame_formal
   localparam int TAG_W = 8;
   localparam int SKID_DEPTH = 4;
   localparam int HOLD_WAIT = 4;
-  localparam int COUNT_W = $clog2(LATENCY + 2);
+`ifdef RPE_PROVE_PASS
+  localparam int EXPECTED = pass_latency(HOLD_WAIT);
+`else
+  localparam int EXPECTED = LATENCY;
+`endif
+  localparam int COUNT_W = $clog2(EXPECTED + 2);
 
   // reset in the first cycle only
   logic started = 1'b0;
@@ -74,6 +79,43 @@ module rpe_frame_formal
   logic [                     1:0] s_axil_rresp;
   logic                            irq;
 
+  // second pass on through one PASS_CTRL write before the first beat, or off for the whole trace
+  logic mode_address;
+  logic mode_data;
+  logic mode_write;
+  logic mode_set;
+
+`ifdef RPE_PROVE_PASS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_address <= 1'b1;
+      mode_data    <= 1'b1;
+      mode_write   <= 1'b1;
+    end else begin
+      if (s_axil_awready) begin
+        mode_address <= 1'b0;
+      end
+      if (s_axil_wready) begin
+        mode_data <= 1'b0;
+      end
+      if (s_axil_bvalid) begin
+        mode_write <= 1'b0;
+      end
+    end
+  end
+
+  assign mode_set = dut.u_cfg.pass_enable;
+
+  // the write is taken on the idle block, and traffic starts once the mode is on
+  assume property (@(posedge clk) !started || mode_write || mode_set);
+  assume property (@(posedge clk) !started || mode_set || !in_valid);
+`else
+  assign mode_address = 1'b0;
+  assign mode_data    = 1'b0;
+  assign mode_write   = 1'b0;
+  assign mode_set     = 1'b0;
+`endif
+
   rpe_top #(
       .SKID_DEPTH(SKID_DEPTH),
       .HOLD_WAIT (HOLD_WAIT)
@@ -100,13 +142,13 @@ module rpe_frame_formal
       .m_axis_tmeta  (m_axis_tmeta),
       .m_axis_tstatus(m_axis_tstatus),
       .m_axis_tl4    (m_axis_tl4),
-      .s_axil_awvalid(1'b0),
+      .s_axil_awvalid(mode_address),
       .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr ('0),
-      .s_axil_wvalid (1'b0),
+      .s_axil_awaddr (REG_PASS_CTRL),
+      .s_axil_wvalid (mode_data),
       .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  ('0),
-      .s_axil_wstrb  ('0),
+      .s_axil_wdata  (32'd1),
+      .s_axil_wstrb  ('1),
       .s_axil_bvalid (s_axil_bvalid),
       .s_axil_bready (1'b1),
       .s_axil_bresp  (s_axil_bresp),
@@ -182,7 +224,7 @@ module rpe_frame_formal
         watch_tag  <= watch_segment ? dut.beat_if.beat.data[SEG_W+:TAG_W] :
             dut.beat_if.beat.data[TAG_W-1:0];
       end
-      if (watching && (unstalled_now <= COUNT_W'(LATENCY + 1))) begin
+      if (watching && (unstalled_now <= COUNT_W'(EXPECTED + 1))) begin
         unstalled <= unstalled_now;
       end
       if (watch_seen) begin
@@ -191,10 +233,10 @@ module rpe_frame_formal
     end
   end
 
-  // the start beat is first presented exactly LATENCY unstalled cycles after its admission
-  assert property (@(posedge clk) !started || !watch_seen || (unstalled_now == COUNT_W'(LATENCY)));
+  // the start beat is first presented exactly EXPECTED unstalled cycles after its admission
+  assert property (@(posedge clk) !started || !watch_seen || (unstalled_now == COUNT_W'(EXPECTED)));
   assert property (@(posedge clk) !started || !watching || presented ||
-                   (unstalled_now <= COUNT_W'(LATENCY)));
+                   (unstalled_now <= COUNT_W'(EXPECTED)));
 `endif
 
 endmodule

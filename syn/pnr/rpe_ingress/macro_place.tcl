@@ -29,11 +29,21 @@ proc snap {value step} {
   return [expr {round($value / $step) * $step}]
 }
 
-# release the placer's result, or place_macro sees every macro as an overlap
+# release the placer's result for the skid FIFO columns, or place_macro sees them as overlaps,
+# and find them by their index whatever the hierarchy above the RAM
+set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
-    $inst setPlacementStatus UNPLACED
+    if {[regexp {u_fifo.*g_column\\?\[([0-9]+)\\?\]|^u_ram\.g_column\\?\[([0-9]+)\\?\]} \
+           [$inst getName] -> fifo_index ram_index]} {
+      $inst setPlacementStatus UNPLACED
+      lappend macros [list "$fifo_index$ram_index" [$inst getName]]
+    }
   }
+}
+set macros [lsort -integer -index 0 $macros]
+if {[llength $macros] != 32} {
+  error "macro_place.tcl: found [llength $macros] skid FIFO macros, expected 32"
 }
 
 for {set index 0} {$index < 32} {incr index} {
@@ -48,7 +58,7 @@ for {set index 0} {$index < 32} {incr index} {
   }
   set y [expr {$bottom + $row * $row_pitch}]
   # the database keeps the escaped bus index in the instance name
-  set name "u_ingress.u_fifo.u_ram.g_column\\\[$index\\\].u_macro"
+  set name [lindex [lindex $macros $index] 1]
   place_macro -macro_name $name \
     -location [list [snap $x 0.054] [snap $y 0.27]] -orientation $orientation
 }
