@@ -38,13 +38,21 @@ modules (``rtl/*_checker.sv``).
    * - unit
      - modules inside it
    * - ``rpe_top``
-     - ``rpe_ingress``, two ``rpe_lane``, ``rpe_match_bank``,
-       ``rpe_egress`` and ``rpe_cfg``
+     - ``rpe_ingress``, two head lanes and one second-pass lane
+       (``rpe_lane``), ``rpe_pass_handover``, two ``rpe_lane_delay``,
+       ``rpe_match_bank``, ``rpe_egress`` and ``rpe_cfg``
    * - ``rpe_ingress``
      - ``rpe_rx_normalise``, ``rpe_skid_fifo`` (with ``rpe_ram_1r1w``),
-       ``rpe_head_capture`` and ``rpe_root_lookup``
+       ``rpe_head_capture``, ``rpe_root_lookup`` and ``rpe_deep_capture``
+       (with two ``rpe_ram_1r1w``)
    * - ``rpe_lane``
      - twelve ``rpe_parse_stage``, two ``rpe_tlv`` and ``rpe_lane_tail``
+   * - ``rpe_pass_handover``
+     - the wait (``rpe_ram_1r1w`` when it is two cycles or more),
+       ``rpe_hdr_view``, ``rpe_csum_compress`` and ``rpe_window_shift``
+   * - ``rpe_lane_delay``
+     - two ``rpe_ram_1r1w`` sections in series, the first ending at the
+       partial-result tap
    * - ``rpe_parse_stage``
      - ``rpe_hdr_view``, ``rpe_len_fn``, ``rpe_flag_fields``,
        ``rpe_node_ops``, ``rpe_node_checks`` and ``rpe_rule_records``
@@ -54,8 +62,8 @@ modules (``rtl/*_checker.sv``).
    * - ``rpe_lane_tail``
      - ``rpe_status_build``, ``rpe_md_extract``, ``rpe_tlv_merge``,
        ``rpe_md_assemble`` (with ``rpe_md_merge``), ``rpe_csum_window``
-       (with ``rpe_csum_range`` and ``rpe_csum_compress``) and
-       ``rpe_toeplitz``
+       (with ``rpe_csum_range`` and ``rpe_csum_compress``),
+       ``rpe_pass_merge`` and ``rpe_toeplitz``
    * - ``rpe_match_bank``
      - twelve ``rpe_xmatch``, one per stage
    * - ``rpe_egress``
@@ -106,7 +114,13 @@ modules (``rtl/*_checker.sv``).
        profile (``hash_good``) that changes at the same edge as the entry.
    * - ``rpe_epoch_if``
      - the epoch that governs admissions in this cycle, admission pulses
-       with the stamped epoch, and departure pulses from the lane outputs.
+       with the stamped epoch, and departure pulses from the lane outputs
+       as they leave the lane output delays.
+   * - ``rpe_deep_if``
+     - deep capture read port, from ``rpe_pass_handover`` to
+       ``rpe_ingress``: an entry index with a read strobe, answered one
+       unstalled cycle later with the 256 deep bytes, their count, and the
+       end and truncation marks.
 
 Pipeline
 ========
@@ -624,6 +638,74 @@ walk, so neither reaches the unit in operation. ``rpe_toeplitz_checker``
 asserts that ``hash_valid`` follows ``prof_valid`` by exactly two unstalled
 cycles, that the hash is zero without it, and that both hold while
 ``advance`` is low.
+
+Second pass
+===========
+
+The second pass is built from the lane's own modules. A third
+``rpe_lane`` (parameter ``PASS`` = 1) runs after the head lanes, and every
+``rpe_xmatch`` has a third comparator set and action read port for it.
+With ``PASS_CTRL`` bit 0 clear the third lane never sees a valid slot, the
+lane output delays are wires, and the payload delay line reads at L + 1,
+so the block is cycle for cycle release 1.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - cycle
+     - step (full size, default ``HOLD_WAIT``, window close w)
+   * - w + 2 + 3k
+     - stage k of a head lane. A node whose minimum or header bound fails
+       with ``TRUNCATED`` on a full-window packet without a head gap leaves
+       the slot as it entered, with ``resumed`` and ``resume_stage`` set.
+   * - w + 38
+     - ``rpe_pass_handover`` takes the resumed slot after the last head
+       stage, from either lane. At most one lane holds one in a cycle,
+       because two packets that extend past the window cannot start in one
+       beat.
+   * - w + 38 + W
+     - after a wait of W cycles (``pass_wait``, 0 here and 25 at the small
+       configuration), the deep entry is read and the head window is
+       shifted down by c.
+   * - w + 40 + W
+     - the second window (deep bytes shifted up by 256 - c and ORed in)
+       enters stage 0 of the second-pass lane, with ``base`` = c and the
+       window offset 0. Stages below j pass it on unchanged.
+   * - w + 76 + W
+     - the second-pass tail. Regions below j count as parsed, their
+       engines idle.
+   * - w + 84 + W
+     - the partial result of the head lane, read from the tap of its lane
+       output delay, is the initial block of ``rpe_md_assemble``.
+   * - w + 88 + W
+     - the second-pass output, in the cycle the delayed head output of the
+       same packet leaves its lane output delay. ``rpe_egress`` takes it in
+       place of that output, and its walk report in place of the head
+       lane's.
+
+Cursors stay window offsets inside every lane, and ``base`` gives the
+packet offset of window byte 0. The stage adds ``base`` to the cursor in
+its cycle 1, off the length-function path, for the ``OFFSET`` records, the
+IP end and the UDP range end. The status word adds it to the stop cursor
+and the region offsets.
+
+The deep capture sits on the beat path behind the FIFO read side. Each
+packet with the full-window flag takes the next of 32 entries at its root
+lookup, and its segments 2 and 3 are written to two 128-byte RAMs, bytes
+past its end as zero. The FIFO releases the newest beat of an open packet
+at most ``HOLD_WAIT`` cycles after it was written, so every deep byte of a
+packet can be read from w + 2 × ``HOLD_WAIT`` + 1 on. An elaboration check
+in ``rpe_top`` ties that bound to the wait, and one in
+``rpe_deep_capture`` checks that 32 entries cover every packet live
+between admission and handover.
+
+The pseudo-header of an IP layer passed in the first pass lies before the
+second window, so ``rpe_pass_handover`` sums its addresses from the head
+window and the sum travels in the slot's checksum layer. A second-pass L4
+range that runs past the second window leaves a lane part that the egress
+running sum completes from byte 256 on: the pseudo-header plus the sum of
+[a, 256), or minus the sum of [256, a) when a is past 256.
 
 L4 check completion
 ===================

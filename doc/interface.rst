@@ -1227,7 +1227,7 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x008
      - ``VERSION``
      - RO
-     - 31:16 major release, 15:0 minor release, 0x00010002 (release 1.2)
+     - 31:16 major release, 15:0 minor release, 0x00010003 (release 1.3)
    * - 0x010
      - ``EPOCH``
      - RO

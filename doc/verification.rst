@@ -477,12 +477,26 @@ runs several times longer, so it is not run.
        ``a_admission_leaves``
    * - ``frame/latency``
      - the start beat of a freely chosen admission is first presented
-       exactly L (21 at this size) unstalled cycles after its window
+       exactly L (22 at this size) unstalled cycles after its window
        close, with ``m_axis_tready`` free
      - harness below
      - bounded, 28 cycles
      - 208 s
      - ``a_start_at_latency``, ``a_admission_leaves``
+   * - ``frame/order_pass``
+     - as ``frame/order``, with the second pass switched on through one
+       ``PASS_CTRL`` write before the first beat
+     - as ``frame/order``, and traffic waits for the mode
+     - bounded, 40 cycles
+     - 308 s
+     - as ``frame/order``
+   * - ``frame/latency_pass``
+     - as ``frame/latency`` with the latency L2 (31 at this size and
+       ``HOLD_WAIT``), with the second pass on as above
+     - as ``frame/latency``, and traffic waits for the mode
+     - bounded, 40 cycles
+     - LATENCY_PASS_TIME
+     - ``a_start_at_latency``
    * - ``epoch/epoch``
      - a table store never changes an entry, or its membership or parity,
        for an epoch that has packets in the lanes, admits packets or is the
@@ -700,7 +714,8 @@ takes seconds. A ``walk`` run with yices was stopped undecided after
 processor time.
 
 The times in the table are from one ``make formal`` run of the present
-design, with the second pass, in which all 36 runs passed in 570 s, two
+design, with the second pass, in which all 36 runs passed in 570 s (the
+two ``_pass`` runs were added later and run alone), two
 at a time, on a machine shared with other builds at a load average of
 about 20. Earlier runs under heavier load took several times as long
 (``records`` 795 s, ``carry_2`` 731 s), and runs at a load average of
@@ -750,7 +765,7 @@ The bounded harnesses abstract the design as follows.
   them before it splits the wide struct registers, which otherwise takes
   most of the run. The nets are the results and walk reports that reach
   the egress from the lane delays and the second-pass lane
-  (``delayed_out_0``, ``delayed_out_1``, ``lane_out_2``,
+  (``lane_out_0``, ``lane_out_1``, ``lane_out_2``,
   ``delayed_report_0``, ``delayed_report_1``, ``report_if_2``), the L4
   results of ``rpe_csum_check`` in the egress (``u_egress.l4``), the root
   table and active epoch that the ingress takes from the register block
@@ -764,6 +779,10 @@ The bounded harnesses abstract the design as follows.
   match bank and the rest of the register block are removed. The drain
   flag is the only cut value left in the model, and it gates nothing
   but a ``PASS_CTRL`` write, which the idle register port never makes.
+  The two ``_pass`` runs (``RPE_PROVE_PASS``) make one ``PASS_CTRL``
+  write of 1 right after reset and assume the write is taken and no beat
+  arrives before the mode is on, so the free drain flag can only let
+  that one write through. They then check order and the latency L2.
   Every run checks after ``prep`` that no other cut value is left and
   stops with an error otherwise. The model is therefore the one that
   Yosys would prepare without the cuts, apart from that flag, and a

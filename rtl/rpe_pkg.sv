@@ -721,8 +721,8 @@ package rpe_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 
-  // release 1.2, major in bits 31:16 and minor in bits 15:0
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  // release 1.3, major in bits 31:16 and minor in bits 15:0
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
 
   function automatic logic [31:0] params_value(logic [7:0] skid_depth);
     return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), skid_depth};

@@ -20,7 +20,7 @@ module tb_cfg;
   localparam logic [11:0] A_PKT_IN = 12'h480;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
-  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0002;
+  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0003;
   localparam logic [31:0] PARAMS_EXPECTED = {8'd52, 8'd32, 4'd12, 4'd8, 8'd64};
   localparam logic [7:0] PASS_LATENCY_EXPECTED = 8'd90;
 
