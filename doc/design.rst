@@ -1278,10 +1278,40 @@ Layout results
 
 ``rpe_xmatch`` at the small configuration is the only unit routed to the
 end of the flow. The figures below come from ``syn/pnr/pnr_report.py``
-after a clean ``make pnr PNR_UNITS=rpe_xmatch PNR_CORES=4`` of the present
-tree, which took 2,634 s on six busy cores of the build machine. An
+after a clean ``make pnr PNR_UNITS=rpe_xmatch PNR_CORES=4`` of the release
+1.2 tree, with two comparator sets, which took 2,634 s on six busy cores of the build machine. An
 earlier run of the same unit, resumed from its global-route database after
 a stop, had given the same figures.
+
+No unit with SRAM macros has a routed figure. The table below gives the
+furthest each run of such a unit reached, from the flow's own logs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 18 50
+
+   * - unit
+     - cells, macros
+     - stopped in
+     - figures
+   * - ``rpe_ingress``, release 1.2, eight threads
+     - 32 macros
+     - detailed routing, 20 %
+     - clock tree: 3,864 hold buffers, no setup violation. Global routing
+       (71 min): 551 more hold buffers, setup +562.7 ps, no antenna
+       violation. Detailed routing had 0 violations at 20 % and was ended
+       by the kernel for memory (19.4 GB after 3 min, 24.3 GB at its peak)
+   * - the same, resumed on three threads
+     - 32 macros
+     - detailed routing, 20 %
+     - 18.6 GB at 20 % after 4 min, stopped before the machine ran out
+   * - ``rpe_skid_fifo``, four threads
+     - 20,847 cells after synthesis, 32 macros
+     - detailed routing, second iteration
+     - clock tree: 122 hold buffers. Global routing: setup +671.7 ps.
+       Detailed routing at 14.9 GB: 4,007 violations after the first
+       iteration and 1,574 at 90 % of the second, stopped after 9 min 25 s
+
 
 .. list-table::
    :header-rows: 1

@@ -326,8 +326,9 @@ says which part.
        the wait. An elaboration check ties them.
      - ``small_pass_gaps`` (beats at the longest allowed gap),
        ``unit_deep_capture`` (reads at exactly the bound),
-       ``unit_pass_handover`` (waits of 0, 1 and 23 cycles). The framing
-       proofs do not yet cover the second pass.
+       ``unit_pass_handover`` (waits of 0, 1 and 23 cycles),
+       ``frame/order_pass`` (order with the second pass on at the small
+       configuration, depth 40). No proof covers the latency L2.
    * - 31
      - A header ends exactly at byte 256 and the next node hands over at
        cursor 256, so a second-window offset limited to 255 could not hold

@@ -490,13 +490,6 @@ runs several times longer, so it is not run.
      - bounded, 40 cycles
      - 308 s
      - as ``frame/order``
-   * - ``frame/latency_pass``
-     - as ``frame/latency`` with the latency L2 (31 at this size and
-       ``HOLD_WAIT``), with the second pass on as above
-     - as ``frame/latency``, and traffic waits for the mode
-     - bounded, 40 cycles
-     - LATENCY_PASS_TIME
-     - ``a_start_at_latency``
    * - ``epoch/epoch``
      - a table store never changes an entry, or its membership or parity,
        for an epoch that has packets in the lanes, admits packets or is the
@@ -715,7 +708,7 @@ processor time.
 
 The times in the table are from one ``make formal`` run of the present
 design, with the second pass, in which all 36 runs passed in 570 s (the
-two ``_pass`` runs were added later and run alone), two
+``_pass`` run was added later and run alone), two
 at a time, on a machine shared with other builds at a load average of
 about 20. Earlier runs under heavier load took several times as long
 (``records`` 795 s, ``carry_2`` 731 s), and runs at a load average of
@@ -779,10 +772,15 @@ The bounded harnesses abstract the design as follows.
   match bank and the rest of the register block are removed. The drain
   flag is the only cut value left in the model, and it gates nothing
   but a ``PASS_CTRL`` write, which the idle register port never makes.
-  The two ``_pass`` runs (``RPE_PROVE_PASS``) make one ``PASS_CTRL``
+  The ``_pass`` run (``RPE_PROVE_PASS``) makes one ``PASS_CTRL``
   write of 1 right after reset and assume the write is taken and no beat
   arrives before the mode is on, so the free drain flag can only let
-  that one write through. They then check order and the latency L2.
+  that one write through. ``frame/order_pass`` then checks order. The
+  same harness with ``RPE_PROVE_LATENCY`` would check the latency L2
+  (31 at this size and ``HOLD_WAIT``), but at depth 40 the solver had not
+  finished step 38, the first at which the watched start beat can leave,
+  after 22 minutes on a loaded machine, so that run is not in the suite
+  and the latency with the second pass on is checked only in simulation.
   Every run checks after ``prep`` that no other cut value is left and
   stops with an error otherwise. The model is therefore the one that
   Yosys would prepare without the cuts, apart from that flag, and a

@@ -173,7 +173,7 @@ the layout figures are from one unit routed at the small configuration.
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.2, complete: over its 46 top-level tests and 13 unit testbenches, line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins hit. The steering hash files (`rpe_toeplitz`, `rpe_hash_check`, `rpe_table_ctrl`) and the changed `rpe_parse_stage` and `rpe_lane_tail` are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). The run took 1 h 35 min on a machine shared with other builds. Release 1.1: 100.0% (557 of 557) and 99.4% (520 of 523); release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. With the second pass: `rpe_parse_stage` +201.6 ps (104,242 cells), `rpe_xmatch` with three comparator sets +297.2 ps (160,561 cells), `rpe_pass_handover` with the window shift +551.3 ps (126,826 cells), `rpe_deep_capture` +786.1 ps (17,030 cells), `rpe_lane_tail` of a head lane +367.6 ps (170,210 cells), `rpe_csum_window` of a head lane +718.8 ps (72,505 cells) and `rpe_egress` with the lane output mux and the delay line to L2 +372.4 ps (110,518 cells). The second-pass variants (`PASS` = 1) of `rpe_lane_tail` (+226.6 ps, 187,190 cells) and `rpe_csum_window` (+349.7 ps, 86,715 cells) were run from a copy of `syn/synth.tcl` with the parameter set, because `make synth` builds each unit at its default parameters. `rpe_lane_delay`, `rpe_pass_merge` and `rpe_cfg` with the mode register were not run. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. `rpe_ingress` (full size, 50,281 cells after synthesis and 32 `fakeregfile_64x64` macros in a central array) not routed. Its fourth clean run, at 30 % utilisation and placement density 0.50, passed clock tree synthesis with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC, and was resumed from its clock tree result: global routing finished after 1 h 52 min with 76,361 instances, 1,837 more hold buffers, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report, and detailed routing reached 10 % with 0 violations before it was stopped at 16 GB of memory (known issues) | `make pnr` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration of release 1.2, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No unit with SRAM macros is routed. Best figures: `rpe_ingress` of release 1.2 (full size, 32 `fakeregfile_64x64` macros in a central array) through global routing with setup +562.7 ps, and `rpe_skid_fifo` alone (20,847 cells, 32 macros) through global routing with setup +671.7 ps and detailed routing down to 1,574 violations in its second iteration, each stopped in detailed routing by the memory of the build machine (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
 | CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone run of release 1.2 with the 138-row mutant table passed in 39 min 19 s and 218.9 CPU minutes (1,100 s for lint, elab and the 65 tests, 122 s for seed 2, 1,130 s for the mutant stage, of which 1,127 s were proofs, mostly that of m038 in `rpe_md_assemble`). Before the proved rows the same run took 27 min 00 s and 191.6 CPU minutes. 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, 85 minutes before its mutant stage, and ended without a summary early in that stage. The 218.9 CPU minutes of the release 1.2 run above would need at least 110 minutes on two cores with both kept busy throughout. Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.2: passes with `fakeregfile_64x64` models (240 packets, latency 52, every statistics counter as the model gives it) | `make macro-test` |
@@ -183,19 +183,19 @@ the layout figures are from one unit routed at the small configuration.
 
 | issue | reason |
 |---|---|
-| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. The framing harnesses cut the lanes, lane delays, handover, match bank, root table and L4 checks free right after the frontend (`dv/formal/frame/cuts.ys`), because no net behind them reaches the beat framing, and a check in every run stops it when anything but the drain flag is left free. With those cuts `frame/order` passes in about 220 s and `frame/latency` in about 210 s, and all 36 runs of `make formal` passed in 570 s on a loaded machine (`doc/verification.rst`). `frame/order_pass` and `frame/latency_pass` prove order and the latency L2 with the second pass switched on through one `PASS_CTRL` write before the first beat, at depth 40. `ingress/full_head` proves by induction that no cycle admits two heads with the full-window flag. The header bound lemmas were not extended to the second-pass stages against the second window, and no proof covers a mode switch between packets. |
+| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. The framing harnesses cut the lanes, lane delays, handover, match bank, root table and L4 checks free right after the frontend (`dv/formal/frame/cuts.ys`), because no net behind them reaches the beat framing, and a check in every run stops it when anything but the drain flag is left free. With those cuts `frame/order` passes in about 220 s and `frame/latency` in about 210 s, and all 36 runs of `make formal` passed in 570 s on a loaded machine (`doc/verification.rst`). `frame/order_pass` proves order with the second pass switched on through one `PASS_CTRL` write before the first beat, at depth 40 (308 s). The same harness for the latency L2 had not finished its first relevant step after 22 minutes, so the latency with the second pass on is checked only in simulation. `ingress/full_head` proves by induction that no cycle admits two heads with the full-window flag. The header bound lemmas were not extended to the second-pass stages against the second window, and no proof covers a mode switch between packets. |
 | waived mutants | Two rows of the mutant table survive their tests and are waived, the limit. m232 (the area select of `rpe_toeplitz`) and m242 (the read select of `rpe_match_bank`) change the output only for an area index or a stage that other units never pass to them, the table command's limits and the walk's depth limit. The unit's own ports take those values, so the module proof of `make mutants` cannot show them equivalent. A proof of m242 over `rpe_cfg` and `rpe_match_bank` joined as `rpe_top` joins them was tried by hand and stopped when Yosys, building the miter (341,601 flip-flops once the tables were mapped to registers), reached 21 GB of memory. No proof over the units around `rpe_toeplitz` was tried, because its inputs come from the whole lane. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. A run of the lane tail with both inside it was stopped after 15 minutes in the frontend on a loaded machine. `rpe_tlv` skips the resource sharing pass, because that pass ran for over 30 minutes on it without finishing. |
-| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A fourth clean run of the present tree at 30 % utilisation and placement density 0.50 (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=4`, at `nice -n 15` beside other builds) took 37 min in global placement, which converged to an overflow of 0.10, reached +714.6 ps of setup slack at WC after detailed placement, and passed clock tree synthesis in 11 min with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC. It was later resumed from its clock tree result, on the same release 1.1 tree. Global routing finished after 1 h 52 min with 76,361 instances including 32 macros, 1,837 more hold buffers from its timing repair, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report. Detailed routing reached 10 % with 0 violations after 5 min 35 s, but its memory grew to 16 GB of the machine's 24 GB while the tests ran beside it, and it was stopped, so no unit with SRAM macros has a routed figure yet. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
+| layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size. Only `rpe_xmatch` has been routed, in a clean `make pnr` of the present tree. A clean `make pnr` of `rpe_ingress` (64,794 cells, 32 `fakeregfile_64x64` macros) met setup after detailed placement but failed in clock tree synthesis after 1 h 28 min: the macros, placed along the die edge by the macro placer, got their clock so late that 2,268 inputs missed hold at BC by up to 178 ps, and the 7,600 hold buffers that repair inserted could not be legalised. A second attempt with the macros in a central array (`syn/pnr/rpe_ingress/macro_place.tcl`) passed clock tree synthesis with 4,721 hold buffers, setup +778.0 ps at WC and no hold violation at BC, and was still removing overflow in global routing when the figures were taken, so no unit with SRAM macros has a routed figure. Both runs were of the tree before the macro read flag gained its reset. A third clean run of the release 1.0 tree with the central array and the same settings (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=2`) was started again on a machine loaded by other builds (load average 15 to 50). Global placement took 2 h 1 min and ended with 5.8 % of its routing tiles over capacity, the setup slack at WC was +782.1 ps after resizing and +797.1 ps after detailed placement, and clock tree synthesis had not started when the work was submitted, so the unit still has no routed figure. A fourth clean run of the present tree at 30 % utilisation and placement density 0.50 (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=4`, at `nice -n 15` beside other builds) took 37 min in global placement, which converged to an overflow of 0.10, reached +714.6 ps of setup slack at WC after detailed placement, and passed clock tree synthesis in 11 min with 2,729 hold buffers, setup +687.0 ps at WC and no hold violation at BC. It was later resumed from its clock tree result, on the same release 1.1 tree. Global routing finished after 1 h 52 min with 76,361 instances including 32 macros, 1,837 more hold buffers from its timing repair, setup +638.2 ps and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's global-route report. Detailed routing reached 10 % with 0 violations after 5 min 35 s, but its memory grew to 16 GB of the machine's 24 GB while the tests ran beside it, and it was stopped, so no unit with SRAM macros has a routed figure yet. A fifth clean run of the release 1.2 tree (`make pnr PNR_UNITS=rpe_ingress PNR_CORES=8`, beside unit builds) reached clock tree synthesis in about 25 min (3,864 hold buffers, no setup violation) and finished global routing in 71 min with 551 more hold buffers, setup +562.7 ps in the flow's report and no antenna violation. Detailed routing had 0 violations at 20 % when the kernel ended it for memory (19.4 GB after 3 min, 24.3 GB at its peak). Resumed from the global-route result on three threads, it reached 20 % again at 18.6 GB and was stopped before the machine ran out. So detailed routing of this unit needs more than the 24 GB of the build machine, whatever its thread count. `rpe_skid_fifo` alone, with the same macros, array and utilisation (`syn/pnr/rpe_skid_fifo`), passed clock tree synthesis with 122 hold buffers and global routing with setup +671.7 ps, and its detailed routing, at 14.9 GB on four threads, ended its first iteration with 4,007 violations and was at 1,574 in the second when it was stopped after 9 min 25 s to free the machine for the release run. No unit with SRAM macros has a routed figure. The macro placement script now finds the FIFO columns by name under either top, and `rpe_ingress` with the deep capture RAMs has not been laid out. The full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly. Counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants`, `make coverage`, `make macro-test` and `make synth` of the changed units. `make pnr` was not run on it. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
-| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` on the existing table, the framing proofs in both modes, and `make synth` of the changed units listed above. Not done yet: mutant rows drawn in the new and changed logic of the second pass (the table's existing rows were moved with their lines, and one, m177, left with its line, `dv/mutants/equivalent.rst`), `make coverage` of release 1.3, `make macro-test` with the deep capture and lane delay RAMs, the header bound lemmas for the second-pass stages, and `make regress` on seeds past 2. These are required before the feature is closed. |
+| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` on the existing table, and `make synth` of the changed units listed above. `make formal` passed all 36 runs on the tree of the second pass before its last changes (tail, egress and top), and `frame/order_pass` passed on the final tree; the other proofs were not run again on it. Not done yet: mutant rows drawn in the new and changed logic of the second pass (the table's existing rows were moved with their lines, and one, m177, left with its line, `dv/mutants/equivalent.rst`), `make coverage` of release 1.3, `make macro-test` with the deep capture and lane delay RAMs, the header bound lemmas for the second-pass stages, and `make regress` on seeds past 2. These are required before the feature is closed. |
 | ICMPv4 sum of zeros past byte 256 | An ICMPv4 check (no pseudo-header) of a second-pass node that starts past byte 256, whose bytes from there to the packet's end are all zero, reports good where the specification's sum gives bad. The egress running sum starts at byte 256 and the lane part subtracts the sum of [256, a), and ones' complement arithmetic cannot tell +0 from -0 there. Starting that check's running sum at a would fix it. `unit_csum_window` counts this case instead of comparing it. |
 | routed `rpe_xmatch` is of two lanes | `rpe_xmatch` now compares for three lanes, and its routed netlist in `make pnr` and `make gate-test` has not been made again, so `make gate-test` needs `make pnr PNR_UNITS=rpe_xmatch` first. |
 | CI time on 2 cores | `.ci/run` misses its 2-core target of 100 minutes. The six top-level mutant rows now run on the small configuration's `five_tuple`, so the mutant copy has no full-size top-level build, the unit testbenches compile at `-O1` (three of them at `-O0`), and the parse stage rows share one vector set, which brought the CPU time of a clean-clone run from 267 minutes to 191.6 (release 1.2, with its new tests and rows). The equivalence proofs of the mutant table then added about 27 CPU minutes (218.9 in all), more than two cores can give in 100 minutes. The largest remaining costs are the full-size top-level build (about 41 CPU minutes), the top-level tests (about 36), and the unit builds, made once for the test stage and again in the mutant copy, whose row switch defeats the compiler cache. No 2-core run has been taken on a quiet machine. |
