@@ -4627,6 +4627,10 @@ def test_random_pass(folder):
         data = pad_to(rng, data[:size], size)
         seg = rng.choice(["a", "a", 0, 1])
         hold = rng.choice([0] * 30 + [15, 16])
+        # a gap after the start beat also reaches a packet that starts in the other segment of that
+        # beat, so a held packet fills its start beat or starts in segment 1
+        if hold:
+            seg = 1 if len(data) <= rpe_model.SEG_BYTES else rng.choice([0, 1])
         run.send(data, dissect=False, port=rng.randrange(16), err=int(rng.randrange(50) == 0), seg=seg, hold=hold)
     stim.drain()
     stim.check_stats()
