@@ -2105,6 +2105,17 @@ Clean-clone runs
 The clean-clone figures are taken with the commands below, the second
 pinned to two cores. The CPU time is that of the run and its children.
 
+Release 1.3 was run once this way on 8 cores, with the machine otherwise
+idle (no layout, no other build). It took 31 min 21 s of wall-clock time
+and 156.9 CPU minutes: 1,292 s for lint, elab and the 80 tests, 67 s for
+seed 2 (23 runs) and 517 s for the mutant stage (126 caught, 9 proved,
+2 waived, 0 survived). It ended with ``random_pass`` failing on a fault of
+its stimulus, a held gap after a start beat that another packet shared,
+and the corrected stimulus passed on the testbench that run had built.
+The free memory, sampled every 5 s, fell to 61 MB while the four elab
+jobs, the top-level testbench build and the unit builds ran together. No
+2-core run of release 1.3 was taken.
+
 .. code-block:: sh
 
    git clone <repository> /tmp/ci_meas8

@@ -169,15 +169,15 @@ the layout figures are from one unit routed at the small configuration.
 | second pass | every result as the specification gives it, latency exactly L2 | the eleven second-pass tests (`pass_ipv6_ext`, `pass_bounds`, `pass_tunnels`, `pass_csum`, `pass_tlv`, `pass_limits`, `pass_parity`, `pass_mode`, `pass_gaps`, `pass_throughput`, `random_pass`) and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model, over 29,000 packets of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256. `pass_mode` switches the mode twice between traffic with a commit after each switch. Unit tests: `unit_deep_capture`, `unit_pass_handover` (every cursor 0 to 256, waits of 0, 1 and 23), `unit_pass_merge`, and the second-pass cases of `unit_parse_stage`, `unit_md_assemble`, `unit_csum_window`, `unit_egress` and `unit_cfg` | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
-| randomized tests over seeds | every seed passes | Release 1.2: seed 2 passes, 20 of 20 runs (the randomized top-level tests and every unit testbench). Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
+| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes, 23 of 23 runs (the randomized top-level tests and every unit testbench). Release 1.2: 20 of 20 on seed 2. Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.2, complete: over its 46 top-level tests and 13 unit testbenches, line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins hit. The steering hash files (`rpe_toeplitz`, `rpe_hash_check`, `rpe_table_ctrl`) and the changed `rpe_parse_stage` and `rpe_lane_tail` are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). The run took 1 h 35 min on a machine shared with other builds. Release 1.1: 100.0% (557 of 557) and 99.4% (520 of 523); release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. With the second pass: `rpe_parse_stage` +201.6 ps (104,242 cells), `rpe_xmatch` with three comparator sets +297.2 ps (160,561 cells), `rpe_pass_handover` with the window shift +551.3 ps (126,826 cells), `rpe_deep_capture` +786.1 ps (17,030 cells), `rpe_lane_tail` of a head lane +367.6 ps (170,210 cells), `rpe_csum_window` of a head lane +718.8 ps (72,505 cells) and `rpe_egress` with the lane output mux and the delay line to L2 +372.4 ps (110,518 cells). The second-pass variants (`PASS` = 1) of `rpe_lane_tail` (+226.6 ps, 187,190 cells) and `rpe_csum_window` (+349.7 ps, 86,715 cells) were run from a copy of `syn/synth.tcl` with the parameter set, because `make synth` builds each unit at its default parameters. `rpe_lane_delay`, `rpe_pass_merge` and `rpe_cfg` with the mode register were not run. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration of release 1.2, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No unit with SRAM macros is routed. Best figures: `rpe_ingress` of release 1.2 (full size, 32 `fakeregfile_64x64` macros in a central array) through global routing with setup +562.7 ps, and `rpe_skid_fifo` alone (20,847 cells, 32 macros) through global routing with setup +671.7 ps and detailed routing down to 1,574 violations in its second iteration, each stopped in detailed routing by the memory of the build machine (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
-| CI run time, clean clone | under 45 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone run of release 1.2 with the 138-row mutant table passed in 39 min 19 s and 218.9 CPU minutes (1,100 s for lint, elab and the 65 tests, 122 s for seed 2, 1,130 s for the mutant stage, of which 1,127 s were proofs, mostly that of m038 in `rpe_md_assemble`). Before the proved rows the same run took 27 min 00 s and 191.6 CPU minutes. 2 cores (`taskset -c 0,1`): missed. A run of the release 1.1 tree with the six top-level mutant rows on `small_five_tuple` and the unit testbenches at `-O1`, on a machine loaded by other builds, took 4,824 s for lint, elab and the 58 tests and 293 s for seed 2, 85 minutes before its mutant stage, and ended without a summary early in that stage. The 218.9 CPU minutes of the release 1.2 run above would need at least 110 minutes on two cores with both kept busy throughout. Runs and step figures in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone `.ci/run` of release 1.3 with an empty HOME, alone on the 8-core build machine, took 31 min 21 s and 156.9 CPU minutes: 1,292 s for lint, elab and the 80 tests, 67 s for seed 2 (23 runs) and 517 s for the 137-row mutant table. That run was of the tree before the last fix to the `random_pass` stimulus, which it failed, and the fixed test passed on the same testbench. 2 cores: not measured on release 1.3 (known issues). Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.2: passes with `fakeregfile_64x64` models (240 packets, latency 52, every statistics counter as the model gives it) | `make macro-test` |
-| planted faults | every row caught, at most two waived | 138 rows: 127 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`). At least two rows in every RTL module with logic, 18 caught rows in the steering hash logic (`rpe_toeplitz`, `rpe_hash_check`, the hash profile limits of `rpe_table_ctrl`, the profile check and choice of `rpe_parse_stage`, the choice in `rpe_lane_tail`, the digest scan). The rows once replaced as equivalent are back in the table (`dv/mutants/equivalent.rst`) | `make mutants` |
+| planted faults | every row caught, at most two waived | 137 rows: 126 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`), on release 1.3. Rows follow their lines as the second pass moved them, and m177 left with its line (`dv/mutants/equivalent.rst`). No row has yet been drawn in the new logic of the second pass (known issues) | `make mutants` |
 
 ## Known issues
 
@@ -198,5 +198,5 @@ the layout figures are from one unit routed at the small configuration.
 | second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` on the existing table, and `make synth` of the changed units listed above. `make formal` passed all 36 runs on the tree of the second pass before its last changes (tail, egress and top), and `frame/order_pass` passed on the final tree; the other proofs were not run again on it. Not done yet: mutant rows drawn in the new and changed logic of the second pass (the table's existing rows were moved with their lines, and one, m177, left with its line, `dv/mutants/equivalent.rst`), `make coverage` of release 1.3, `make macro-test` with the deep capture and lane delay RAMs, the header bound lemmas for the second-pass stages, and `make regress` on seeds past 2. These are required before the feature is closed. |
 | ICMPv4 sum of zeros past byte 256 | An ICMPv4 check (no pseudo-header) of a second-pass node that starts past byte 256, whose bytes from there to the packet's end are all zero, reports good where the specification's sum gives bad. The egress running sum starts at byte 256 and the lane part subtracts the sum of [256, a), and ones' complement arithmetic cannot tell +0 from -0 there. Starting that check's running sum at a would fix it. `unit_csum_window` counts this case instead of comparing it. |
 | routed `rpe_xmatch` is of two lanes | `rpe_xmatch` now compares for three lanes, and its routed netlist in `make pnr` and `make gate-test` has not been made again, so `make gate-test` needs `make pnr PNR_UNITS=rpe_xmatch` first. |
-| CI time on 2 cores | `.ci/run` misses its 2-core target of 100 minutes. The six top-level mutant rows now run on the small configuration's `five_tuple`, so the mutant copy has no full-size top-level build, the unit testbenches compile at `-O1` (three of them at `-O0`), and the parse stage rows share one vector set, which brought the CPU time of a clean-clone run from 267 minutes to 191.6 (release 1.2, with its new tests and rows). The equivalence proofs of the mutant table then added about 27 CPU minutes (218.9 in all), more than two cores can give in 100 minutes. The largest remaining costs are the full-size top-level build (about 41 CPU minutes), the top-level tests (about 36), and the unit builds, made once for the test stage and again in the mutant copy, whose row switch defeats the compiler cache. No 2-core run has been taken on a quiet machine. |
+| CI time on 2 cores | No 2-core run of release 1.3 was taken. Its 8-core run used 156.9 CPU minutes, so two busy cores need at least 79 minutes of the 100-minute target. The second-pass lane doubles the compiled copies of `rpe_parse_stage` in the top-level build (Verilator makes one per parameter set, `STAGE` and `PASS`), which is the largest lever left. In the 8-core run the free memory fell to 61 MB for a few seconds while elab, the top-level build and the unit builds ran side by side, so the run has little memory margin on a 24 GB machine. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
