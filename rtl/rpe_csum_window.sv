@@ -51,11 +51,12 @@ module rpe_csum_window
   } ip4_plan_t;
 
   typedef struct packed {
-    plan_e               plan;
-    logic                realign;
-    logic                to_end;
-    logic [IP_END_W-1:0] range_end;
-    logic [STAGE_W-1:0]  stage;
+    plan_e                   plan;
+    logic                    realign;
+    logic                    to_end;
+    logic [IP_END_W-1:0]     range_end;
+    logic [SUM_OFFSET_W-1:0] nonzero_from;
+    logic [STAGE_W-1:0]      stage;
   } l4_plan_t;
 
   typedef struct packed {
@@ -242,6 +243,12 @@ module rpe_csum_window
         decided.plan      = PLAN_PENDING;
         decided.range_end = check.range_end;
       end
+
+      // a subtracted range of zero bytes completes to 0xffff when no pseudo-header is added, and
+      // the egress then needs the range start to look for a non-zero byte from it
+      if (negate[0] && !pseudo) begin
+        decided.nonzero_from = SUM_OFFSET_W'(BOUND_W'(check.start) - split);
+      end
     end
 
     assign l4_plan[j] = decided;
@@ -302,10 +309,11 @@ module rpe_csum_window
           staged.l4[j].result = (l4_sum[j] == '1) ? L4_GOOD : L4_BAD;
         end
         PLAN_PENDING: begin
-          staged.l4[j].pending   = 1'b1;
-          staged.l4[j].to_end    = plan_q[SUM_AT].l4[j].to_end;
-          staged.l4[j].sum       = swap_bytes(l4_sum[j], plan_q[SUM_AT].l4[j].realign);
-          staged.l4[j].range_end = plan_q[SUM_AT].l4[j].range_end;
+          staged.l4[j].pending      = 1'b1;
+          staged.l4[j].to_end       = plan_q[SUM_AT].l4[j].to_end;
+          staged.l4[j].sum          = swap_bytes(l4_sum[j], plan_q[SUM_AT].l4[j].realign);
+          staged.l4[j].range_end    = plan_q[SUM_AT].l4[j].range_end;
+          staged.l4[j].nonzero_from = plan_q[SUM_AT].l4[j].nonzero_from;
         end
         default: begin
           staged.l4[j].result = L4_NONE;

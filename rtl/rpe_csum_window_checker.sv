@@ -137,7 +137,14 @@ module rpe_csum_window_checker
 
     a_l4_finished_fields :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !l4[j].pending |-> (l4[j].sum == '0) && (l4[j].range_end == '0) && !l4[j].to_end);
+        !l4[j].pending |-> (l4[j].sum == '0) && (l4[j].range_end == '0) && !l4[j].to_end &&
+        (l4[j].nonzero_from == '0));
+
+    // only a second-pass range starts past the window
+    if (PASS == 0) begin : g_first_pass
+      a_l4_no_offset :
+      assert property (@(posedge clk) disable iff (!rst_n) l4[j].nonzero_from == '0);
+    end
 
     // a packet held whole finishes every check in the lane
     a_l4_whole :

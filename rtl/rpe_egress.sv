@@ -184,6 +184,7 @@ module rpe_egress
       .lane_valid  (lane_valid),
       .lane_gap    (lane_gap),
       .lane_l4     (lane_l4),
+      .line_data   (line_out.data),
       .line_mac_err(line_out.mac_err),
       .line_trunc  (line_out.trunc),
       .result      (l4)

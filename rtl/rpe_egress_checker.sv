@@ -311,15 +311,21 @@ module rpe_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_valid |-> (ahead_eop & ~csum_ends) == '0);
   logic [L4_CHECKS-1:0] csum_pending;
+  logic [L4_CHECKS-1:0] csum_offset;
 
   always_comb begin
     for (int k = 0; k < L4_CHECKS; k++) begin
       csum_pending[k] = csum_part[k].pending;
+      csum_offset[k]  = csum_part[k].nonzero_from != '0;
     end
   end
 
   a_csum_pending_open :
   assert property (@(posedge clk) disable iff (!rst_n) csum_pending != '0 |-> csum_open);
+
+  // a range start inside the running sum comes only with a pending check
+  a_csum_offset_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (csum_offset & ~csum_pending) == '0);
   a_csum_lane_beside_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       advance |-> lane_start == (ahead_valid ? ahead_sop : '0));

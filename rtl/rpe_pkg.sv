@@ -206,6 +206,8 @@ package rpe_pkg;
   // packet offsets past the window: a cursor plus a 16-bit length
   localparam int IP_END_W = 17;
   localparam int CSUM_W = 16;
+  // byte offset inside the egress running sum, below one window
+  localparam int SUM_OFFSET_W = CURSOR_W - 1;
 
   // table access
   typedef enum logic [3:0] {
@@ -501,11 +503,13 @@ package rpe_pkg;
 
   // lane part of an L4 check, finished at the packet's end segment
   typedef struct packed {
-    l4_result_e          result;
-    logic                pending;
-    logic                to_end;
-    logic [CSUM_W-1:0]   sum;
-    logic [IP_END_W-1:0] range_end;
+    l4_result_e              result;
+    logic                    pending;
+    logic                    to_end;
+    logic [CSUM_W-1:0]       sum;
+    logic [IP_END_W-1:0]     range_end;
+    // range start inside the running sum, 0 when the sum alone decides
+    logic [SUM_OFFSET_W-1:0] nonzero_from;
   } l4_part_t;
 
   // hash profile named by a node that passed, with the depth of its frame records

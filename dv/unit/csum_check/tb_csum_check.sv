@@ -119,14 +119,30 @@ module tb_csum_check;
       return fold(total);
     endfunction
 
+    // the specification's sum of [first, length)
+    function int unsigned sum_from(int first);
+      longint unsigned total;
+      total = 0;
+      for (int i = first; i < length; i++) begin
+        total += (i % 2 == 0) ? (longint'(data[i]) << 8) : longint'(data[i]);
+      end
+      return fold(total);
+    endfunction
+
+    // a part with a range start past the window is judged by the sum of the range itself
     function void predict();
       for (int k = 0; k < L4_CHECKS; k++) begin
         l4_result_e result;
+        int         total;
+        if (part[k].nonzero_from != '0) begin
+          total = sum_from(2 * SEGMENT + int'(part[k].nonzero_from));
+        end else begin
+          total = fold(longint'(part[k].sum) + longint'(tail_sum()));
+        end
         if (!part[k].pending) begin
           result = part[k].result;
         end else if (part[k].to_end || (length == int'(part[k].range_end))) begin
-          result = (fold(longint'(part[k].sum) + longint'(tail_sum())) == 16'hffff) ? L4_GOOD
-              : L4_BAD;
+          result = (total == 16'hffff) ? L4_GOOD : L4_BAD;
         end else begin
           result = L4_UNVERIFIED;
         end
@@ -167,6 +183,8 @@ module tb_csum_check;
   int        seen_count_above = 0;
   int        seen_result[4];
   int        seen_pending_result[4];
+  int        seen_past_result[4];
+  int        seen_past_zero = 0;
 
   function automatic int random_length();
     int pick;
@@ -183,9 +201,73 @@ module tb_csum_check;
     return JUMBO;
   endfunction
 
+  // packets whose check starts past the window, as the second pass leaves an ICMPv4 check
+  typedef struct {
+    int length;
+    int from;
+    int pattern;
+  } past_t;
+
+  past_t past_queue[$];
+
+  // bytes from the range start a to the end: zero with a non-zero byte before a (0), zero from
+  // the window on (1), 0xffff across a (2) or at the end (3), one low bit at the end (4) or at a
+  // (5), random bytes brought to a good sum (6), random bytes (7)
+  function automatic void past_bytes(packet_c packet, int a, int pattern);
+    int word;
+    int total;
+    for (int i = a; i < packet.length; i++) begin
+      packet.data[i] = (pattern == 7) ? 8'($urandom()) : 8'h00;
+    end
+    packet.data[a-1] = 8'h5a;
+    case (pattern)
+      1: for (int i = 2 * SEGMENT; i < a; i++) packet.data[i] = 8'h00;
+      2: begin
+        packet.data[a]   = 8'hff;
+        packet.data[a+1] = 8'hff;
+      end
+      3: begin
+        packet.data[packet.length-2] = 8'hff;
+        packet.data[packet.length-1] = 8'hff;
+      end
+      4: packet.data[packet.length-1] = 8'h01;
+      5: packet.data[a] = 8'h01;
+      6: begin
+        for (int i = a; i < packet.length; i++) packet.data[i] = 8'($urandom());
+        word = a + a % 2;
+        word = word + 2 * $urandom_range(0, (packet.length - word) / 2 - 1);
+        packet.data[word]   = 8'h00;
+        packet.data[word+1] = 8'h00;
+        total = packet.sum_from(a);
+        packet.data[word]   = 8'(~total >> 8);
+        packet.data[word+1] = 8'(~total);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // the lane part subtracts the bytes from the window to a, which the running sum adds
+  function automatic l4_part_t past_part(packet_c packet, int from);
+    l4_part_t        part;
+    longint unsigned total;
+    total = 0;
+    for (int i = 2 * SEGMENT; i < 2 * SEGMENT + from; i++) begin
+      total += (i % 2 == 0) ? (longint'(packet.data[i]) << 8) : longint'(packet.data[i]);
+    end
+    part              = '0;
+    part.pending      = 1'b1;
+    part.to_end       = 1'($urandom());
+    part.range_end    = part.to_end ? '0 : 17'(packet.length);
+    part.sum          = 16'(16'hffff - fold(total));
+    part.nonzero_from = SUM_OFFSET_W'(from);
+    return part;
+  endfunction
+
   function automatic packet_c new_packet(int segment);
     packet_c packet;
     int      pattern;
+    int      past_check;
+    past_t   past;
     packet               = new();
     packet.length        = random_length();
     packet.start_segment = segment;
@@ -193,6 +275,20 @@ module tb_csum_check;
     packet.sent          = 0;
     packet.mac_err       = ($urandom_range(0, 11) == 0);
     packet.trunc         = ($urandom_range(0, 11) == 0);
+    past_check           = -1;
+    if (past_queue.size() != 0) begin
+      past           = past_queue.pop_front();
+      packet.length  = past.length;
+      packet.gap     = 1'b0;
+      packet.mac_err = 1'b0;
+      packet.trunc   = 1'b0;
+      past_check     = $urandom_range(0, L4_CHECKS - 1);
+    end else if (!packet.gap && packet.length > 2 * SEGMENT + 9 && $urandom_range(0, 4) == 0) begin
+      past.from    = $urandom_range(1, (packet.length > 3 * SEGMENT + 136) ? 255 :
+                                    packet.length - 2 * SEGMENT - 9);
+      past.pattern = $urandom_range(0, 7);
+      past_check   = $urandom_range(0, L4_CHECKS - 1);
+    end
     packet.data          = new[packet.length];
     pattern              = $urandom_range(0, 19);
     for (int i = 0; i < packet.length; i++) begin
@@ -200,11 +296,18 @@ module tb_csum_check;
       else if (pattern == 1) packet.data[i] = 8'hff;
       else packet.data[i] = 8'($urandom());
     end
+    if (past_check >= 0) past_bytes(packet, 2 * SEGMENT + past.from, past.pattern);
 
     for (int k = 0; k < L4_CHECKS; k++) begin
       l4_part_t part;
       int       kind;
       int       good;
+      if (k == past_check) begin
+        packet.part[k] = past_part(packet, past.from);
+        if (past.pattern <= 1) seen_past_zero++;
+        continue;
+      end
+      part           = '0;
       part.result    = l4_result_e'($urandom_range(0, 3));
       part.pending   = 1'b0;
       part.to_end    = 1'($urandom());
@@ -236,6 +339,7 @@ module tb_csum_check;
     for (int k = 0; k < L4_CHECKS; k++) begin
       if (packet.part[k].pending) seen_pending_result[int'(packet.expected[k])]++;
       else seen_result[int'(packet.expected[k])]++;
+      if (packet.part[k].nonzero_from != '0) seen_past_result[int'(packet.expected[k])]++;
     end
     return packet;
   endfunction
@@ -463,6 +567,8 @@ module tb_csum_check;
     if (count == 0) fail($sformatf("stimulus never reached: %s", what));
   endtask
 
+  int past_from[] = '{1, 2, 3, 63, 64, 126, 127, 128, 129, 130, 191, 254, 255};
+
   initial begin
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -473,6 +579,26 @@ module tb_csum_check;
     run(3000, 2, 100);
     run(4000, 3, 60);
     run(6000, 4, 100);
+    drain_out();
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+
+    // a range start at each phase of the two segments after the window, with zero and
+    // near-zero sums, the packet ending soon after it, at or past a segment end, or later
+    foreach (past_from[i]) begin
+      for (int pattern = 0; pattern < 8; pattern++) begin
+        past_t past;
+        int    tails[];
+        tails = '{8, 9, SEGMENT - (past_from[i] % SEGMENT), SEGMENT + 1 - (past_from[i] % SEGMENT),
+                  200, 700};
+        past.from    = past_from[i];
+        past.pattern = pattern;
+        past.length  = 2 * SEGMENT + past.from + tails[$urandom_range(0, tails.size() - 1)];
+        if (past.length < 2 * SEGMENT + past.from + 8) past.length += SEGMENT;
+        past_queue.push_back(past);
+      end
+    end
+    start_percent = 100;
+    while (past_queue.size() != 0) run(1, 4, 90);
     drain_out();
     if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
 
@@ -519,6 +645,11 @@ module tb_csum_check;
     for (int r = 1; r < 4; r++) begin
       expect_hit($sformatf("pending check finished %s", l4_result_e'(r)), seen_pending_result[r]);
     end
+    for (int r = 1; r < 4; r++) begin
+      expect_hit($sformatf("check past the window finished %s", l4_result_e'(r)),
+                 seen_past_result[r]);
+    end
+    expect_hit("check past the window over zero bytes", seen_past_zero);
     expect_hit("freeze with a start in the next beat", stall_ahead_start);
     expect_hit("freeze with an end in the next beat", stall_ahead_end);
     expect_hit("freeze with an end leaving", stall_line_end);

@@ -544,15 +544,17 @@ module tb_csum_window;
     int         tlv_stop;
   } deep_t;
 
-  // a pending check is judged as the egress completes it, from packet byte 256 to its end
+  // a pending check is judged as the egress completes it, from packet byte 256 to its end, with a
+  // range start past byte 256 given as an offset when the check has no pseudo-header
   typedef struct packed {
-    logic        pending;
-    logic        to_end;
-    logic [16:0] range_end;
-    logic [15:0] later_sum;
-    logic        good;
-    logic        zero;
-    l4_part_t    exact;
+    logic                    pending;
+    logic                    to_end;
+    logic [16:0]             range_end;
+    logic [SUM_OFFSET_W-1:0] nonzero_from;
+    logic [15:0]             later_sum;
+    logic                    good;
+    logic                    zero;
+    l4_part_t                exact;
   } second_l4_t;
 
   typedef struct packed {
@@ -653,6 +655,9 @@ module tb_csum_window;
     end
     part.pending = 1'b1;
     part.later_sum = 16'(fold(packet_sum(d, WINDOW_BYTES, last)));
+    if (d.base + int'(c.start) > WINDOW_BYTES && !has_pseudo(c)) begin
+      part.nonzero_from = SUM_OFFSET_W'(d.base + int'(c.start) - WINDOW_BYTES);
+    end
     direct = second_direct(d, c, last);
     part.good = (direct == 'hffff);
     part.zero = (direct == 0);
@@ -813,7 +818,23 @@ module tb_csum_window;
   int             second_pending_good;
   int             second_before_base;
   int             second_zero;
+  int             second_minus_zero;
   int             second_finished[4];
+  deep_t          second_shadow_packet[OUT_AT];
+
+  // the egress rule: the sums complete to 0xffff and, for a range given by its start, some byte
+  // from that start to the range end is not zero
+  function automatic logic second_complete(input deep_t d, input l4_part_t got,
+                                           input second_l4_t e);
+    logic nonzero;
+    int   last;
+    last = got.to_end ? d.length : int'(got.range_end);
+    nonzero = (got.nonzero_from == '0);
+    for (int offset = WINDOW_BYTES + int'(got.nonzero_from); offset < last; offset++) begin
+      if (packet_byte(d, offset) != 0) nonzero = 1'b1;
+    end
+    return (fold(longint'(got.sum) + longint'(e.later_sum)) == 'hffff) && nonzero;
+  endfunction
 
   task automatic second_clear();
     for (int i = 0; i < OUT_AT; i++) second_shadow[i] = '0;
@@ -821,7 +842,9 @@ module tb_csum_window;
 
   task automatic second_check();
     second_expect_t e;
+    deep_t          d;
     e = second_shadow[OUT_AT-1];
+    d = second_shadow_packet[OUT_AT-1];
     if (second_ip4 !== e.ip4) begin
       errors++;
       if (errors < 20) $display("cycle %0d: second ip4 %h, expected %h", cycle, second_ip4, e.ip4);
@@ -840,25 +863,27 @@ module tb_csum_window;
         end
       end else begin
         logic good;
-        good = (fold(longint'(got.sum) + longint'(e.l4[j].later_sum)) == 'hffff);
         if (!got.pending || got.result != L4_NONE || got.to_end != e.l4[j].to_end ||
-            got.range_end != e.l4[j].range_end) begin
+            got.range_end != e.l4[j].range_end || got.nonzero_from != e.l4[j].nonzero_from) begin
           errors++;
           if (errors < 20) begin
             $display("cycle %0d: second l4 %0d %h, expected pending %h", cycle, j, got, e.l4[j]);
           end
-        end else if (e.l4[j].zero) begin
-          // an all-zero range without a pseudo-header cannot be told from a good one by a
-          // running sum that starts at byte 256, and is not compared
-          second_zero++;
-        end else if (good != e.l4[j].good) begin
-          errors++;
-          if (errors < 20) begin
-            $display("cycle %0d: second l4 %0d sum %h completes to %0b, expected %0b", cycle, j,
-                     got.sum, good, e.l4[j].good);
+        end else begin
+          good = second_complete(d, got, e.l4[j]);
+          if (good != e.l4[j].good) begin
+            errors++;
+            if (errors < 20) begin
+              $display("cycle %0d: second l4 %0d sum %h from %0d completes to %0b, expected %0b",
+                       cycle, j, got.sum, got.nonzero_from, good, e.l4[j].good);
+            end
+          end else if (got.nonzero_from != '0) begin
+            if (e.l4[j].zero) second_zero++;
+            if (e.l4[j].good) second_minus_zero++;
           end
-        end else if (got.to_end || got.range_end > 0) begin
-          if (e.l4[j].good) second_pending_good++;
+          if (got.to_end || got.range_end > 0) begin
+            if (e.l4[j].good) second_pending_good++;
+          end
         end
       end
     end
@@ -878,8 +903,12 @@ module tb_csum_window;
     second_advance = go;
     second_keep = second_shadow[KEEP_AT-1].keep;
     if (go) begin
-      for (int i = OUT_AT - 1; i > 0; i--) second_shadow[i] = second_shadow[i-1];
+      for (int i = OUT_AT - 1; i > 0; i--) begin
+        second_shadow[i] = second_shadow[i-1];
+        second_shadow_packet[i] = second_shadow_packet[i-1];
+      end
       second_shadow[0] = second_model(d);
+      second_shadow_packet[0] = d;
       if (d.valid) begin
         for (int j = 0; j < L4_CHECKS; j++) begin
           if (second_shadow[0].l4[j].pending) begin
@@ -919,6 +948,68 @@ module tb_csum_window;
     second_drive(d, go);
   endtask
 
+  // ICMPv4 from a past byte 256 to the end n, the bytes from a on set by pattern
+  function automatic deep_t second_icmp(input int a, input int n, input logic to_end,
+                                        input int pattern);
+    deep_t     d;
+    l4_check_t c;
+    d = second_idle();
+    d.valid = 1'b1;
+    d.base = (a - 100 > WINDOW_BYTES) ? WINDOW_BYTES : a - 100;
+    d.length = n;
+    for (int b = 0; b < n; b++) d.bytes[b] = 8'($urandom());
+    for (int b = a; b < n; b++) d.bytes[b] = 8'h00;
+    d.bytes[a-1] = 8'hff;
+    c = '0;
+    c.valid = 1'b1;
+    c.kind = CSUM_ICMPV4;
+    c.start = CURSOR_W'(a - d.base);
+    c.ip_valid = !to_end;
+    c.ip_cursor = CURSOR_W'(0);
+    c.to_end = to_end;
+    c.range_end = to_end ? '0 : IP_END_W'(n);
+    case (pattern)
+      1: for (int b = WINDOW_BYTES; b < a; b++) d.bytes[b] = 8'h00;
+      2: begin
+        d.bytes[a]   = 8'hff;
+        d.bytes[a+1] = 8'hff;
+      end
+      3: begin
+        d.bytes[n-2] = 8'hff;
+        d.bytes[n-1] = 8'hff;
+      end
+      4: d.bytes[n-1] = 8'h01;
+      5: d.bytes[a] = 8'h01;
+      6: begin
+        for (int b = a; b < n; b++) d.bytes[b] = 8'($urandom());
+        second_fix(d, c, a, n);
+      end
+      default: ;
+    endcase
+    d.l4[0] = c;
+    return d;
+  endfunction
+
+  // zero and near-zero ranges with the start at each phase of the egress segments
+  task automatic run_second_directed();
+    int starts[] = '{257, 258, 259, 300, 301, 382, 383, 384, 385, 386, 447, 448, 449, 503, 504};
+    int tails[] = '{1, 2, 127, 128, 300};
+    for (int round = 0; round < 2; round++) begin
+      foreach (starts[i]) begin
+        for (int pattern = 0; pattern < 7; pattern++) begin
+          deep_t d;
+          int    n;
+          n = starts[i] - 100;
+          if (n > WINDOW_BYTES) n = WINDOW_BYTES;
+          n = n + WINDOW_BYTES + tails[$urandom_range(0, tails.size() - 1)];
+          d = second_icmp(starts[i], n, 1'(round), pattern);
+          second_step(d, $urandom_range(0, 3) != 0);
+        end
+      end
+    end
+    for (int n = 0; n < OUT_AT + 1; n++) second_step(second_idle(), 1'b1);
+  endtask
+
   task automatic run_second();
     deep_t idle;
     idle = second_idle();
@@ -928,8 +1019,11 @@ module tb_csum_window;
     second_pending_good = 0;
     second_before_base = 0;
     second_zero = 0;
+    second_minus_zero = 0;
     for (int i = 0; i < 4; i++) second_finished[i] = 0;
-    for (int n = 0; n < SECOND_PACKETS; n++) second_step(second_packet(), $urandom_range(0, 4) != 0);
+    for (int n = 0; n < SECOND_PACKETS; n++) begin
+      second_step(second_packet(), $urandom_range(0, 4) != 0);
+    end
 
     // reset in mid-traffic, then traffic from the first cycle after it
     for (int n = 0; n < 5; n++) second_step(second_packet(), 1'b1);
@@ -945,18 +1039,21 @@ module tb_csum_window;
     end
     for (int n = 0; n < 500; n++) second_step(second_packet(), 1'b1);
     for (int n = 0; n < OUT_AT + 1; n++) second_step(idle, 1'b1);
+    run_second_directed();
 
     $display("second pass: checked %0d, l4 none %0d good %0d bad %0d unverified %0d",
              second_checked, second_finished[0], second_finished[1], second_finished[2],
              second_finished[3]);
     $display("second pass: pending from below 256 %0d, from 256 on %0d, completing good %0d",
              second_pending_low, second_pending_high, second_pending_good);
-    $display("second pass: good with the addresses before the base %0d, all-zero ranges %0d",
-             second_before_base, second_zero);
+    $display("second pass: good with the addresses before the base %0d", second_before_base);
+    $display("second pass: ranges past byte 256 without a pseudo-header, all zero %0d, good %0d",
+             second_zero, second_minus_zero);
     if (second_finished[1] < MIN_SEEN || second_finished[2] < MIN_SEEN ||
         second_finished[3] < MIN_SEEN || second_pending_low < MIN_SEEN ||
         second_pending_high < MIN_SEEN || second_pending_good < MIN_SEEN ||
-        second_before_base < MIN_SEEN) begin
+        second_before_base < MIN_SEEN || second_zero < MIN_SEEN || second_minus_zero < MIN_SEEN)
+    begin
       errors++;
       $display("too few of some second-pass result");
     end
