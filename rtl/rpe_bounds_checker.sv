@@ -203,6 +203,43 @@ module rpe_bounds_checker
       checked && node.whole && (min_end > window_end) |->
       (exc == EXC_LENGTH) && !passed && !proceed);
 
+  a_whole_header_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked && node.whole && (min_end <= window_end) && !short_length &&
+      (header_end > window_end) |->
+      (exc == EXC_LENGTH) && !passed && !proceed);
+
+  // head lanes: no region of this stage or later on entry, and a handed-over slot stays stopped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic regions_from(slot_t slot, int first);
+    regions_from = 1'b0;
+    for (int k = 0; k < STAGES; k++) begin
+      if (slot.regions[k].valid && (k >= first)) begin
+        regions_from = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic logic handed_over_held(slot_t slot, int last_stage);
+    return !slot.running && (slot.cursor <= slot.win_len) &&
+        (int'(slot.resume_stage) <= last_stage) && !regions_from(slot, int'(slot.resume_stage));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (PASS == 0) begin : g_head_lane
+    a_slot_in_no_later_region :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_in.valid |-> !regions_from(slot_in, STAGE));
+
+    a_slot_in_handed_over :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_in.valid && slot_in.resumed |-> handed_over_held(slot_in, STAGE - 1));
+
+    a_slot_out_handed_over :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_out.valid && slot_out.resumed |-> handed_over_held(slot_out, STAGE));
+  end
+
 endmodule
 
 bind rpe_parse_stage rpe_bounds_checker #(

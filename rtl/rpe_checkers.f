@@ -1,5 +1,6 @@
 rtl/rpe_cfg_checker.sv
 rtl/rpe_egress_checker.sv
+rtl/rpe_delay_line_checker.sv
 rtl/rpe_ingress_checker.sv
 rtl/rpe_deep_capture_checker.sv
 rtl/rpe_lane_checker.sv

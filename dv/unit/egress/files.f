@@ -9,4 +9,5 @@ rtl/rpe_out_buffer.sv
 rtl/rpe_csum_check.sv
 rtl/rpe_egress.sv
 rtl/rpe_egress_checker.sv
+rtl/rpe_delay_line_checker.sv
 dv/unit/egress/tb_egress.sv
