@@ -9,7 +9,7 @@ module rpe_entry_lemmas
   // the head's window length is at most the window, and the lane starts the walk from it
   always_comb begin
     if (head.valid) assume (head.win_len <= WIN_LEN_W'(WINDOW_BYTES));
-    if (slot.valid) assert (slot_held(slot));
+    if (slot.valid) assert (slot_held_at(slot, 0, 0));
   end
 
 endmodule

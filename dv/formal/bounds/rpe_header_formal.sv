@@ -4,6 +4,7 @@ module rpe_header_formal
     input logic                            clk,
     input logic                            rst_n,
     input logic                            advance,
+    input logic                            pass_enable,
     input slot_t                           slot_in,
     input match_rsp_t                      match_rsp,
     input flag_store_t [FLAG_PROFILES-1:0] flag_prof,
@@ -19,16 +20,24 @@ module rpe_header_formal
   localparam int STAGE = 0;
 `endif
 
+  // a head lane stage, or one of the second-pass lane
+`ifdef RPE_SECOND_PASS
+  localparam int PASS = 1;
+`else
+  localparam int PASS = 0;
+`endif
+
   slot_t      slot_out;
   match_req_t match_req;
 
   rpe_parse_stage #(
-      .STAGE(STAGE)
+      .STAGE(STAGE),
+      .PASS (PASS)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .advance  (advance),
-      .pass_enable(1'b0),
+      .pass_enable(pass_enable),
       .slot_in  (slot_in),
       .slot_out (slot_out),
       .match_req(match_req),

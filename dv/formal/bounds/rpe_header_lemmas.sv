@@ -3,6 +3,7 @@ module rpe_header_lemmas
   import rpe_formal_pkg::*;
 #(
     parameter int STAGE     = 0,
+    parameter int PASS      = 0,
     parameter int SPAN      = VIEW_BYTES + 3,
     parameter int PRODUCT_W = 13,
     parameter int SUM_W     = 15
@@ -10,6 +11,7 @@ module rpe_header_lemmas
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  advance,
+    input logic                                  pass_enable,
     input slot_t                                 slot_in,
     input logic        [SPAN-1:0][          7:0] view_c1,
     input logic        [     4:0]                mask_shift_c1,
@@ -123,14 +125,15 @@ module rpe_header_lemmas
 
   // stage cycle 2 registers against the node they hold and its header length.
   // a saturated product stands for any length past the window, and an exact
-  // one is below 15 x 511, so the 15-bit sums of the checks never wrap
+  // one is below 15 x 511, so the 15-bit sums of the checks never wrap. every
+  // length of the function is below 2^40, which keeps the 48-bit ends from wrapping
   function automatic logic length_held(desc_t desc, logic [3:0][PRODUCT_W-1:0] partial,
                                        logic saturate, logic [WIDE_W-1:0] length);
     logic [WIDE_W-1:0] product;
     product = '0;
     for (int k = 0; k < 4; k++) product = product + WIDE_W'(partial[k]);
     if (!desc.len_enable) return product == '0 && !saturate && length == WIDE_W'(desc.min_len);
-    if (saturate) return length >= WIDE_W'(2 * WINDOW_BYTES);
+    if (saturate) return length >= WIDE_W'(2 * WINDOW_BYTES) && length < (WIDE_W'(1) << 40);
     return product <= WIDE_W'(15 * 511) && product + WIDE_W'(desc.len_add) == length;
   endfunction
 
@@ -180,32 +183,38 @@ module rpe_header_lemmas
     end
   end
 
-  // what each cycle's lemma assumes of the registers in front of it
+  // what each cycle's lemma assumes of the registers in front of it. a second-pass stage walks
+  // a slot only from its resume stage on
+  function automatic logic walked(slot_t slot);
+    return slot.valid && slot.running && (PASS == 0 || STAGE >= int'(slot.resume_stage));
+  endfunction
+
   logic input_held;
   logic cycle_1_slot_held;
   logic cycle_1_held;
   logic cycle_2_held;
   logic output_held;
 
-  assign input_held = !slot_in.valid || slot_held(slot_in);
+  assign input_held = !slot_in.valid || slot_held_at(slot_in, PASS, STAGE);
 
-  assign cycle_1_slot_held = process_1 == (slot_1.valid && slot_1.running) &&
-      (!slot_1.valid || slot_held(slot_1));
+  assign cycle_1_slot_held = process_1 == walked(slot_1) &&
+      (!slot_1.valid || slot_held_at(slot_1, PASS, STAGE));
 
   always_comb begin
     cycle_1_held = cycle_1_slot_held;
+    if (slot_1.valid) cycle_1_held &= slot_1 == node_1;
     if (process_1) begin
-      cycle_1_held &= slot_1 == node_1 && mask_shift_1 == lowest_set(slot_1.desc.len_mask);
+      cycle_1_held &= mask_shift_1 == lowest_set(slot_1.desc.len_mask);
       if (int'(probe) < SPAN) cycle_1_held &= view_1[probe] == window_byte_1;
     end
   end
 
   always_comb begin
-    cycle_2_held = process_2 == (slot_2.valid && slot_2.running) &&
-        (!slot_2.valid || slot_held(slot_2));
+    cycle_2_held = process_2 == walked(slot_2) &&
+        (!slot_2.valid || slot_held_at(slot_2, PASS, STAGE));
+    if (slot_2.valid) cycle_2_held &= slot_2 == node_2;
     if (process_2) begin
-      cycle_2_held &= slot_2 == node_2 &&
-          length_held(slot_2.desc, partial_2, saturate_2, base_length_2) &&
+      cycle_2_held &= length_held(slot_2.desc, partial_2, saturate_2, base_length_2) &&
           flag_held(slot_2.desc, flag_total_2, flag_length_2) &&
           terms_held(slot_2, base_add_2, start_2, end_bias_2, short_bias_2, region_bias_2,
                      open_bias_2, min_fail_2) &&
@@ -213,7 +222,7 @@ module rpe_header_lemmas
     end
   end
 
-  assign output_held = !slot_out.valid || slot_held(slot_out);
+  assign output_held = !slot_out.valid || slot_held_at(slot_out, PASS, STAGE + 1);
 
   // what each cycle's lemma asserts of the values its registers take next
   logic view_taken;
@@ -233,7 +242,7 @@ module rpe_header_lemmas
       terms_held(slot_1, base_add_c2, start_c2, end_bias_c2, short_bias_c2, region_bias_c2,
                  open_bias_c2, min_fail_c2);
 
-  assign checks_taken = !slot_c3.valid || slot_held(slot_c3);
+  assign checks_taken = !slot_c3.valid || slot_held_at(slot_c3, PASS, STAGE + 1);
 
 `ifdef RPE_PROVE_VIEW
   // stage cycle 1, the view holds the window bytes at the cursor, zero at or past the end
@@ -288,16 +297,59 @@ module rpe_header_lemmas
     end
   end
 
+`ifdef RPE_PROVE_CHECKS
+  // a node whose minimum, or whose header once the length function has passed, ends past the
+  // window. with the mode on a head lane node of a full window packet is handed over unless a
+  // profile check failed first
+  logic bound_fail;
+  logic handover_due;
+
+  assign bound_fail = min_end > window_end || (!short_length && header_end > window_end);
+  assign handover_due = PASS == 0 && pass_enable && slot_2.full && !slot_2.gap &&
+      !slot_2.whole && !prof_parity_2 && !prof_config_2;
+`endif
+
 `ifdef RPE_CHECKS_BOUND
-  // a header past the window ends the walk with truncation once the minimum and the length
-  // function have passed, unless a profile check failed first
+  // every other such node ends the walk with the first failing check's code, as with the mode off
+  exc_e  bound_exc;
+  slot_t handed;
+
+  always_comb begin
+    if (prof_parity_2) bound_exc = EXC_PARITY;
+    else if (prof_config_2) bound_exc = EXC_CONFIG;
+    else if (slot_2.whole) bound_exc = EXC_LENGTH;
+    else bound_exc = EXC_TRUNCATED;
+  end
+
+  // a handed-over node writes nothing and keeps the slot as it entered
+  always_comb begin
+    handed              = slot_2;
+    handed.running      = 1'b0;
+    handed.resumed      = 1'b1;
+    handed.resume_stage = STAGE_W'(STAGE);
+  end
+
   always_comb begin
     if (lemma_step) begin
-      if (process_2 && !slot_2.whole && min_end <= window_end && !short_length &&
-          header_end > window_end) begin
-        assert (!slot_c3.running && !passed);
-        assert ((slot_c3.exc == EXC_TRUNCATED) || (prof_parity_2 && slot_c3.exc == EXC_PARITY) ||
-                (prof_config_2 && slot_c3.exc == EXC_CONFIG));
+      if (process_2 && bound_fail) begin
+        if (handover_due) begin
+          assert (slot_c3 == handed);
+        end else begin
+          assert (!slot_c3.running && !passed && slot_c3.exc == bound_exc);
+          assert (slot_c3.resumed == slot_2.resumed);
+          assert (slot_c3.resume_stage == slot_2.resume_stage);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef RPE_CHECKS_HANDOVER
+  // no other node hands over, so a walk hands over at most once and never in the second pass
+  always_comb begin
+    if (lemma_step) begin
+      if (slot_c3.resumed != slot_2.resumed || slot_c3.resume_stage != slot_2.resume_stage) begin
+        assert (process_2 && bound_fail && handover_due);
       end
     end
   end
@@ -311,6 +363,12 @@ module rpe_header_lemmas
     end
   end
 
+  // a slot not walked here, below its resume stage among them, leaves as it came
+  always_comb begin
+    if (lemma_step) begin
+      if (!process_2) assert (slot_c3 == slot_2);
+    end
+  end
 `endif
 
 `ifdef RPE_CHECKS_REGION
@@ -377,6 +435,7 @@ endmodule
 
 bind rpe_parse_stage rpe_header_lemmas #(
     .STAGE    (STAGE),
+    .PASS     (PASS),
     .SPAN     (SPAN),
     .PRODUCT_W(PRODUCT_W),
     .SUM_W    (SUM_W)

@@ -204,9 +204,30 @@ module rpe_frame_formal
   logic               watch_seen;
   logic               watch_tag_out;
 
+  logic [SEGMENTS-1:0] entry_start;
+
+  // an admission is its start beat entering the delay line
+  assign entry_start = (dut.advance && dut.beat_if.beat.valid) ? dut.beat_if.beat.sop : '0;
+
+`ifdef RPE_PROVE_ENTRY
+  // the beats entering the delay line are free, and the first bit of a segment marks the followed
+  // start in place of its arrival number
+  assign watch_start = watch_pick && !watching && entry_start[watch_segment];
+  assign watch_tag_out = watch_lane ? m_axis_tdata[SEG_W] : m_axis_tdata[0];
+
+  assume property (@(posedge clk) !started || mode_set || !dut.beat_if.beat.valid);
+  assume property (@(posedge clk) !started || !dut.beat_if.beat.valid ||
+                   (dut.beat_if.beat.data[0] == (watch_start && !watch_segment)));
+  assume property (@(posedge clk) !started || !dut.beat_if.beat.valid ||
+                   (dut.beat_if.beat.data[SEG_W] == (watch_start && watch_segment)));
+`else
   assign watch_start = watch_pick && !watching && dut.admit[watch_segment];
-  assign unstalled_now = unstalled + COUNT_W'(dut.advance && watching);
   assign watch_tag_out = watch_lane ? (out_tag[1] == watch_tag) : (out_tag[0] == watch_tag);
+
+  assert property (@(posedge clk) !started || (dut.admit == entry_start));
+`endif
+
+  assign unstalled_now = unstalled + COUNT_W'(dut.advance && watching);
   assign watch_seen = watching && !presented && m_axis_tvalid && m_axis_tsop[watch_lane] &&
       watch_tag_out;
 
