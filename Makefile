@@ -35,9 +35,9 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	csum_layers csum_jumbo csum_placement csum_errors csum_overflow \
 	hash_rss hash_areas hash_tunnel hash_commit hash_parity hash_config \
 	pass_ipv6_ext pass_bounds pass_tunnels pass_csum pass_tlv pass_limits pass_parity pass_mode \
-	pass_gaps pass_throughput random_pass
+	pass_gaps pass_throughput random_pass pass_edges
 # top-level tests of the small configuration, run in the test stage as small_<test>
-SMALL_TESTS ?= five_tuple pass_gaps
+SMALL_TESTS ?= five_tuple pass_gaps csum_placement
 SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 
 # units with a testbench directory holding any file
@@ -412,7 +412,8 @@ $(FORMAL)/runs/%.result: FORCE
 # full size and the top with its units as black boxes
 
 SYNTH_UNITS ?= rpe_parse_stage rpe_xmatch rpe_tlv rpe_md_extract rpe_md_assemble rpe_toeplitz \
-	rpe_lane_tail rpe_ingress rpe_egress rpe_cfg rpe_top
+	rpe_lane_tail rpe_ingress rpe_egress rpe_cfg rpe_deep_capture rpe_pass_handover rpe_pass_merge \
+	rpe_lane_delay rpe_top
 SYNTH_TOP_BLACKBOXES := rpe_parse_stage rpe_xmatch rpe_md_extract rpe_md_assemble rpe_tlv \
 	rpe_toeplitz
 # the lane tail is timed around its extractor, assembler and hash, which run alone
@@ -474,9 +475,11 @@ gate-test:
 	@for file in $(GATE_CELLS) $(GATE_LIBS); do $(call need_file,$$file); done
 	@rm -rf $(GATE)
 	@mkdir -p $(GATE)
-	@iverilog -g2012 -DRPE_CONFIG_SMALL -o $(GATE)/reset.vvp rtl/rpe_pkg.sv dv/gate/tb_xmatch_reset.sv \
+	@iverilog -g2012 -o $(GATE)/reset.vvp dv/gate/tb_xmatch_reset.sv \
 		$(GATE_NETLIST) $(GATE_CELLS) > $(GATE)/reset_build.log 2>&1 \
 		|| { tail -20 $(GATE)/reset_build.log; echo "gate-test: Icarus build FAILED"; exit 1; }
+	@! grep -A1 'of module rpe_xmatch expects' $(GATE)/reset_build.log \
+		|| { echo "gate-test: netlist ports differ from the testbench"; exit 1; }
 	@timeout $(UNIT_TIMEOUT) vvp -n $(GATE)/reset.vvp > $(GATE)/reset.log 2>&1 || true
 	@grep -q 'TEST gate_xmatch_reset PASS' $(GATE)/reset.log \
 		|| { tail -20 $(GATE)/reset.log; echo "gate-test: reset FAILED"; exit 1; }
@@ -496,12 +499,18 @@ gate-test:
 		|| { tail -20 $(GATE)/unit.log; echo "gate-test: unit testbench FAILED"; exit 1; }
 	@echo "gate-test: unit testbench on $(notdir $(GATE_NETLIST)), $$(head -1 $(GATE)/unit.log)"
 
-# top-level test on the ASAP7 macro path, with behavioural models of the macros
+# top-level tests on the ASAP7 macro path, with behavioural models of the macros
 
-MACRO_TEST ?= five_tuple
+MACRO_TEST ?= five_tuple pass_ipv6_ext
 MACRO_MODELS := dv/models/asap7/fakeregfile_64x64.sv
+# every RAM of the full-size top, each expected as macro columns and none left out
+MACRO_RAMS := u_ingress.u_fifo.u_ram u_ingress.u_deep.u_ram_a u_ingress.u_deep.u_ram_b \
+	u_egress.u_line.g_bank[0].u_ram u_egress.u_line.g_bank[1].u_ram \
+	u_egress.u_line.g_bank[0].u_sum_ram u_egress.u_line.g_bank[1].u_sum_ram \
+	u_lane_delay_0.g_section[0].g_ring.u_ram u_lane_delay_0.g_section[1].g_ring.u_ram \
+	u_lane_delay_1.g_section[0].g_ring.u_ram u_lane_delay_1.g_section[1].g_ring.u_ram
 MACRO_RUN := env TB_BUILD=$(abspath $(BUILD)/macro) STIM_DIR=$(abspath $(BUILD)/macro/tests) \
-	RTL_F=$(abspath $(BUILD)/macro/files.f) sh dv/tb/run_top.sh
+	VERILATOR_JOBS=$(TOP_VERILATOR_JOBS) RTL_F=$(abspath $(BUILD)/macro/files.f) sh dv/tb/run_top.sh
 
 macro-test:
 	@$(call need,verilator $(PYTHON))
@@ -511,15 +520,38 @@ macro-test:
 	   for file in $(MACRO_MODELS); do echo $(CURDIR)/$$file; done; \
 	   grep -h -v -e '^\s*$$' -e '^\s*#' -e '^\s*//' $(RTL_F) $(CHECKERS_F) | sed 's|^|$(CURDIR)/|'; \
 	 } > $(BUILD)/macro/files.f
-	@$(PYTHON) dv/model/gen_tests.py --out $(BUILD)/macro/tests > $(BUILD)/macro/gen_tests.log 2>&1 \
+	@$(PYTHON) dv/model/gen_tests.py --out $(BUILD)/macro/tests $(addprefix --test ,$(MACRO_TEST)) \
+		> $(BUILD)/macro/gen_tests.log 2>&1 \
 		|| { tail -20 $(BUILD)/macro/gen_tests.log; echo "macro-test: stimulus FAILED"; exit 1; }
-	@test -f $(BUILD)/macro/tests/$(MACRO_TEST).stim || { echo "macro-test: no stimulus for $(MACRO_TEST)"; exit 1; }
-	@timeout $(TOP_TIMEOUT) $(MACRO_RUN) build > $(BUILD)/macro/build.out 2>&1 \
+	@for test in $(MACRO_TEST); do \
+		test -f $(BUILD)/macro/tests/$$test.stim || { echo "macro-test: no stimulus for $$test"; exit 1; }; \
+	done
+	@timeout $(TOP_BUILD_TIMEOUT) $(MACRO_RUN) build > $(BUILD)/macro/build.out 2>&1 \
 		|| { tail -40 $(BUILD)/macro/build.out; echo "macro-test: build FAILED"; exit 1; }
-	@grep -q 'g_column.*u_macro' $(BUILD)/macro/obj/*.h \
-		|| { echo "macro-test: macros not instantiated"; exit 1; }
-	@timeout $(TOP_TIMEOUT) $(MACRO_RUN) $(MACRO_TEST) $(SIM_SEED) \
-		|| { tail -40 $(BUILD)/macro/logs/$(MACRO_TEST).log; echo "macro-test: $(MACRO_TEST) FAILED"; exit 1; }
+	@found=$$({ grep -oh '__DOT__[A-Za-z0-9_]*__DOT__g_column__BRA__0__KET____DOT__u_macro__DOT__' \
+		$(BUILD)/macro/obj/*.h || true; } | sort -u | wc -l); \
+	status=0; \
+	for ram in $(MACRO_RAMS); do \
+		name=$$(echo "$$ram" | sed -e 's/\./__DOT__/g' -e 's/\[/__BRA__/g' -e 's/\]/__KET__/g'); \
+		columns=$$({ grep -oh "__DOT__$${name}__DOT__g_column__BRA__[0-9]*__KET____DOT__u_macro__DOT__" \
+			$(BUILD)/macro/obj/*.h || true; } | sort -u | wc -l); \
+		if [ "$$columns" -gt 0 ]; then echo "macro-test: $$ram, $$columns macro columns"; \
+		else echo "macro-test: $$ram not built from macros"; status=1; fi; \
+	done; \
+	if [ "$$found" -ne $(words $(MACRO_RAMS)) ]; then \
+		echo "macro-test: $$found RAMs built from macros, $(words $(MACRO_RAMS)) expected"; status=1; \
+	fi; \
+	exit $$status
+	@status=0; \
+	for test in $(MACRO_TEST); do \
+		if timeout $(TOP_TIMEOUT) $(MACRO_RUN) $$test $(SIM_SEED) > /dev/null; then \
+			echo "macro-test: $$test PASS, $$(grep -h -e '^latency' $(BUILD)/macro/logs/$$test.log | tail -1)," \
+				"$$(grep -h -e '^packets in' $(BUILD)/macro/logs/$$test.log | tail -1)"; \
+		else \
+			tail -40 $(BUILD)/macro/logs/$$test.log; echo "macro-test: $$test FAILED"; status=1; \
+		fi; \
+	done; \
+	exit $$status
 
 # mutants, all switched into one copy under build/mutants/tree
 
@@ -650,7 +682,7 @@ $(COV)/data/unit_%.dat: FORCE
 
 REGRESS := $(BUILD)/regress
 SEEDS ?= 1 2 3
-REGRESS_TOP ?= random throughput linerate overflow hold commit_offsets stats
+REGRESS_TOP ?= random throughput linerate overflow hold commit_offsets stats tlv_options tlv_errors random_pass
 REGRESS_UNITS ?= $(UNITS)
 REGRESS_STIM := $(sort $(foreach test,$(REGRESS_TOP),$(or $(STIM_OF_$(test)),$(test))))
 REGRESS_RUNS := $(REGRESS_TOP) $(addprefix unit_,$(REGRESS_UNITS))

@@ -1,35 +1,45 @@
 `timescale 1ns / 1ps
 module tb_xmatch_reset;
-  import rpe_pkg::*;
 
-  localparam int LANES = SEGMENTS + 1;
+  // Port widths of the routed unit are written out for the small configuration instead of taken
+  // from rpe_pkg, because Icarus cannot elaborate the package functions.
+  localparam int LANES = 3;
+  localparam int ENTRY_IDX_W = 2;
+  localparam int NODE_W = 6;
+  localparam int KEY_W = 32;
+  localparam int IMAGE_BITS = 392;
+  localparam int DESC_BITS = 316;
+  localparam int TAG_BITS = 5;
+  localparam int STORE_BITS = TAG_BITS + IMAGE_BITS;
+  localparam int LANE_REQ_BITS = 2 + NODE_W + KEY_W + ENTRY_IDX_W;
+  localparam int LANE_RSP_BITS = 2 + 2 * ENTRY_IDX_W + DESC_BITS + 1;
+  localparam int REQ_BITS = LANES * LANE_REQ_BITS;
+  localparam int RSP_BITS = LANES * LANE_RSP_BITS;
+
+  // response fields from the top bit down: hit, index, parity_err, parity_index, action,
+  // action_parity_err, the last two at the bottom of each lane
+  localparam int RSP_HIT = LANE_RSP_BITS - 1;
+  localparam int RSP_PARITY = RSP_HIT - 1 - ENTRY_IDX_W;
+
   localparam int CYCLES = 500;
   localparam int SEED = 5;
-  localparam int STORE_BITS = $bits(match_store_t);
-  localparam int REQ_BITS = LANES * $bits(match_req_t);
-  localparam int RSP_BITS = LANES * $bits(match_rsp_t);
 
-  logic                           clk = 1'b0;
-  logic                           rst_n = 1'b0;
-  logic                           wr_en;
-  logic         [ENTRY_IDX_W-1:0] wr_index;
-  logic         [  STORE_BITS-1:0] wr_store;
-  logic         [ENTRY_IDX_W-1:0] rd_index;
-  logic         [  STORE_BITS-1:0] rd_store;
-  logic         [    REQ_BITS-1:0] req;
-  logic         [    RSP_BITS-1:0] rsp;
-  match_rsp_t   [      LANES-1:0] rsp_fields;
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   wr_en;
+  logic [ENTRY_IDX_W-1:0] wr_index;
+  logic [ STORE_BITS-1:0] wr_store;
+  logic [ENTRY_IDX_W-1:0] rd_index;
+  logic [ STORE_BITS-1:0] rd_store;
+  logic [   REQ_BITS-1:0] req;
+  logic [   RSP_BITS-1:0] rsp;
 
-  int                             errors = 0;
-  int                             unknown_at_start = 0;
-  int                             seed = SEED;
+  int                     errors = 0;
+  int                     unknown_at_start = 0;
+  int                     seed = SEED;
 
   always #5 clk = !clk;
 
-  // flat vectors at the netlist, fields for the checks
-  assign rsp_fields = rsp;
-
-  // the routed netlist has no parameters, so LANES is the package default
   rpe_xmatch u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -69,7 +79,7 @@ module tb_xmatch_reset;
     rd_index = '0;
     req      = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      req[(lane+1)*$bits(match_req_t)-1] = 1'b1;
+      req[(lane+1)*LANE_REQ_BITS-1] = 1'b1;
     end
 
     // every register starts unknown
@@ -95,8 +105,8 @@ module tb_xmatch_reset;
       errors++;
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      if (rsp_fields[lane].hit !== 1'b0 || rsp_fields[lane].parity_err !== 1'b0 ||
-          rsp_fields[lane].action_parity_err !== 1'b0 || rsp_fields[lane].action !== '0) begin
+      if (rsp[lane*LANE_RSP_BITS+RSP_HIT] !== 1'b0 || rsp[lane*LANE_RSP_BITS+RSP_PARITY] !== 1'b0 ||
+          rsp[lane*LANE_RSP_BITS+:DESC_BITS+1] !== '0) begin
         $display("error: lane %0d responds after reset", lane);
         errors++;
       end

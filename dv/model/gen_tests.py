@@ -2973,13 +2973,16 @@ def test_csum_jumbo(folder):
 def test_csum_placement(folder):
     stim = Stim("csum_placement", 128)
     loader = Loader()
-    graph = cpl.case("csum")
+    # the small configuration's two stages and four entries per stage reach an l4 node only without ip
+    small = rpe_config.STAGES < 3
+    graph = cpl.case("csum_bare" if small else "csum")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     expect = [(graph, epoch)]
+    kinds = ["bare_icmp"] if small else FULL_KINDS
 
     def frame(size):
-        kind = rng.choice([k for k in FULL_KINDS if len(bytes(full_head(rng, k)[0])) <= size] or ["bare_icmp"])
+        kind = rng.choice([k for k in kinds if len(bytes(full_head(rng, k)[0])) <= size] or ["bare_icmp"])
         fault = rng.choice([None, None, "field", 0])
         data, _, _ = full_frame(rng, kind, size, fault)
         if len(data) < size:
@@ -4096,6 +4099,33 @@ def pass_csum_case(rng, inner4, hbh_size, l4_kind, size, fault, trailer):
     return label, data, result, ip4
 
 
+def pass_icmp_case(rng, hbh_size, option_words, size, body):
+    """Frame of IPv6, a hop-by-hop header, IPv4 in IPv4 and ICMPv4 to the frame's end, for an ICMPv4 node
+    of the second pass. body sets the ICMPv4 bytes and the result they give.
+    """
+    head = ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, hbh_size, 4)
+    for index, words in enumerate(option_words):
+        head = head / ipv4(rng, proto=1 if index == len(option_words) - 1 else 4, option_words=words)
+    a = len(bytes(head))
+    length = max(size - a, 8)
+    if body == "zero":
+        message, result = bytes(length), CS_BAD
+    elif body == "last_byte":
+        message, result = bytes(length - 1) + b"\x01", CS_BAD
+    elif body == "field_ones":
+        # the checksum of an all-zero message, so the words sum to 0xffff, not 0
+        message, result = bytes(2) + b"\xff\xff" + bytes(length - 4), CS_GOOD
+    elif body == "end_ones":
+        message, result = bytes(length - 2) + b"\xff\xff", CS_GOOD
+    else:
+        message = bytes(ICMP(type=8, id=rng.randrange(65536), seq=rng.randrange(65536)) / payload(rng, length - 8))
+        result = CS_GOOD
+    data = bytes(head / Raw(message))
+    ip4 = [CS_GOOD] * min(len(option_words), 2)
+    label = f"ipv4 in ipv6, hop-by-hop {hbh_size}, icmpv4 at {a}, {len(data)} bytes, {body}"
+    return label, data, result, ip4
+
+
 def test_pass_csum(folder):
     stim = Stim("pass_csum", 153)
     loader = Loader()
@@ -4111,9 +4141,16 @@ def test_pass_csum(folder):
                 fault = rng.choice([None, None, "field", "deep"])
                 trailer = rng.choice([0, 0, 0, 6, 100, 300])
                 cases.append(pass_csum_case(rng, inner4, hbh_size, l4_kind, size, fault, trailer))
+    # ICMPv4 from past byte 256 to the end, where all-zero bytes sum to 0 and must not pass as 0xffff
+    icmp_cases = []
+    for hbh_size, option_words in ((208, [0]), (224, [0]), (200, [0]), (200, [10]), (200, [10, 10, 0]),
+                                   (200, [10, 10, 10, 0]), (192, [5, 10, 10, 5])):
+        for size in (400, 530, 700, 1500, 9216):
+            for body in ("zero", "last_byte", "field_ones", "end_ones", "checksum"):
+                icmp_cases.append(pass_icmp_case(rng, hbh_size, option_words, size, body))
     mode = {"second_pass": True}
     deep = 0
-    for label, data, l4, ip4 in cases:
+    for label, data, l4, ip4 in cases + icmp_cases:
         result = rpe_model.run_packet(graph, data, epoch=epoch, **mode)
         seen = [check.result for check in result.ip4]
         if (result.l4_code, seen) != (l4, ip4):
@@ -4127,6 +4164,10 @@ def test_pass_csum(folder):
         for label, data, _, _ in cases[round_index::2]:
             stim.comment(label)
             run.send(data, port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+        # the dissection check has no ICMPv4 node kind, so these frames stay out of it
+        for label, data, _, _ in icmp_cases[round_index::2]:
+            stim.comment(label)
+            run.send(data, dissect=False, port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
     stim.drain()
     stim.check_stats()
     dissect_pass("pass_csum", graph, run.items, folder)
@@ -4638,6 +4679,45 @@ def test_random_pass(folder):
     return stim.save(folder)
 
 
+def deep_root_graph():
+    """bounds with a second parser on ports 8 to 15 whose root is the length-field blob."""
+    source = copy.deepcopy(cpl.case("bounds").source)
+    source["parsers"][0]["ports"] = list(range(8))
+    source["parsers"].append({"name": "blob_parser", "root-node": "blob", "ports": list(range(8, 16))})
+    return cpl.load_graph(source, "pass_edges")
+
+
+def test_pass_edges(folder):
+    stim = Stim("pass_edges", 161)
+    stim.knobs(idle_pct=5, bp_pct=15)
+    loader = Loader()
+    graph = deep_root_graph()
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+
+    def send(data, port, expect):
+        result = run.send(data, dissect=False, port=port, seg=rng.choice(["a", 0, 1]))
+        assert resumed(result) and resume_point(result) == expect, f"resume {resume_point(result)}, not {expect}"
+
+    stim.comment("a root header longer than the window, handed over at stage 0 and cursor 0")
+    for length in (257, 258, 300, 511, 512, 513, 1000):
+        data = blob(rng.choice([2, 3, 4]), length, 0x5A) + far(20) + bytes(1200)
+        for total in sorted({257, length - 1, length, length + 1, 1200} - {256}):
+            send(data[:total], rng.randrange(8, 16), (0, 0))
+
+    stim.comment("a node at byte 255 or 256 with one to four packet bytes past the window")
+    for cursor in (255, 256):
+        for body in (4, 8, 16):
+            data = bound_chain(cursor, body, 4) + b"\x99" + bytes(64)
+            for total in (257, 258, 259, 260):
+                send(data[:total], rng.randrange(8), (2, cursor))
+    stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -4692,6 +4772,7 @@ TESTS = {
     "pass_gaps": test_pass_gaps,
     "pass_throughput": test_pass_throughput,
     "random_pass": test_random_pass,
+    "pass_edges": test_pass_edges,
 }
 
 

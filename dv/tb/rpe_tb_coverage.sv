@@ -15,6 +15,8 @@ module rpe_tb_coverage
   localparam int HISTORY = 1024;
   localparam int EXC_ENCAP_LIMIT = 8;
   localparam int NO_VALUE = -1;
+  localparam int EXC_LENGTH = 4;
+  localparam int EXC_TRUNCATED = 5;
 
   // packet features from the model, by packet id and epoch
   class tb_features;
@@ -60,6 +62,12 @@ module rpe_tb_coverage
   int hash_area;
   int hash_depth;
   bit hash_deeper;
+  bit pass_mode;
+  bit resumed;
+  int resume_stage;
+  int resume_cursor;
+  int second_len;
+  int end_code;
 
   covergroup cg_framing;
     cp_side: coverpoint side {bins receive = {0}; bins transmit = {1};}
@@ -158,6 +166,50 @@ module rpe_tb_coverage
     cp_deeper: coverpoint hash_deeper {bins same = {0}; bins deeper = {1};}
   endgroup
 
+  covergroup cg_pass;
+    cp_mode: coverpoint pass_mode {bins off = {0}; bins on = {1};}
+    cp_resumed: coverpoint resumed {bins kept = {0}; bins resumed = {1};}
+    cp_end: coverpoint end_code {
+      bins passed = {0};
+      bins length = {1};
+      bins truncated = {2};
+      bins other = {3};
+    }
+    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    x_end_mode: cross cp_end, cp_mode;
+    x_resumed_lane: cross cp_resumed, cp_lane;
+  endgroup
+
+  // resumed packets only, with the second window length from the sent length
+  covergroup cg_resume;
+    cp_stage: coverpoint resume_stage {bins stage[] = {[0 : 11]};}
+    cp_cursor: coverpoint resume_cursor {
+      bins zero = {0};
+      bins low = {[1 : 127]};
+      bins middle = {[128 : 239]};
+      bins near_edge = {[240 : 254]};
+      bins last_byte = {255};
+      bins window_end = {256};
+    }
+    cp_second_len: coverpoint second_len {
+      bins one = {1};
+      bins short = {[2 : 63]};
+      bins long = {[64 : 255]};
+      bins full = {256};
+    }
+    cp_end: coverpoint end_code {
+      bins passed = {0};
+      bins length = {1};
+      bins truncated = {2};
+      bins other = {3};
+    }
+    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_stalled: coverpoint stalled {bins free = {0}; bins stalled = {1};}
+    x_end_lane: cross cp_end, cp_lane;
+    x_end_stalled: cross cp_end, cp_stalled;
+    x_cursor_lane: cross cp_cursor, cp_lane;
+  endgroup
+
   cg_framing framing_cover = new;
   cg_packet packet_cover = new;
   cg_gre gre_cover = new;
@@ -168,6 +220,8 @@ module rpe_tb_coverage
   cg_hash_profile hash_profile_cover = new;
   cg_hash_area hash_area_cover = new;
   cg_hash_depth hash_depth_cover = new;
+  cg_pass pass_cover = new;
+  cg_resume resume_cover = new;
 
   // beats at both ports
   always @(posedge clk) begin
@@ -248,6 +302,25 @@ module rpe_tb_coverage
     end
   endfunction
 
+  function automatic void sample_pass(logic [STATUS_BITS-1:0] status, longint admit_cycle);
+    int sent = tb_top.u_monitor.open_packet.data.size();
+    pass_mode = predict_pass(admit_cycle);
+    resumed = status[ST_RESUMED];
+    case (exception)
+      0: end_code = 0;
+      EXC_LENGTH: end_code = 1;
+      EXC_TRUNCATED: end_code = 2;
+      default: end_code = 3;
+    endcase
+    pass_cover.sample();
+    if (!resumed) return;
+    resume_stage = int'(status[ST_RESUMED+1+:4]);
+    resume_cursor = int'(status[ST_RESUMED+5+:9]);
+    second_len = sent - resume_cursor;
+    if (second_len > 256) second_len = 256;
+    resume_cover.sample();
+  endfunction
+
   // a packet whose start segment the monitor has taken
   function automatic void sample_packet(int s, int id, logic [STATUS_BITS-1:0] status,
                                         longint admit_cycle, bit frozen_close);
@@ -262,6 +335,7 @@ module rpe_tb_coverage
     else stalled = stalls != stall_history[admit_cycle%HISTORY];
     packet_cover.sample();
     sample_hash(id, status);
+    sample_pass(status, admit_cycle);
 
     if (features.exists(id) && features[id][epoch] != null) begin
       item = features[id][epoch];

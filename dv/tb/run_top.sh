@@ -34,15 +34,22 @@ if [ "$1" = build ]; then
   mkdir -p "$build"
   rtl_list > "$build/rtl.f"
   sed -e "s|^dv/|$root/dv/|" "$root/dv/tb/tb.f" > "$build/tb.f"
-  # The slow code (construction and settle) runs once per test, so it
-  # is compiled without optimization. An -O level in -CFLAGS would override
-  # these make variables on every compiler line.
-  verilator --binary -j "$jobs" --top-module tb_top $defines \
+  # Verilator and the compiler run as two steps, so that the 4 GB that
+  # Verilator holds is freed before the compiler jobs start.
+  verilator --cc --exe --main --timing -j "$jobs" --top-module tb_top $defines \
     --x-assign unique --x-initial unique --assert \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
     -Mdir "$build/obj" -o tb_top \
     -f "$build/rtl.f" -f "$build/tb.f" > "$build/build.log" 2>&1 || {
+    tail -40 "$build/build.log"
+    exit 1
+  }
+
+  # The slow code (construction and settle) runs once per test, so it
+  # is compiled without optimization. An -O level in CFLAGS would override
+  # these make variables on every compiler line.
+  make -C "$build/obj" -f Vtb_top.mk -j "$jobs" \
+    OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$build/build.log" 2>&1 || {
     tail -40 "$build/build.log"
     exit 1
   }

@@ -824,6 +824,8 @@ module tb_cfg;
     logic       accept;
     int         clears;
     int         refused;
+    int         refused_epoch_1;
+    longint     effect;
 
     // after reset: off and empty, L2 in bits 15:8
     expect_read(A_PASS_CTRL, 32'h0);
@@ -859,7 +861,17 @@ module tb_cfg;
     traffic = 1'b1;
     empty_random = 1'b1;
     tick();
+    refused_epoch_1 = 0;
     for (int i = 0; i < 120; i++) begin
+      // the second half meets packets of epoch 1
+      if (i == 60) begin
+        traffic = 1'b0;
+        wait_drain();
+        commit_write(32'h1, resp, effect);
+        if (resp !== OKAY) fail("commit before the epoch 1 writes refused");
+        repeat (6) tick();
+        wait_drain();
+      end
       traffic = ($urandom % 4 == 0);
       clears = pass_clears;
       bit_value = 1'($urandom);
@@ -871,6 +883,7 @@ module tb_cfg;
       end
       if (accept) model_pass = bit_value;
       else refused++;
+      if (!accept && i >= 60 && inflight_log[last_write_cycle] != 0) refused_epoch_1++;
       tick();
       tick();
       if (pass_clears != clears + int'(accept)) fail("clear pulses do not follow the accepted writes");
@@ -883,6 +896,14 @@ module tb_cfg;
     repeat (FLIGHT + 4) tick();
     expect_write(A_PASS_CTRL, 32'h0);
     if (refused == 0 || refused == 120) fail("mode writes not mixed between accepted and refused");
+    if (refused_epoch_1 == 0) fail("no mode write refused for packets of epoch 1 alone");
+
+    // back to epoch 0 for the checks that follow
+    wait_drain();
+    commit_write(32'h1, resp, effect);
+    if (resp !== OKAY) fail("commit back to epoch 0 refused");
+    repeat (6) tick();
+    wait_drain();
   endtask
 
   task automatic test_write_orders();

@@ -125,6 +125,9 @@ module tb_egress;
   logic packet_open = 1'b0;
   logic closing = 1'b0;
 
+  // one whole-packet beat in the next unstalled cycle, whatever valid_percent says
+  logic force_beat = 1'b0;
+
   function automatic beat_t random_beat(logic valid);
     beat_t beat;
     beat.valid   = valid;
@@ -145,7 +148,8 @@ module tb_egress;
     if (!valid) return beat;
     for (int s = 0; s < SEGMENTS; s++) begin
       beat.sop[s] = !packet_open && !closing && ($urandom_range(0, 2) != 0);
-      beat.eop[s] = (packet_open || beat.sop[s]) && (closing || ($urandom_range(0, 2) == 0));
+      beat.eop[s] = (packet_open || beat.sop[s]) &&
+          (closing || force_beat || ($urandom_range(0, 2) == 0));
       packet_open = (packet_open || beat.sop[s]) && !beat.eop[s];
     end
     return beat;
@@ -199,8 +203,11 @@ module tb_egress;
         lane_out_t second;
         int        slot;
         int        resumed_segment;
-        valid = ($urandom_range(0, 99) < valid_percent);
+        logic      forced;
+        forced = force_beat;
+        valid = forced || ($urandom_range(0, 99) < valid_percent);
         beat  = framed_beat(valid);
+        force_beat = 1'b0;
         for (int s = 0; s < SEGMENTS; s++) begin
           lanes[s].l4 = '0;
           lanes[s].valid = valid && beat.sop[s];
@@ -214,8 +221,8 @@ module tb_egress;
         // at most one packet of a beat resumes, and its result comes from the second lane
         second = '0;
         resumed_segment = $urandom_range(0, 1);
-        if (pass_enable && lanes[resumed_segment].valid && ($urandom_range(0, 99) < resumed_percent))
-            begin
+        if (pass_enable && !forced && lanes[resumed_segment].valid &&
+            ($urandom_range(0, 99) < resumed_percent)) begin
           lanes[resumed_segment].status.resumed = 1'b1;
           second.valid = 1'b1;
           second.md = random_meta();
@@ -354,8 +361,9 @@ module tb_egress;
     valid_percent = 70;
   endtask
 
-  // a mode write on an idle block: the mode changes in cycle c, the clear follows in c+1
-  task automatic switch_mode(logic enable);
+  // A mode write on an idle block: the mode changes in cycle c, the clear follows in c+1. With
+  // beat_at_clear a beat enters in the clear cycle, and it must leave at the new latency.
+  task automatic switch_mode(logic enable, logic beat_at_clear = 1'b0);
     // the registers refuse a mode write while a packet is open, so the last one is closed first
     closing = 1'b1;
     valid_percent = 100;
@@ -367,9 +375,7 @@ module tb_egress;
     repeat (latency_expected + 8) @(posedge clk);
     #1;
     if (!empty) fail("block not empty after draining");
-    @(posedge clk);
-    #1;
-    pass_enable = enable;
+    #2;
     for (int i = 0; i < 128; i++) begin
       history_0[i] = '0;
       history_1[i] = '0;
@@ -377,7 +383,13 @@ module tb_egress;
     end
     latency_expected = enable ? LATENCY_ON : LATENCY_OFF;
     lane_delay = latency_expected - LAT_EGRESS;
+    force_beat = beat_at_clear;
+    @(posedge clk);
+    #1;
+    pass_enable = enable;
     pass_clear = 1'b1;
+    #1;
+    if (force_beat) fail("no beat entered in the clear cycle");
     @(posedge clk);
     #1;
     pass_clear = 1'b0;
@@ -442,11 +454,11 @@ module tb_egress;
     valid_percent = 0;
     drain_out();
     if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
-    switch_mode(1'b1);
+    switch_mode(1'b1, 1'b1);
     run(1500, 2, 100);
     valid_percent = 0;
     drain_out();
-    switch_mode(1'b0);
+    switch_mode(1'b0, 1'b1);
     run(1500, 1, 80);
     valid_percent = 0;
     drain_out();

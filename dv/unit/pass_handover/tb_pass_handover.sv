@@ -123,6 +123,7 @@ module tb_pass_handover;
   int seen_whole;
   int seen_full;
   int seen_neither;
+  int seen_busy;
 
   // a handed-over walk at cursor c of a packet that fills the head window
   function automatic case_t handover_case(input int c, input int kind, input int lane);
@@ -290,6 +291,22 @@ module tb_pass_handover;
     end
   endtask
 
+  // busy from the handover edge until the resume slot has left
+  task automatic check_busy();
+    logic holding;
+    for (int u = 0; u < UNITS; u++) begin
+      holding = 1'b0;
+      for (int e = edges - wait_of[u] - 1; e <= edges; e++) begin
+        if (e > flushed_to && history[e%HISTORY].valid) holding = 1'b1;
+      end
+      if (holding && busy[u] !== 1'b1) begin
+        errors++;
+        if (errors < 20) $display("cycle %0d unit %0d: not busy with a walk inside", cycle, u);
+      end
+      if (holding) seen_busy++;
+    end
+  endtask
+
   task automatic count_case(input case_t t);
     slot_t slot;
     if (!t.valid) return;
@@ -311,6 +328,7 @@ module tb_pass_handover;
       $fatal(1);
     end
     check_outputs();
+    check_busy();
     now = t;
     lane_0_slot = t.lane_0;
     lane_1_slot = t.lane_1;
@@ -352,6 +370,7 @@ module tb_pass_handover;
     seen_whole = 0;
     seen_full = 0;
     seen_neither = 0;
+    seen_busy = 0;
     for (int k = 0; k < KINDS; k++) seen_kind[k] = 0;
     for (int u = 0; u < UNITS; u++) for (int c = 0; c < CURSORS; c++) seen_cursor[u][c] = 0;
     for (int l = 0; l < 2; l++) begin
@@ -431,7 +450,7 @@ module tb_pass_handover;
     for (int k = 0; k < KINDS; k++) if (seen_kind[k] < MIN_SEEN) errors++;
     if (seen_whole < MIN_SEEN || seen_full < MIN_SEEN || seen_neither < MIN_SEEN ||
         seen_lane[0] < MIN_SEEN || seen_lane[1] < MIN_SEEN || seen_frozen < MIN_SEEN ||
-        seen_ip[0][1] < MIN_SEEN || seen_ip[1][1] < MIN_SEEN) begin
+        seen_ip[0][1] < MIN_SEEN || seen_ip[1][1] < MIN_SEEN || seen_busy < MIN_SEEN) begin
       errors++;
       $display("too few of some case");
     end
