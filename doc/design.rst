@@ -554,8 +554,10 @@ The L4 lane part (``l4_part_t``) follows the result rules in order.
 
 A pending part carries ``result`` 0 and in ``sum`` the folded sum of the
 window bytes of [a, capacity) and the pseudo-header, in packet alignment.
-``range_end`` is zero when ``to_end`` is set. A finished part has
-``sum``, ``range_end`` and ``to_end`` zero. The MAC error and truncation
+``range_end`` is zero when ``to_end`` is set. ``nonzero_from`` is a - 256
+for a second-pass range without a pseudo-header that starts past byte 256,
+and zero otherwise (see `Second pass`_). A finished part has ``sum``,
+``range_end``, ``to_end`` and ``nonzero_from`` zero. The MAC error and truncation
 rule and the packet length rule are left to ``rpe_egress``, which applies
 them with the packet's end segment.
 
@@ -705,7 +707,26 @@ second window, so ``rpe_pass_handover`` sums its addresses from the head
 window and the sum travels in the slot's checksum layer. A second-pass L4
 range that runs past the second window leaves a lane part that the egress
 running sum completes from byte 256 on: the pseudo-header plus the sum of
-[a, 256), or minus the sum of [256, a) when a is past 256.
+[a, 256), or minus the sum of [256, a) when a is past 256. The negated
+range adds the complement of every word it touches.
+
+The subtraction is exact in ones' complement arithmetic, except that it
+cannot tell a total of +0 from -0. Added to the running sum it always
+gives 0xFFFF for a range [a, n) whose words are all zero, where the
+specification's sum is 0x0000. With a pseudo-header the protocol word
+keeps the true total above zero, so the compare with 0xFFFF decides
+alone. An ICMPv4 range has no pseudo-header, so for it the lane part also
+carries ``nonzero_from`` = a - 256, and the egress passes the check only
+when some byte of [a, n) is not zero (`Running sum`_). A ones' complement
+sum is 0x0000 only when every word is zero, so a total of 0xFFFF over a
+range that holds a non-zero byte is the specification's 0xFFFF. No other
+range subtracts. A range that starts in the window, in either pass, is
+summed from a, and every range that reaches the egress ends at the
+packet's end, whose end segment is masked by its count. Header checks and
+ranges that end in the window are summed directly. A first-pass range
+and a head gap packet never start past the window's capacity, because
+the node's ``min_len`` bytes lie in the window and a head gap packet does
+not resume.
 
 L4 check completion
 ===================
@@ -772,11 +793,13 @@ in two steps.
    * - ahead
      - before the beat leaves the line
      - segments of the next beat in order: running sum, packet length, lane
-       parts of the packets that start in it
+       parts of the packets that start in it, byte range of each check to
+       scan for a non-zero byte
    * - finish
      - the beat leaves the line
-     - lane sum added and compared, length rule, MAC error and truncation
-       rule, results into the output buffer with the beat
+     - non-zero scan of the beat's data, lane sum added and compared, length
+       rule, MAC error and truncation rule, results into the output buffer
+       with the beat
 
 In the ahead step each segment sees the state that the segment before it
 left, so one beat can end a packet in segment 0 and start, or start and
@@ -791,6 +814,19 @@ segment is 128 times the number of segments before it plus its count,
 where a count of 0 or above 128 counts as 128. The segment count saturates
 at 2,047, which is one bit wider than a range end needs, so a saturated
 count never equals a range end.
+
+A check with ``nonzero_from`` set starts inside the first or the second
+segment that the running sum adds, because a - 256 is below 256. The ahead
+step counts the added segments of the packet up to two and gives each
+added segment and check the first byte to scan (a - 256 in the first,
+a - 384 in the second, 0 later) and each end segment its count. The
+finish step marks the non-zero bytes of the leaving beat's data below the
+count and at or past the first byte, and ORs them into one flag per check
+that a start segment clears and the packet's later segments keep. The
+scan reads the delay line's output data, which is in its RAM's output
+register, so the finish step stays one cycle. It costs a 128-input OR per
+segment and check, and no RAM bit. A lane part with ``nonzero_from`` zero
+scans too, but its flag is not used.
 
 In the finish step each check of the packet that ends in a segment is
 decided as below.
@@ -807,8 +843,8 @@ decided as below.
      - the lane's result
    * - pending
      - ``to_end`` set, or the packet length equals ``range_end``
-     - good when the lane sum plus the running sum folds to 0xFFFF, bad
-       otherwise
+     - good when the lane sum plus the running sum folds to 0xFFFF and,
+       with ``nonzero_from`` set, the check's flag is set. Bad otherwise
    * - pending
      - otherwise
      - unverified
@@ -821,7 +857,8 @@ All state is reset and advances only on ``advance``.
 
 ``rpe_egress_checker`` asserts the framing that the running sum relies on:
 a start only while no packet is open, an end only inside a packet, a
-pending check held only while its packet is open, lane parts beside the
+pending check held only while its packet is open, ``nonzero_from`` only
+with a pending check, lane parts beside the
 start segments of the next beat, a segment count that never wraps, and a
 segment sum that leaves the line beside its own beat. The last property
 recomputes every sum byte by byte as the beat enters. ``dv/unit/csum_check``
@@ -829,7 +866,12 @@ runs ``rpe_egress`` against its own reference from the packet bytes, with
 packets of 1 to 9,216 bytes, starts in either segment, head gap packets,
 two ends in one beat, MAC error and truncated ends, backpressure that
 freezes every step, a reset in mid-packet and packets longer than 2^17
-bytes.
+bytes. Its checks with ``nonzero_from`` set have the lane sum formed as the
+lane forms it and are judged by the specification's sum of [a, n), with
+a at 13 phases of the two segments after the window, ranges that are all
+zero, zero but for one low bit at a or at the end, 0xFFFF across a or at
+the end, random, or random brought to a good sum, and packet ends soon
+after a, at and past a segment end, and far after it.
 
 ``rpe_stats`` counts ``IP4_BAD`` from the walk reports in their report
 cycle, and ``L4_BAD`` and ``L4_UNVERIFIED`` from the end segments accepted
@@ -876,10 +918,15 @@ Synthesis and timing
 ``make synth`` synthesizes each unit alone at full size and times it at
 the slow corner. The units are ``rpe_parse_stage``, ``rpe_xmatch``,
 ``rpe_tlv``, ``rpe_md_extract``, ``rpe_md_assemble``, ``rpe_toeplitz``,
-``rpe_lane_tail`` (with those three as black boxes), ``rpe_ingress``,
-``rpe_egress`` and
-``rpe_cfg`` (with table control, parity capture, the digest with its
-SHA-256 core, and the statistics). The whole block is several million
+``rpe_lane_tail`` (with those three as black boxes), ``rpe_ingress``
+(with the deep capture), ``rpe_egress``, ``rpe_cfg`` (with table control,
+parity capture, the digest with its SHA-256 core, and the statistics), and
+the second-pass units ``rpe_deep_capture``, ``rpe_pass_handover`` (with
+``rpe_window_shift``), ``rpe_pass_merge`` and ``rpe_lane_delay``. Each unit
+is built at its default parameters. ``rpe_lane_delay`` is therefore timed
+as one section of 38 cycles, where the top splits it at the tap into 34
+and 4, and the second-pass variants (``PASS`` = 1) of ``rpe_lane_tail`` and
+``rpe_csum_window`` are not built. The whole block is several million
 cells, which does not fit in the memory of one run. The top is therefore synthesized with the
 leaf units ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_md_extract``,
 ``rpe_md_assemble``, ``rpe_tlv`` and ``rpe_toeplitz`` as black boxes, and
@@ -944,19 +991,63 @@ Memories
 
 ``rpe_ram_1r1w`` maps to columns of ``fakeregfile_64x64`` (64 words of 64
 bits, one write and one read port) when ``RPE_ASAP7_MACROS`` is defined.
-The skid FIFO and the payload delay line each hold 64 beats of 2,048 bits
-in 32 macros, and the delay line's segment sums take one more. The macro gives no read value in a cycle without a read, so
-the wrapper holds the last word read. Every other array is at most 4,096
-bits and is built from flip-flops.
+Every RAM of the block is at most 64 words deep, so each is one row of
+columns, and the wrapper stops elaboration for a deeper one. The macro
+gives no read value in a cycle without a read, so the wrapper holds the
+last word read. Every other array is at most 4,096 bits and is built from
+flip-flops. The full-size top holds 230 macros:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - RAM
+     - instance
+     - words x bits
+     - macros
+   * - skid FIFO
+     - ``u_ingress.u_fifo.u_ram``
+     - 64 x 2,048
+     - 32
+   * - deep capture, segments 2 and 3
+     - ``u_ingress.u_deep.u_ram_a``, ``u_ram_b``
+     - 32 x 1,024 each
+     - 32
+   * - payload delay line, two banks
+     - ``u_egress.u_line.g_bank[0:1].u_ram``
+     - 64 x 2,048 each
+     - 64
+   * - segment sums of the delay line
+     - ``u_egress.u_line.g_bank[0:1].u_sum_ram``
+     - 64 x 32 each
+     - 2
+   * - lane delay of each head lane, to the tap
+     - ``u_lane_delay_0``, ``u_lane_delay_1``, ``g_section[0].g_ring.u_ram``
+     - 64 x one entry
+     - 2 x 25
+   * - lane delay of each head lane, after the tap
+     - ``u_lane_delay_0``, ``u_lane_delay_1``, ``g_section[1].g_ring.u_ram``
+     - 4 x one entry
+     - 2 x 25
+
+A lane delay entry is the lane output and its walk trail, which takes 25
+columns. The section after the tap spans 4 cycles and uses 4 words of each
+of its macros. The handover wait RAM of ``rpe_pass_handover`` is not built
+at full size, because the walk outlasts the deep capture bound and the
+wait is 0 cycles. At the small configuration the wait is 25 cycles and the
+RAM is 32 words deep.
 
 ``make macro-test`` builds the top-level testbench with
 ``RPE_ASAP7_MACROS`` defined and behavioural models of the macros from
-``dv/models/asap7``, and runs one top-level test (``five_tuple`` by
-default, ``MACRO_TEST`` selects another) against the same expected values
-as ``make test``. The models follow the pin lists of the macros' LEF and
-Liberty views. The read data after a cycle without ``ren_in``, or after a
-read of the word written in the same cycle, is unknown, so that the design
-cannot come to rely on either.
+``dv/models/asap7``. After the build it checks that each RAM of the table
+above is made of macro columns, printing the column count of each, and
+that the build holds no other macro RAM. It then runs the tests of ``MACRO_TEST``
+(``five_tuple`` and ``pass_ipv6_ext`` by default) against the same
+expected values as ``make test``, so that the second pass reads the deep
+capture and both lane delays through the models. The models follow the
+pin lists of the macros' LEF and Liberty views. The read data after a
+cycle without ``ren_in``, or after a read of the word written in the same
+cycle, is unknown, so that the design cannot come to rely on either.
 
 Results
 -------
@@ -981,22 +1072,22 @@ and it leaves out the port budgets.
      - worst path
      - register to register (ps)
    * - ``rpe_parse_stage``
-     - 103,861
-     - 10,885
-     - 15,289
-     - 171.3
-     - 14
+     - 104,242
+     - 10,902
+     - 15,522
+     - 201.6
+     - 15
      - ``slot_1`` to the key on ``match_req``, within its 900 ps budget
-     - 1,396.3, depth 23 (``partial_2`` to ``slot_out``)
+     - 1,325.7, depth 23 (flag-field profile to the cycle 2 flag offsets)
    * - ``rpe_xmatch``
-     - 133,239
-     - 13,993
-     - 12,448
-     - 309.9
+     - 160,561
+     - 21,449
+     - 12,704
+     - 297.2
      - 17
      - key on ``req`` to the hit index on ``rsp``, within the 1,000 ps
-       compare budget
-     - 2,377.7, depth 4 (stored entry hold)
+       compare budget, with three comparator sets
+     - 2,377.6, depth 4 (stored entry hold)
    * - ``rpe_tlv``
      - 401,227
      - 62,932
@@ -1007,26 +1098,26 @@ and it leaves out the port budgets.
        pointer registers
      - 1,212.9, depth 26 (cycle 1 profile to the cycle 2 records)
    * - ``rpe_lane_tail``
-     - 169,384
-     - 13,895
-     - 28,562
-     - 413.2
+     - 170,210
+     - 13,975
+     - 28,674
+     - 367.6
      - 23
      - ``slot`` through the region pick and mux to ``engine_region``, port
        to port, with ``rpe_csum_window`` inside and ``rpe_md_extract``,
        ``rpe_md_assemble`` and ``rpe_toeplitz`` as black boxes
-     - 1,530.0, depth 23 (end-around carry add of an IPv4 header range in
+     - 1,398.8, depth 24 (end-around carry add of an IPv4 header range in
        ``rpe_csum_window``)
    * - ``rpe_csum_window``
-     - 72,011
-     - 3,353
+     - 72,505
+     - 3,333
      - 1,966
-     - 730.1
-     - 24
+     - 718.8
+     - 26
      - ``range_end`` of an L4 check through the capacity compare, the stop
        select and a byte mask into the cycle 1 carry-save registers, within
        its 651 ps input budget
-     - 1,437.5, depth 23 (end-around carry add of an L4 range)
+     - 1,459.8, depth 23 (end-around carry add of an IPv4 header range)
    * - ``rpe_md_extract``
      - 498,288
      - 80,189
@@ -1053,32 +1144,69 @@ and it leaves out the port budgets.
        tree to the hash register, within its 651 ps input budget
      - 1,468.0, depth 26 (``field_area`` to the hash register)
    * - ``rpe_ingress``
-     - 49,734
-     - 4,945
-     - 13,355
-     - 606.5
-     - 15
-     - skid FIFO ``level`` to the write of the FIFO's error flags
-     - the same path
+     - 68,182
+     - 9,599
+     - 15,802
+     - 166.9
+     - 11
+     - ``advance`` through the deep capture write select to the entry byte
+       counts ``u_deep.count_q``, within its 651 ps input budget, through
+       one unbuffered macro enable net
+     - 605.5, depth 14 (head capture ``p2_end`` to the same counts)
    * - ``rpe_egress``
-     - 76,090
-     - 8,684
-     - 17,516
-     - 775.7
-     - 26
-     - ``beat_in`` data to the cycle 1 group sums of ``rpe_seg_sum``,
-       within its 651 ps input budget
-     - 1,205.0, depth 7 (``advance`` to the cycle 1 valid flag of
-       ``rpe_seg_sum``)
+     - 113,868
+     - 10,330
+     - 21,796
+     - 265.4
+     - 7
+     - ``advance`` register to the framing registers of the delay line,
+       through one unbuffered macro enable net
+     - the same path
    * - ``rpe_cfg``
-     - 142,792
-     - 23,585
-     - 18,432
-     - 900.3
+     - 143,096
+     - 23,397
+     - 18,487
+     - 870.2
      - 26
      - ``s_axil_araddr`` through the statistics read decode to the high
        half hold register
-     - 1,466.7, depth 22 (SHA-256 round register ``e`` to ``a``)
+     - 1,498.9, depth 21 (SHA-256 round register ``e`` to ``a``)
+   * - ``rpe_deep_capture``
+     - 17,030
+     - 1,415
+     - 2,426
+     - 786.1
+     - 9
+     - ``deep.index`` through the entry select to the read byte count,
+       within its 651 ps input budget
+     - 1,232.4, depth 15 (``current_index`` to the entry byte counts)
+   * - ``rpe_pass_handover``
+     - 126,826
+     - 14,383
+     - 9,494
+     - 551.3
+     - 17
+     - ``lane_1_slot`` through 13 buffers of its fanout tree and the
+       handover select to ``deep.index``, port to port, with
+       ``rpe_window_shift`` inside
+     - 1,675.9, depth 19 (built slot to the resume registers)
+   * - ``rpe_pass_merge``
+     - 2,445
+     - 230
+     - 249
+     - 941.3
+     - 8
+     - ``walk_status`` to ``status``, port to port
+     - 2,375.6, depth 3 (held result)
+   * - ``rpe_lane_delay``
+     - 9,557
+     - 776
+     - 1,652
+     - 476.6
+     - 2
+     - ``advance`` to the write enable of the section RAM, through one
+       unbuffered macro enable net
+     - 943.0, depth 4 (write row to the macro read address)
    * - ``rpe_top``
      - 397,364
      - 44,737
@@ -1089,17 +1217,28 @@ and it leaves out the port budgets.
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
 
-The rows of ``rpe_toeplitz``, ``rpe_lane_tail``, ``rpe_parse_stage`` and
-``rpe_cfg`` were measured on the present tree with ``make synth
-SYNTH_UNITS=<unit>``. The row of ``rpe_csum_window`` was measured in
-release 1.1, before the steering hash, and the row of ``rpe_egress`` with
-the checksum units in place. The other rows are from release 1.0 and were
-not run again. The window is timed alone and inside the tail, and ``make
-synth`` without ``SYNTH_UNITS`` reaches it only through the tail.
+The rows of ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_lane_tail``,
+``rpe_csum_window``, ``rpe_ingress``, ``rpe_egress``, ``rpe_cfg`` and the
+four second-pass units were measured on release 1.3 with ``make synth
+SYNTH_UNITS=<units>``. The row of ``rpe_toeplitz`` is from release 1.2.
+The other rows are from release 1.0 and were not run again. The window is
+timed alone and inside the tail, and ``make synth`` without
+``SYNTH_UNITS`` reaches it only through the tail. The second-pass variants
+(``PASS`` = 1) were timed from a copy of ``syn/synth.tcl`` with the
+parameter set: ``rpe_lane_tail`` +226.6 ps (187,190 cells) and
+``rpe_csum_window`` +349.7 ps (86,715 cells).
 
-The ``rpe_parse_stage`` row includes the hash profile check. The same tree
-without that check gave +214.3 ps on the same path (103,200 cells), and
-release 1.0 and 1.1 gave +210.9 and +238.4 ps. The check adds no logic to
+In ``rpe_ingress``, ``rpe_egress`` and ``rpe_lane_delay`` the worst path
+passes one small cell that drives 25 to 37 loads, most of them macro
+write enables, with a slew near 2 ns, and that cell alone takes 846 to 1,066 ps. ABC
+buffers a net for the loads it sees, and the macro pins lie outside its
+netlist, so these nets stay unbuffered until the repair step of layout.
+The slack of these three rows is therefore pessimistic.
+
+The ``rpe_parse_stage`` row includes the hash profile check and the
+second-pass inputs. Release 1.2 gave +171.3 ps on the same path (103,861
+cells), the release 1.2 tree without the hash check +214.3 ps (103,200
+cells), and release 1.0 and 1.1 gave +210.9 and +238.4 ps. The check adds no logic to
 that path, which runs from ``next_off`` through the key multiplexer, and
 the spread comes from the way ABC maps the multiplexer in each run.
 
@@ -1113,34 +1252,73 @@ the spread comes from the way ABC maps the multiplexer in each run.
      - Yosys (s)
      - ABC pass (s)
    * - ``rpe_parse_stage``
-     - 13,708.8
-     - 195
-     - 130
-     - 82
+     - 13,755.1
+     - 76
+     - 59
+     - 30
+   * - ``rpe_xmatch``
+     - 19,126.3
+     - 121
+     - 103
+     - 67
    * - ``rpe_lane_tail``
-     - 25,055.3
-     - 765
-     - 715
-     - 307
+     - 25,104.6
+     - 2,375
+     - 1,277
+     - 172
+   * - ``rpe_csum_window``
+     - 9,313.0
+     - 474
+     - 466
+     - 131
    * - ``rpe_toeplitz``
      - 7,132.4
      - 195
      - 170
      - 138
-   * - ``rpe_csum_window``
-     - 9,288.2
-     - 2,121
-     - 2,080
-     - 514
+   * - ``rpe_ingress``
+     - 25,558.5
+     - 658
+     - 609
+     - 31
+   * - ``rpe_egress``
+     - 31,767.0
+     - 372
+     - 269
+     - 51
+   * - ``rpe_cfg``
+     - 19,091.5
+     - 215
+     - 181
+     - 88
+   * - ``rpe_deep_capture``
+     - 9,497.1
+     - 25
+     - 17
+     - 6
+   * - ``rpe_pass_handover``
+     - 14,492.4
+     - 1,346
+     - 1,018
+     - 85
+   * - ``rpe_pass_merge``
+     - 308.0
+     - 5
+     - 3
+     - 0
+   * - ``rpe_lane_delay``
+     - 7,026.8
+     - 8
+     - 5
+     - 1
 
-The times are wall-clock, with the ABC pass as Yosys reports it. The
-runs shared the 8 cores with other builds at a load average of 12 to 30,
-and for several minutes the machine had no free memory, which is where
-most of the time went (the window run used 162 s of processor time in
-Yosys itself). An earlier run of the window that reached the one-hour
-limit inside ABC is put down to such a load, because this run of the same
-script finished in 35 minutes. The ``rpe_parse_stage`` row comes from a
-later run, whose load was not recorded.
+The cell area includes the macros, 229.3 um\ :sup:`2` each. The times are
+wall-clock, with the ABC pass as Yosys reports it. The runs shared the 8
+cores with other builds at load averages of 12 to 50, and at times the
+machine had no free memory, which is where most of the time went. The
+``rpe_pass_handover`` run, for example, spent 39 s of user and 214 s of
+system time in Yosys over 1,018 s. The peak memory of every release 1.3
+run in this table was under 2 GB.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
@@ -1156,18 +1334,18 @@ The paths below are named in ``syn/named_paths.tcl`` and reported by
      - start and end
    * - SHA-256 round, one per cycle
      - ``rpe_cfg``
-     - 1,453.7
-     - 23
-     - ``u_core`` message schedule word 40 to word 511
+     - 1,498.9
+     - 21
+     - ``u_core`` round register ``e`` to ``a``
    * - statistics counters, 48 bits, two packets per cycle
      - ``rpe_cfg``
-     - 1,623.5
+     - 1,621.6
      - 18
-     - low word of ``PKT_OUT`` to the registered carry of ``u_pkt_out``
+     - low word of ``PKT_IN`` to the registered carry of ``u_pkt_in``
    * - statistics node counters, up to 24 visits per cycle
      - ``rpe_cfg``
-     - 1,536.6
-     - 22
+     - 1,565.6
+     - 20
      - low word bit 0 to bit 31 of a node counter
    * - Toeplitz product, four fields of 16 bytes
      - ``rpe_toeplitz``
@@ -1277,11 +1455,39 @@ Layout results
 --------------
 
 ``rpe_xmatch`` at the small configuration is the only unit routed to the
-end of the flow. The figures below come from ``syn/pnr/pnr_report.py``
-after a clean ``make pnr PNR_UNITS=rpe_xmatch PNR_CORES=4`` of the release
-1.2 tree, with two comparator sets, which took 2,634 s on six busy cores of the build machine. An
-earlier run of the same unit, resumed from its global-route database after
-a stop, had given the same figures.
+end of the flow. The routed figures in the last table of this section come from
+``syn/pnr/pnr_report.py`` after a clean
+``make pnr PNR_UNITS=rpe_xmatch PNR_CORES=4`` of the release 1.2 tree, with
+two comparator sets, which took 2,634 s on six busy cores of the build
+machine. An earlier run of the same unit, resumed from its global-route
+database after a stop, had given the same figures.
+
+The unit with three comparator sets has not been routed to the end. A run
+of the release 1.3 tree (``make pnr PNR_UNITS=rpe_xmatch PNR_CORES=2``) was
+stopped eight times when the memory left on the shared build machine fell
+below 3 GB, and each time it was resumed from its last finished step with
+the same settings. Detailed routing, which starts again after every stop,
+reached 20 % of its first pass with no violation at most, and the run was
+ended there. Its figures up to global routing, from the flow's own
+reports, are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - step
+     - ``rpe_xmatch``, small, three comparator sets
+   * - detailed placement
+     - 20,760 cells, 2,322.3 um², 41.4 % utilisation
+   * - clock tree
+     - 20,956 cells, setup +323.0 ps at WC
+   * - global routing
+     - 20,957 cells, 2,381.1 um², 42.4 % utilisation, setup +282.2 ps at
+       WC with no negative slack, hold +26.5 ps at BC, no hold buffer, no
+       antenna violation
+   * - run time
+     - 12.5 min for the steps up to global routing (6.2 min of it in
+       global routing), on two threads
 
 No unit with SRAM macros has a routed figure. The table below gives the
 furthest each run of such a unit reached, from the flow's own logs.
@@ -1464,15 +1670,27 @@ twice. Icarus Verilog first simulates it with the ASAP7 cell models of
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (the RVT files and
 ``empty.v``) under ``dv/gate/tb_xmatch_reset.sv``. Every register starts
 unknown. The testbench checks that outputs are unknown before reset, that
-every output bit is known and clear after three reset cycles, and that
-every output stays known over 500 cycles of random known inputs. Then
+every output bit is known after three reset cycles, with the read port and
+the hit, parity and action fields of all three lanes clear, and that every
+output stays known over 500 cycles of random known inputs. It gives the
+port widths of the small configuration itself, because Icarus cannot
+elaborate the functions of ``rpe_pkg``, and the run fails when Icarus
+reports a port of the netlist with another width. Then
 Yosys reads the cells from their Liberty views, flattens the netlist, and
 Verilator runs the unit testbench ``dv/unit/xmatch/tb_xmatch.sv`` on it
 with random initial values. Its expected values come from the reference
 rules of the testbench, not from the netlist.
 
 ``make gate-test`` passed on the routed netlist (``6_final.v``) of the
-clean run above: 1,019
-output bits were unknown before reset and none after it, and the unit
-testbench passed its 40,000 checks (6,105 hits, 2,312 parity errors and
-105 membership copy mismatches among them).
+release 1.2 run above, with two lanes: 1,019 output bits were unknown before
+reset and none after it, and the unit testbench passed its 40,000 checks
+(6,105 hits, 2,312 parity errors and 105 membership copy mismatches among
+them).
+
+No routed netlist with three lanes exists yet, so ``make gate-test`` has
+not been run on one. The same target was run on the synthesized netlist of
+the release 1.3 run (``1_2_yosys.v``, set as ``GATE_NETLIST``), which has
+three lanes. It passed: 1,366 output bits were unknown before reset and
+none after it, and the unit testbench passed its 60,000 checks (6,659 hits,
+2,889 parity errors, 115 membership copy mismatches and 1,309 hits in the
+second-pass lane among them).

@@ -341,7 +341,8 @@ Seeds
 ``SIM_SEED`` (default 1) selects the random streams of a run, and
 ``dv/model/gen_tests.py`` reads it from the environment or from
 ``--seed``. The randomized generator tests (``random``, ``throughput``, ``linerate``,
-``hold``, ``commit``, ``stats``, ``tlv_options`` and ``tlv_errors``) draw
+``hold``, ``commit``, ``stats``, ``tlv_options``, ``tlv_errors`` and
+``random_pass``) draw
 their stimulus from their own seed when ``SIM_SEED`` is 1, and from that
 seed times 1,000,003 plus ``SIM_SEED`` otherwise. The seed is written to
 the file's ``M seed`` line, so the testbench's idle beats, backpressure and
@@ -358,8 +359,9 @@ stream on seed 1 and reseeds with n otherwise). ``unit_parse_stage`` and
 were before the seed could be chosen, so a fixed seed gives the same run.
 
 ``make regress SEEDS="1 2 3 ..."`` runs ``random``, ``throughput``,
-``linerate``, ``overflow``, ``hold``, ``commit_offsets``, ``stats`` and
-every unit testbench on each seed, ``JOBS`` at a time. The stimulus of a
+``linerate``, ``overflow``, ``hold``, ``commit_offsets``, ``stats``,
+``tlv_options``, ``tlv_errors``, ``random_pass`` and every unit testbench
+on each seed, ``JOBS`` at a time. The stimulus of a
 seed is drawn into ``build/regress/seed_<n>/tests``, and each run's log is
 written next to it. ``REGRESS_TOP`` and ``REGRESS_UNITS`` change the lists.
 The testbenches are built by the commands of ``make test`` into the same
@@ -379,6 +381,20 @@ ends with ``N passed, N failed``. A run passes only with a
 ``dv/known_failures.txt`` names either one run (``seed_7/random``) or a
 test on every seed (``random``). A failing seed is kept with the known
 issues of the README, never dropped from the list.
+
+On release 1.3 the unit testbenches of ``make regress`` ran on seeds 1 and
+3 to 20, 304 runs in all. 299 passed, and ``unit_csum_window`` failed on
+seeds 5, 6, 16, 19 and 20 with no mismatch of a result. Its stimulus there
+drew 29 to 39 second-pass packets that are good with their addresses
+before the base, under the testbench's own floor of 40, so the runs are
+listed in ``dv/known_failures.txt``. The unit builds took 35 min of
+wall-clock time (18.6 min of user CPU time), and the runs 30 min for
+seeds 1 and 3 to 10 and 12 min for seeds 11 to 20, at most two jobs at a
+time on the loaded build machine. The stimulus of the top-level runs was drawn for
+seeds 1 and 3 to 20 without a failure in the generator or the model. The
+top-level runs themselves were not made on any seed past 2, because the
+top-level testbench build was not finished, so ``random_pass`` has run
+on seed 1 only, in ``make test``.
 
 Small configuration
 ===================
@@ -478,7 +494,8 @@ runs several times longer, so it is not run.
    * - ``frame/latency``
      - the start beat of a freely chosen admission is first presented
        exactly L (22 at this size) unstalled cycles after its window
-       close, with ``m_axis_tready`` free
+       close, with ``m_axis_tready`` free, and every admission is its
+       start beat entering the delay line
      - harness below
      - bounded, 28 cycles
      - 208 s
@@ -490,6 +507,15 @@ runs several times longer, so it is not run.
      - bounded, 40 cycles
      - 308 s
      - as ``frame/order``
+   * - ``frame/latency_pass``
+     - the start beat of a freely chosen admission is first presented
+       exactly L2 (31 at this size) unstalled cycles after its window
+       close, with the second pass switched on through one ``PASS_CTRL``
+       write before the first beat and ``m_axis_tready`` free
+     - as ``frame/order_pass``, with free beats at the delay line entry
+     - bounded, 50 cycles
+     - 727 s
+     - ``a_start_at_latency``, ``a_admission_leaves``
    * - ``epoch/epoch``
      - a table store never changes an entry, or its membership or parity,
        for an epoch that has packets in the lanes, admits packets or is the
@@ -525,11 +551,11 @@ runs several times longer, so it is not run.
    * - ``bounds/header``, task ``entry``
      - the slot that the lane builds from a head holds what stage 0
        assumes of its input slot: a window length of at most 256, a
-       running cursor inside it, and TLV regions inside the window
+       running cursor inside it, no TLV region and no handover
      - the head's window length is at most 256, as ``bounds/window``
        proves
      - cycle, depth 1
-     - 2 s
+     - 5 s
      - ``a_slot_in_held``
    * - ``bounds/header``, task ``view``
      - stage cycle 1: every view byte is the window byte at the cursor plus
@@ -537,24 +563,24 @@ runs several times longer, so it is not run.
        index of the lowest set bit of ``len_mask``
      - nothing
      - cycle, depth 1
-     - 30 s
+     - 62 s
      - none
    * - ``bounds/header``, task ``carry_1``
      - the cycle 1 registers hold the node, a running flag that matches it,
        its mask shift and the window byte at the probe
      - slot in as below, ``view`` lemma
      - carry, depth 2
-     - 52 s
+     - 293 s
      - none
    * - ``bounds/header``, task ``length``
      - stage cycle 2: the partial products and the saturation flag give the
        header length of the length function on the view (a saturated
-       product stands for a length of at least 512), and the sum terms and
-       the minimum check match the node's cursor, minimum, window length
-       and ``tlv_off``
+       product stands for a length of at least 512 and below 2\ :sup:`40`),
+       and the sum terms and the minimum check match the node's cursor,
+       minimum, window length and ``tlv_off``
      - the mask shift
      - cycle, depth 1
-     - 24 s
+     - 107 s
      - none
    * - ``bounds/header``, task ``flags``
      - stage cycle 2: the carry-save pair of flag sizes adds up, without a
@@ -562,43 +588,94 @@ runs several times longer, so it is not run.
        and to zero for a node without flag fields
      - nothing
      - cycle, depth 1
-     - 40 s
+     - 97 s
      - ``a_flag_length``
    * - ``bounds/header``, task ``carry_2``
      - the cycle 2 registers hold the node, the terms above and the
        header and flag lengths of the specification for that node
      - ``carry_1`` invariant, ``length`` and ``flags`` lemmas
      - carry, depth 2
-     - 96 s
+     - 240 s
      - none
    * - ``bounds/header``, task ``sums``
      - stage cycle 3: every carry-save sum of the node checks equals the
        plain sum of the same terms, modulo 2\ :sup:`15`
      - nothing
      - cycle, depth 1
-     - 7 s
+     - 15 s
      - none
-   * - ``bounds/header``, tasks ``checks_bound``, ``checks_region`` and
-       ``checks_slot``, and the same three ending in ``_last``
-     - stage cycle 3: a node whose header, flag fields included, passes the
-       window of a packet not held whole, after its minimum and length
-       function have passed, ends the walk with ``TRUNCATED`` unless a
-       profile check failed first, and a node that passes read nothing past
-       the window (``checks_bound``). A TLV region runs from at or after
-       the cursor to the header end (``checks_region``). The slot leaves
-       with its window length, a running cursor and every TLV region inside
-       the window (``checks_slot``).
+   * - ``bounds/header``, tasks ``checks_bound``, ``checks_handover``,
+       ``checks_region`` and ``checks_slot``, and the same four ending in
+       ``_last``
+     - stage cycle 3, with the second pass off or on: a node whose minimum,
+       or whose header (flag fields included) once the length function has
+       passed, ends past the window is handed over exactly when the mode
+       is on, the packet has the full-window flag, is not held whole and
+       has no head gap, and no profile check failed. A handed-over node
+       changes nothing in the slot but the running and resumed flags and
+       the resume stage. Every other such node ends the walk with
+       ``PARITY``, ``CONFIG``, or else ``LENGTH`` for a packet held whole
+       and ``TRUNCATED`` otherwise (``checks_bound``). No other node hands
+       over, a node that passes read nothing past the window, and a slot
+       not walked leaves unchanged (``checks_handover``). A TLV region runs
+       from at or after the cursor to the header end (``checks_region``).
+       The slot leaves as the next stage assumes it (``checks_slot``).
      - ``carry_2`` invariant, ``sums`` lemma
      - cycle, depth 1
-     - 9 s, 6 s, 18 s, and 8 s, 6 s, 19 s
-     - ``a_header_past_window``, ``a_passed_inside_window``,
-       ``a_slot_out_held``
+     - 23 s, 55 s, 14 s, 61 s, and 28 s, 130 s, 18 s, 44 s
+     - ``a_header_past_window``, ``a_minimum_past_window``,
+       ``a_past_window_handover``, ``a_handover_only_past_window``,
+       ``a_handover_keeps_slot``, ``a_pass_through``,
+       ``a_passed_inside_window``, ``a_slot_out_held``
    * - ``bounds/header``, tasks ``carry_out`` and ``carry_out_last``
      - the slot register leaving the stage holds what the next stage
        assumes of the slot it takes in
      - ``checks_slot`` lemma
      - carry, depth 2
-     - 3 s, 3 s
+     - 10 s, 8 s
+     - ``a_slot_out_held``
+   * - ``bounds/second``, task ``entry``
+     - the handover builds every entry slot of the second-pass lane as its
+       stage 0 assumes it: a second window length of at most 256, a
+       running cursor of 0 and no TLV region from the resume stage on
+     - the wait output is a handed-over slot as ``bounds/header``
+       ``checks_slot_last`` and ``carry_out_last`` leave it
+     - carry, depth 2
+     - 9 s
+     - ``a_slot_in_held``
+   * - ``bounds/second``, tasks ``view``, ``length``, ``flags``,
+       ``carry_1`` and ``carry_2``
+     - as the ``bounds/header`` tasks of the same names, on a stage of the
+       second-pass lane against the second window, with a slot walked
+       only from its resume stage on
+     - as in ``bounds/header``: the input slot of stage 0 as ``entry``
+       builds it, and of stage 1 as ``carry_out`` leaves it, with the
+       ``view``, ``length`` and ``flags`` lemmas of this file
+     - cycle, depth 1, and carry, depth 2
+     - 98 s, 151 s, 124 s, 167 s, 141 s
+     - none
+   * - ``bounds/second``, tasks ``checks_bound``, ``checks_handover``,
+       ``checks_region`` and ``checks_slot``, and the same four ending in
+       ``_last``
+     - stage cycle 3 of the second-pass lane: a node whose minimum or
+       header ends past the second window ends the walk with ``PARITY``,
+       ``CONFIG``, or else ``LENGTH`` when the packet is held whole in the
+       second window and ``TRUNCATED`` otherwise (``checks_bound``). No
+       node hands over, a node that passes read nothing past the second
+       window, and a stage below the resume stage leaves the slot unchanged
+       (``checks_handover``).
+       Regions and the leaving slot as in ``bounds/header``.
+     - ``carry_2`` invariant, ``sums`` lemma of ``bounds/header``
+     - cycle, depth 1
+     - 26 s, 24 s, 15 s, 51 s, and 29 s, 20 s, 13 s, 33 s
+     - ``a_header_past_window``, ``a_minimum_past_window``,
+       ``a_whole_minimum_length``, ``a_resume_kept``, ``a_pass_through``,
+       ``a_passed_inside_window``, ``a_slot_out_held``
+   * - ``bounds/second``, tasks ``carry_out`` and ``carry_out_last``
+     - as in ``bounds/header``, for the second-pass lane
+     - ``checks_slot`` lemma
+     - carry, depth 2
+     - 6 s, 6 s
      - ``a_slot_out_held``
    * - ``tlv/tlv``, task ``feed``
      - the lane tail hands each engine a region of 1 to 16 bytes
@@ -701,7 +778,8 @@ runs several times longer, so it is not run.
      - none
 
 Every run uses smtbmc with yices except ``step_32`` and ``walk``, which
-use bitwuzla. Yices did not finish ``step_32`` in 10 minutes, and bitwuzla
+use bitwuzla, and ``frame/latency_pass``, which uses ``abc bmc3`` for the
+reason given with the ``frame`` harness below. Yices did not finish ``step_32`` in 10 minutes, and bitwuzla
 takes seconds. A ``walk`` run with yices was stopped undecided after
 636 s, and bitwuzla passed it in 251 s of wall-clock time and 136 s of
 processor time.
@@ -710,7 +788,9 @@ The times in the table are from one ``make formal`` run of the present
 design, with the second pass, in which all 36 runs passed in 570 s (the
 ``_pass`` run was added later and run alone), two
 at a time, on a machine shared with other builds at a load average of
-about 20. Earlier runs under heavier load took several times as long
+about 20. The ``bounds/header`` and ``bounds/second`` times are from a later
+run of ``make formal`` with ``FORMAL_SBY`` set to those two files, in
+which all 33 runs passed in 1,065 s at a load average of 15 to 26. Earlier runs under heavier load took several times as long
 (``records`` 795 s, ``carry_2`` 731 s), and runs at a load average of
 about 50 with the memory full reached the 900 s limit, so the times vary
 widely with the load. The three ``checks`` lemmas, run as one task with
@@ -775,17 +855,52 @@ The bounded harnesses abstract the design as follows.
   The ``_pass`` run (``RPE_PROVE_PASS``) makes one ``PASS_CTRL``
   write of 1 right after reset and assume the write is taken and no beat
   arrives before the mode is on, so the free drain flag can only let
-  that one write through. ``frame/order_pass`` then checks order. The
-  same harness with ``RPE_PROVE_LATENCY`` would check the latency L2
-  (31 at this size and ``HOLD_WAIT``), but at depth 40 the solver had not
-  finished step 38, the first at which the watched start beat can leave,
-  after 22 minutes on a loaded machine, so that run is not in the suite
-  and the latency with the second pass on is checked only in simulation.
+  that one write through. ``frame/order_pass`` then checks order.
   Every run checks after ``prep`` that no other cut value is left and
   stops with an error otherwise. The model is therefore the one that
   Yosys would prepare without the cuts, apart from that flag, and a
   change of the design that made framing depend on a cut net fails the
   run instead of weakening the proof.
+
+  ``frame/latency_pass`` (``RPE_PROVE_ENTRY``) proves the latency L2 with
+  one more cut, at the entry of the payload delay line. An admission is
+  the unstalled cycle in which its start beat enters the line, and
+  ``frame/latency`` asserts that ``admit`` equals the start segments
+  entering the line in every cycle, so the ingress decides only which
+  beats enter and when. The run cuts ``beat_if.beat`` free, which covers
+  every beat sequence the ingress could send, and assumes only that no
+  beat enters before the mode is on. In place of the arrival numbers,
+  the first bit of a segment marks the followed start and is clear in
+  every other beat written to the line. After ``prep`` the line's rows
+  are mapped to registers and split, so only the marker bits of the data
+  remain. The check after ``prep`` allows the drain flag and the entry
+  beat, whose fields keep the names of the ingress wires that drove
+  them (``p1_pop``, ``beat_sop``, the FIFO read data and the line's
+  ``framing_in``). The write is accepted in cycle 2, the mode is on from
+  cycle 3, and a start beat that enters in cycle 3 is presented in cycle
+  34. At depth 50 the run therefore follows every start beat that enters
+  in the first 15 cycles with the mode on to its presentation, one fewer
+  for each cycle of backpressure, and checks for every later one that it
+  is not presented early.
+
+  The same property without the entry cut, run at depth 40 with yices,
+  spent 271 s in Yosys and 57 s on steps 0 to 37, and step 38, the first
+  at which the followed beat can leave, was still open after 13 minutes.
+  Mapping the delay line to registers brought steps 0 to 37 down to 20 s
+  and left step 38 open after 17 minutes. With ``abc bmc3`` step 38 took
+  617 s and 654,000 conflicts, which shows that the cost lies in the
+  ingress traffic ahead of the followed beat and not in the line. With
+  the entry cut, ``abc bmc3`` passes step 49 after 34 s and each further
+  step about doubles the time (step 50 after 75 s), while yices took
+  128 s to pass step 48. At a load average of about 20, Yosys took 12.5
+  minutes to prepare this model, 11 of them in ``read_slang``. In a
+  ``make formal`` run at a load average of about 15, the run took 727 s, of which Yosys took 641 s (272 s of processor time)
+  and ``abc bmc3`` 39 s. An ``abc
+  pdr`` run of the same model, for an unbounded result, was stopped
+  without one after 18 minutes, with its frames between 31 and 36. A
+  copy that expects L2 + 1 fails in cycle 34, where the beat that entered
+  in cycle 3 is presented after 31 unstalled cycles, so the followed beat
+  does reach the output.
 - ``epoch``: ``rpe_cfg`` and ``rpe_match_bank`` at the small sizes. The
   register port is driven by a master that holds each write until it is
   accepted and writes only ``COMMIT``, ``TBL_CMD`` (any command word) and
@@ -869,6 +984,65 @@ the capture's read registers hold such counts once they have been loaded
 after reset, that a valid start in the capture's lookup registers has a
 window length of at most 256, and that so has every valid head leaving
 the ingress. The heads of ``rpe_ingress`` go to the lanes unchanged.
+
+Header bound with the second pass
+---------------------------------
+
+The header lemmas leave ``pass_enable`` free in every cycle, so each
+``bounds/header`` run covers a head lane stage with the second pass off and
+on. The mode is read in stage cycle 3 and is not carried with the slot,
+because it changes only while the block is empty. No proof covers a mode
+switch between packets.
+
+A node whose minimum ends past the window, or whose header ends past it
+once the length function has passed, is handed over when the mode is on,
+the packet has the full-window flag, is not held whole and has no head
+gap, and neither profile check failed. The slot then leaves the stage
+exactly as it entered the node, except that the running flag is cleared,
+the resumed flag is set and the resume stage is the stage's own. Every
+other such node ends the walk with the code of the first failing check, as
+with the mode off (``checks_bound``). Both cases are stated on the minimum
+and the header together, so with the mode off the lemma also covers the
+minimum bound that ``bounds/minimum`` checks in a bounded run. The
+saturated length of the function must be bounded above for this, because
+the lemma adds it to the cursor at 48 bits, so ``length`` also shows it
+below 2\ :sup:`40`. ``checks_handover`` shows that no other node changes
+the resumed flag or the resume stage, which makes the handover rule exact.
+The two lemmas are separate runs because together they took 875 s at a
+load average of about 45.
+
+The head lane slot invariant has two more terms than the one above. A slot
+that enters stage k holds no TLV region of stage k or later, and a
+handed-over slot is stopped, has its cursor inside the window and holds
+no region from its resume stage on. ``entry`` shows this for stage 0 and
+``checks_slot`` for the slot that leaves each stage. A handed-over slot is
+not running, so no later stage walks it or hands it over again.
+
+``bounds/second`` runs the same lemmas on a stage of the second-pass lane
+(``PASS`` 1). There the slot's window, window length and held-whole flag
+are those of the second window, and its cursor counts from the resume
+cursor, which the slot holds as ``base``. A stage walks a slot only from
+its resume stage on. The carry lemmas keep every valid slot of cycles 1
+and 2 equal to the slot that entered the stage, and ``checks_handover``
+shows that a slot not walked leaves cycle 3 unchanged, so a stage below the
+resume stage passes the slot through untouched. The invariant of this
+lane holds only the regions from the resume stage on to the second window,
+because the slot keeps the regions of the first pass below it, which lie
+in the head window. ``sums`` is not run again, because ``rpe_node_checks``
+does not depend on ``PASS``.
+
+The ``entry`` task of ``bounds/second`` closes the chain between the two
+lanes. It runs ``rpe_pass_handover`` with the output of its wait RAM
+(``held``) cut free and taken to be a handed-over slot as the last stage of
+a head lane leaves it, and shows that the shift registers and the entry
+slot of the second-pass lane then hold their invariants after every clock
+edge. The second window length is at most 256 because the head bytes left
+after the cursor and the deep bytes taken together are at most the head
+window length. That the wait RAM returns each slot as it was written is
+not proved, and is tested by ``unit_pass_handover``. The TLV ``feed``
+lemma covers the lane tail of a head lane only, and the second-pass lane
+tail, whose slot also holds the regions of the first pass, has no lemma
+of its own.
 
 Full-window heads
 -----------------
@@ -1324,10 +1498,16 @@ and end with the statistics check.
        node lies below and above byte 256 and the IPv4 header check runs
        in the second pass, in frames of up to 9,216 bytes with a good
        checksum, a spoiled field or a flipped byte near the end, and
-       trailers that end inside and past the second window. The
+       trailers that end inside and past the second window. ICMPv4 over
+       IPv4 (one to four levels) in IPv6 behind a hop-by-hop header puts
+       the ICMPv4 node of the second pass at bytes 274 to 454, with its
+       range to the frame's end all zero, zero but for a last byte of 1,
+       0xFFFF in the checksum field or in the last two bytes, or a good
+       checksum over random data, in frames of 400 to 9,216 bytes. The
        generator checks the model against the results each frame was
-       built to carry, and tshark's verdicts where it judges. 180 packets,
-       half of them under each of two backpressure settings
+       built to carry, and tshark's verdicts where it judges (not for the
+       ICMPv4 frames, which the dissection check does not take). 355
+       packets, half of them under each of two backpressure settings
    * - ``pass_tlv``
      - graph ``random``: a TLV length or limit error in a first-pass
        hop-by-hop region before the node that resumes (no resume shown),
@@ -1389,6 +1569,36 @@ mutant counts as caught only when that test fails or its cycle watchdog
 fires. A row whose test is ``equiv`` is a fault that cannot change an
 output of its module, and the same run proves that with Yosys and ABC
 instead (``dv/mutants/equivalent.rst``).
+
+Rows m243 to m270 were drawn in the lines that the second pass added or
+changed. Each names the unit testbench of its file where one reaches the
+line, and ``small_pass_gaps`` for the lane output delays of
+``rpe_lane_delay``, which have no unit testbench. In runs of the switched
+copy that ``make mutants`` builds, with the table cut to these rows, every
+unit row but two was caught by its unit testbench, and the four lane delay
+rows (m250, m253, m254, m269) were caught by assertions of the lane and
+configuration checkers in ``small_pass_gaps``.
+m244 is caught because ``unit_pass_handover`` checks that ``busy`` is
+asserted from the handover edge until the resume slot has left. m245 is
+caught once ``unit_cfg`` sends its mode writes against packets of epoch 1
+as well as epoch 0, and m251 once ``unit_egress`` sends a beat in the
+cycle of the mode clear.
+
+m248 (the L4 checks that ``rpe_lane_tail`` leaves to its own checksum
+unit) and m264 (its hash choice) survive ``unit_md_assemble``, whose slots
+carry no check for the lane's own nodes and no enabled hash profile. Both
+change the head lanes too, so they name ``pass_csum`` and ``pass_tunnels``.
+
+m262 (the bank select of ``rpe_delay_line`` with a single bank) exists only
+at the small configuration. Its select of a bank that does not exist reads
+bank 0 in Verilator, so no result changes, and the miter proof of the
+delay line was undecided after 900 s. It is caught in
+``small_csum_placement`` by ``a_sum_bank_in_range`` of
+``rpe_delay_line_checker``, which asserts that both bank selects stay
+inside the banks that exist. ``csum_placement`` runs at the small
+configuration over a graph cut to two stages and four entries per stage
+(``csum_bare``), where ICMPv4 without an IP layer is the only L4 node in
+reach, so its ranges run past the head window.
 
 Specification cross-reference
 =============================
@@ -1614,6 +1824,18 @@ counts the hits of both lanes in all twelve stages.
    * - ``rpe_stats_checker``, ``c_full_rate``, ``c_carry``
      - a visit from each of the 24 stage slots of both lanes in one
        cycle, and a carry out of the low 32 bits of a counter
+   * - ``rpe_parse_stage_checker``, ``c_handover``, ``c_resume_below``
+     - a walk handed over to the second pass, and a second-pass slot
+       passing a stage below its resume stage
+   * - ``rpe_deep_capture_checker``, ``c_write_at_bound``,
+       ``c_read_at_bound``
+     - a deep segment written in the last cycle allowed after allocation,
+       and an entry read in the first cycle at which it must be complete
+   * - ``rpe_deep_capture_checker``, ``c_zero_half``, ``c_reuse``
+     - the second half of an entry zeroed by a packet that ends in its
+       first deep segment, and an entry allocated again
+   * - ``rpe_egress_checker``, ``c_resumed_leaves``
+     - a resumed packet leaving the egress
 
 Covergroups
 -----------
@@ -1678,6 +1900,16 @@ because Verilator ignores ``binsof``, and Verilator's
      - the choosing node's depth 0 to 2 when a field reads the current
        frame, and whether the walk ended deeper than that node
      - none, because a choosing depth above the final depth cannot occur
+   * - ``cg_pass``
+     - mode bit in force at admission, resumed flag, lane, and the
+       exception as none, ``LENGTH``, ``TRUNCATED`` or another code
+     - exception by mode, resumed by lane
+   * - ``cg_resume``
+     - resumed packets only: resume stage 0 to 11, resume cursor (0, 1 to
+       127, 128 to 239, 240 to 254, 255, 256), second window length n2
+       from the sent length (1, 2 to 63, 64 to 255, 256), exception
+       class as in ``cg_pass``, lane and stall
+     - exception by lane, exception by stall, cursor by lane
 
 Exclusions
 ----------
@@ -1695,13 +1927,18 @@ Verilator point kind (``block``, ``if``, ``else``, ``elsif``, ``case``,
 The target fails when an exclusion names no point, because the line has
 moved, and when an excluded point is hit.
 
-The file holds three exclusions. The ``else`` arm of the part bound in
-``rpe_md_assemble`` (line 68) is taken only when the rule records do not
+The file holds four exclusions. The ``else`` arm of the part bound in
+``rpe_md_assemble`` (line 70) is taken only when the rule records do not
 divide evenly into the parts, and the 48 records of 12 stages of 4 rules
 fill the 4 parts of 12 records each. The other two are the body and the
 loop body of ``level_count`` in ``rpe_csum_compress`` (lines 16 and 21).
 The function only sets the ``LEVELS`` parameter, so it is evaluated at
 elaboration and no simulation calls it.
+The fourth is the ``else`` arm of the ``advance`` test under
+``pass_clear`` in ``rpe_delay_line`` (line 183). The clear follows a
+``PASS_CTRL`` write by one cycle, and the write is accepted only while the
+block is empty, so ``m_axis_tvalid`` was low and ``advance`` is high when
+the clear arrives.
 
 Results
 -------
@@ -1768,6 +2005,19 @@ of which 1,613 s went to the top-level coverage build. The release 1.2
 run covered its 46 top-level tests and 13 unit testbenches, all passing,
 and took 1 h 35 min beside other builds and proofs, of which 1,807 s went
 to the top-level coverage build.
+
+Release 1.3 has no complete run yet, so the table above holds no column
+for it. Its 16 unit testbenches, each built and run by the unit rule of
+``make coverage``, reach on their own 680 of 681 line points (99.9%) and
+686 of 690 branch points (99.4%) of the files they elaborate, after the
+four exclusions, and hit all 26 cover points, the seven of the second
+pass included. ``rpe_deep_capture``, ``rpe_pass_handover``,
+``rpe_window_shift``, ``rpe_pass_merge``, ``rpe_parse_stage``,
+``rpe_lane_tail``, ``rpe_egress``, ``rpe_delay_line``, ``rpe_cfg`` and
+``rpe_csum_window`` are at 100% of both. ``rpe_lane``, ``rpe_lane_delay``
+and ``rpe_match_bank`` are elaborated only by the top-level testbench, and
+the covergroups, ``cg_pass`` and ``cg_resume`` among them, are sampled
+only there.
 
 On the loaded build machine the release 1.0 target took 78 minutes before
 ``exception_lanes`` was added, and the top-level coverage build 1,438 s of

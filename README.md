@@ -169,12 +169,12 @@ the layout figures are from one unit routed at the small configuration.
 | second pass | every result as the specification gives it, latency exactly L2 | the eleven second-pass tests (`pass_ipv6_ext`, `pass_bounds`, `pass_tunnels`, `pass_csum`, `pass_tlv`, `pass_limits`, `pass_parity`, `pass_mode`, `pass_gaps`, `pass_throughput`, `random_pass`) and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model, over 29,000 packets of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256. `pass_mode` switches the mode twice between traffic with a commit after each switch. Unit tests: `unit_deep_capture`, `unit_pass_handover` (every cursor 0 to 256, waits of 0, 1 and 23), `unit_pass_merge`, and the second-pass cases of `unit_parse_stage`, `unit_md_assemble`, `unit_csum_window`, `unit_egress` and `unit_cfg` | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
-| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes, 23 of 23 runs (the randomized top-level tests and every unit testbench). Release 1.2: 20 of 20 on seed 2. Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.2, complete: over its 46 top-level tests and 13 unit testbenches, line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins hit. The steering hash files (`rpe_toeplitz`, `rpe_hash_check`, `rpe_table_ctrl`) and the changed `rpe_parse_stage` and `rpe_lane_tail` are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). The run took 1 h 35 min on a machine shared with other builds. Release 1.1: 100.0% (557 of 557) and 99.4% (520 of 523); release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) | `make coverage` |
+| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes, 23 of 23 runs (the randomized top-level tests and every unit testbench). The unit testbenches ran on seeds 1 and 3 to 20, 299 of 304 passing, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor for one kind of second-pass packet, with no mismatch of a result (`dv/known_failures.txt`). The top-level randomized tests did not run on seeds past 2. Release 1.2: 20 of 20 on seed 2. Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.3: no complete run (known issues). Its 16 unit testbenches alone reach line points 99.9% (680 of 681) and branches 99.4% (686 of 690) with 4 exclusions and 26 of 26 cover points, and every second-pass file they reach is at 100% of lines and branches. Release 1.2, complete: over its 46 top-level tests and 13 unit testbenches, line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins hit. The steering hash files (`rpe_toeplitz`, `rpe_hash_check`, `rpe_table_ctrl`) and the changed `rpe_parse_stage` and `rpe_lane_tail` are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). The run took 1 h 35 min on a machine shared with other builds. Release 1.1: 100.0% (557 of 557) and 99.4% (520 of 523); release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. With the second pass: `rpe_parse_stage` +201.6 ps (104,242 cells), `rpe_xmatch` with three comparator sets +297.2 ps (160,561 cells), `rpe_pass_handover` with the window shift +551.3 ps (126,826 cells), `rpe_deep_capture` +786.1 ps (17,030 cells), `rpe_lane_tail` of a head lane +367.6 ps (170,210 cells), `rpe_csum_window` of a head lane +718.8 ps (72,505 cells) and `rpe_egress` with the lane output mux and the delay line to L2 +372.4 ps (110,518 cells). The second-pass variants (`PASS` = 1) of `rpe_lane_tail` (+226.6 ps, 187,190 cells) and `rpe_csum_window` (+349.7 ps, 86,715 cells) were run from a copy of `syn/synth.tcl` with the parameter set, because `make synth` builds each unit at its default parameters. `rpe_lane_delay`, `rpe_pass_merge` and `rpe_cfg` with the mode register were not run. The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration of release 1.2, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. No unit with SRAM macros is routed. Best figures: `rpe_ingress` of release 1.2 (full size, 32 `fakeregfile_64x64` macros in a central array) through global routing with setup +562.7 ps, and `rpe_skid_fifo` alone (20,847 cells, 32 macros) through global routing with setup +671.7 ps and detailed routing down to 1,574 violations in its second iteration, each stopped in detailed routing by the memory of the build machine (known issues) | `make pnr` |
-| routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist | `make gate-test` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. With the second pass: `rpe_parse_stage` +201.6 ps (104,242 cells), `rpe_xmatch` with three comparator sets +297.2 ps (160,561 cells), `rpe_pass_handover` with the window shift +551.3 ps (126,826 cells), `rpe_deep_capture` +786.1 ps (17,030 cells), `rpe_lane_tail` of a head lane +367.6 ps (170,210 cells), `rpe_csum_window` of a head lane +718.8 ps (72,505 cells) and `rpe_egress` with the lane output mux, the delay line to L2 and the non-zero scan of second-pass ICMPv4 ranges +265.4 ps (113,868 cells, on a macro write-enable net that layout buffers). The second-pass variants (`PASS` = 1) of `rpe_lane_tail` (+226.6 ps, 187,190 cells) and `rpe_csum_window` (+380.2 ps, 87,325 cells) were run from a copy of `syn/synth.tcl` with the parameter set, because `make synth` builds each unit at its default parameters. `rpe_lane_delay` +476.6 ps (9,557 cells, 25 macros, one 38-cycle section at its defaults), `rpe_pass_merge` +941.3 ps (2,445 cells), `rpe_cfg` with the mode register +870.2 ps (143,096 cells) and `rpe_ingress` with the deep capture +166.9 ps (68,182 cells, 64 macros, through an unbuffered macro write-enable net). The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration of release 1.2, two comparator sets, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. The three-lane `rpe_xmatch` of release 1.3 reached global routing (20,957 cells, setup +282.2 ps at WC, hold +26.5 ps at BC, no antenna violation), and its detailed routing has not finished (known issues). No unit with SRAM macros is routed. Best figures: `rpe_ingress` of release 1.2 (full size, 32 `fakeregfile_64x64` macros in a central array) through global routing with setup +562.7 ps, and `rpe_skid_fifo` alone (20,847 cells, 32 macros) through global routing with setup +671.7 ps and detailed routing down to 1,574 violations in its second iteration, each stopped in detailed routing by the memory of the build machine (known issues) | `make pnr` |
+| routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small, release 1.2, two lanes): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist. The three-lane netlist of release 1.3 passes the same target on its synthesized netlist before layout (1,366 output bits unknown before reset and none after, 60,000 checks with 1,309 hits in the second-pass lane). No routed three-lane netlist exists yet (known issues) | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone `.ci/run` of release 1.3 with an empty HOME, alone on the 8-core build machine, took 31 min 21 s and 156.9 CPU minutes: 1,292 s for lint, elab and the 80 tests, 67 s for seed 2 (23 runs) and 517 s for the 137-row mutant table. That run was of the tree before the last fix to the `random_pass` stimulus, which it failed, and the fixed test passed on the same testbench. 2 cores: not measured on release 1.3 (known issues). Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.2: passes with `fakeregfile_64x64` models (240 packets, latency 52, every statistics counter as the model gives it) | `make macro-test` |
 | planted faults | every row caught, at most two waived | 137 rows: 126 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`), on release 1.3. Rows follow their lines as the second pass moved them, and m177 left with its line (`dv/mutants/equivalent.rst`). No row has yet been drawn in the new logic of the second pass (known issues) | `make mutants` |
@@ -183,7 +183,7 @@ the layout figures are from one unit routed at the small configuration.
 
 | issue | reason |
 |---|---|
-| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. The framing harnesses cut the lanes, lane delays, handover, match bank, root table and L4 checks free right after the frontend (`dv/formal/frame/cuts.ys`), because no net behind them reaches the beat framing, and a check in every run stops it when anything but the drain flag is left free. With those cuts `frame/order` passes in about 220 s and `frame/latency` in about 210 s, and all 36 runs of `make formal` passed in 570 s on a loaded machine (`doc/verification.rst`). `frame/order_pass` proves order with the second pass switched on through one `PASS_CTRL` write before the first beat, at depth 40 (308 s). The same harness for the latency L2 had not finished its first relevant step after 22 minutes, so the latency with the second pass on is checked only in simulation. `ingress/full_head` proves by induction that no cycle admits two heads with the full-window flag. The header bound lemmas were not extended to the second-pass stages against the second window, and no proof covers a mode switch between packets. |
+| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. The framing harnesses cut the lanes, lane delays, handover, match bank, root table and L4 checks free right after the frontend (`dv/formal/frame/cuts.ys`), because no net behind them reaches the beat framing, and a check in every run stops it when anything but the drain flag is left free. `frame/order_pass` proves order with the second pass switched on through one `PASS_CTRL` write before the first beat, at depth 40. `frame/latency_pass` proves the latency L2 with the second pass on with `abc bmc3` at depth 50, with the ingress cut at the delay line entry and its beats free, so it follows the start beats that enter in the first 15 cycles with the mode on. `frame/latency` ties that cut back to the ingress by proving, with the mode off, that every admission is its start beat entering the delay line. An unbounded `abc pdr` run of the L2 harness gave no result in 18 minutes. `ingress/full_head` proves by induction that no cycle admits two heads with the full-window flag. The header bound lemmas cover the second pass: `bounds/header` runs every lemma with the mode off and on (handover exactly where the specification places it, a handed-over slot unchanged but for its resume marks, no second handover), and `bounds/second` runs them in the second-pass lane against the second window, with an entry lemma over `rpe_pass_handover`. Not proved: that the handover's wait RAM returns each slot unchanged (the entry lemma assumes it, and `unit_pass_handover` tests it), a TLV feed lemma for the second-pass lane, a mode switch between packets, latency L2 past the first 15 cycles or with the full ingress in the model, and any size but the small configuration. On the tree of release 1.3 before its last checksum change, all 56 runs of `make formal` passed in 1,992 s on a loaded machine, the longest `frame/latency_pass` at 727 s of the 900 s limit per run (`doc/verification.rst`). |
 | waived mutants | Two rows of the mutant table survive their tests and are waived, the limit. m232 (the area select of `rpe_toeplitz`) and m242 (the read select of `rpe_match_bank`) change the output only for an area index or a stage that other units never pass to them, the table command's limits and the walk's depth limit. The unit's own ports take those values, so the module proof of `make mutants` cannot show them equivalent. A proof of m242 over `rpe_cfg` and `rpe_match_bank` joined as `rpe_top` joins them was tried by hand and stopped when Yosys, building the miter (341,601 flip-flops once the tables were mapped to registers), reached 21 GB of memory. No proof over the units around `rpe_toeplitz` was tried, because its inputs come from the whole lane. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
@@ -195,8 +195,7 @@ the layout figures are from one unit routed at the small configuration.
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants`, `make coverage`, `make macro-test` and `make synth` of the changed units. `make pnr` was not run on it. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
-| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` on the existing table, and `make synth` of the changed units listed above. `make formal` passed all 36 runs on the tree of the second pass before its last changes (tail, egress and top), and `frame/order_pass` passed on the final tree; the other proofs were not run again on it. Not done yet: mutant rows drawn in the new and changed logic of the second pass (the table's existing rows were moved with their lines, and one, m177, left with its line, `dv/mutants/equivalent.rst`), `make coverage` of release 1.3, `make macro-test` with the deep capture and lane delay RAMs, the header bound lemmas for the second-pass stages, and `make regress` on seeds past 2. These are required before the feature is closed. |
-| ICMPv4 sum of zeros past byte 256 | An ICMPv4 check (no pseudo-header) of a second-pass node that starts past byte 256, whose bytes from there to the packet's end are all zero, reports good where the specification's sum gives bad. The egress running sum starts at byte 256 and the lane part subtracts the sum of [256, a), and ones' complement arithmetic cannot tell +0 from -0 there. Starting that check's running sum at a would fix it. `unit_csum_window` counts this case instead of comparing it. |
-| routed `rpe_xmatch` is of two lanes | `rpe_xmatch` now compares for three lanes, and its routed netlist in `make pnr` and `make gate-test` has not been made again, so `make gate-test` needs `make pnr PNR_UNITS=rpe_xmatch` first. |
-| CI time on 2 cores | No 2-core run of release 1.3 was taken. Its 8-core run used 156.9 CPU minutes, so two busy cores need at least 79 minutes of the 100-minute target. The second-pass lane doubles the compiled copies of `rpe_parse_stage` in the top-level build (Verilator makes one per parameter set, `STAGE` and `PASS`), which is the largest lever left. In the 8-core run the free memory fell to 61 MB for a few seconds while elab, the top-level build and the unit builds ran side by side, so the run has little memory margin on a 24 GB machine. |
+| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` with 28 rows drawn in the new and changed logic, `make formal` (56 runs, among them the second-pass header lemmas and the latency L2 at depth 50), `make synth` of every second-pass unit, and `make regress` of the unit testbenches on seeds 1 to 20. Not done, each stopped when the shared build machine ran out of memory: a complete `make coverage` of release 1.3 (so `pass_edges` and the second-pass covergroups `cg_pass` and `cg_resume` have run only in `make test`, with no bin count), `make macro-test` with the deep capture and lane delay RAMs (the build check finds all 11 RAMs of the full-size top in 230 macros, but the build did not finish), and the top-level randomized tests on seeds past 2. The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. `rpe_pass_handover_checker` has no cover points. |
+| routed `rpe_xmatch` is of two lanes | `rpe_xmatch` now compares for three lanes, and its routed netlist has not been made again. A run of `make pnr PNR_UNITS=rpe_xmatch` on release 1.3 passed global routing (figures in the results) and was stopped in detailed routing whenever the shared build machine ran short of memory, eight times, so `make gate-test` still runs on the release 1.2 netlist unless `GATE_NETLIST` names another. The gate harness now declares the three-lane ports itself, because Icarus 13.0 rejects the non-constant indices in the package functions, and the target fails when the netlist ports differ from the harness. `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
+| CI time on 2 cores | No 2-core run of release 1.3 has finished. Two clean-clone runs pinned with `taskset -c 0,1` were started beside other builds on the remaining cores, and the kernel ended their top-level testbench builds for memory both times, so they were stopped. The 8-core run used 156.9 CPU minutes, so two busy cores need at least 79 minutes of the 100-minute target. The second-pass lane doubles the compiled copies of `rpe_parse_stage` in the top-level build (Verilator makes one per parameter set, `STAGE` and `PASS`), which is the largest lever left. A top-level build held its Verilator process (3.7 GB) while its compiler jobs ran, and the 8-core run fell to 61 MB of free memory for a few seconds, so `dv/tb/run_top.sh` now runs Verilator and the compiler as two steps. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
