@@ -80,7 +80,9 @@ parses as the kernel would.
   `m_axis_tl4` with the packet's end segment. The window part of every sum
   is formed in the lane tail, and a range that runs past the window is
   completed at egress from per-segment sums that travel with the payload.
-  A result never changes the walk, the metadata or the latency. Three
+  A second-pass ICMPv4 range that starts past byte 256 is completed with a
+  check for a non-zero byte from its start, so a range of zero bytes is
+  bad, as its own sum gives. A result never changes the walk, the metadata or the latency. Three
   counters count packets with a bad IPv4 header, a bad L4 checksum and an
   unverified L4 checksum.
 - Steering hash, as receive-side scaling computes it: eight hash profiles
@@ -166,7 +168,7 @@ the layout figures are from one unit routed at the small configuration.
 | latency, window close to metadata out | fixed, at most 56 cycles | 52 cycles with the second pass off in every packet of every top-level test, maximum minus minimum 0. With the second pass on, L2 is 90 cycles in every packet of the second-pass tests, maximum minus minimum 0. L2 lies above the 56-cycle target because the second pass runs after the first; the second pass is off after reset, so the target holds for the block as released | `make test` |
 | checksum results | every result as the specification gives it | the five `csum_*` tests and every other top-level test compare the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge | `make test` |
 | steering hash | every hash as the specification gives it, and the published receive-side scaling examples | `hash_rss` passes the published key with its five IPv4 and three IPv6 examples (addresses alone and with ports), each checked against the published value when the stimulus is made and against the model in simulation. The other `hash_*` tests, `five_tuple` (which now hashes its four-tuple) and `random` (random profiles and keys on about five nodes in six) compare bits 348 to 383 of every status word with the model. `unit_toeplitz` checks 30,885 packets against a bit-serial model | `make test` |
-| second pass | every result as the specification gives it, latency exactly L2 | the eleven second-pass tests (`pass_ipv6_ext`, `pass_bounds`, `pass_tunnels`, `pass_csum`, `pass_tlv`, `pass_limits`, `pass_parity`, `pass_mode`, `pass_gaps`, `pass_throughput`, `random_pass`) and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model, over 29,000 packets of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256. `pass_mode` switches the mode twice between traffic with a commit after each switch. Unit tests: `unit_deep_capture`, `unit_pass_handover` (every cursor 0 to 256, waits of 0, 1 and 23), `unit_pass_merge`, and the second-pass cases of `unit_parse_stage`, `unit_md_assemble`, `unit_csum_window`, `unit_egress` and `unit_cfg` | `make test` |
+| second pass | every result as the specification gives it, latency exactly L2 | the twelve second-pass tests (`pass_ipv6_ext`, `pass_bounds`, `pass_tunnels`, `pass_csum`, `pass_tlv`, `pass_limits`, `pass_parity`, `pass_mode`, `pass_gaps`, `pass_throughput`, `random_pass`, `pass_edges`) and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model, over 29,000 packets of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window. `pass_csum` holds 175 ICMPv4 ranges from bytes 274 to 454 to the end of frames of up to 9,216 bytes, zero, near zero and good. `pass_mode` switches the mode twice between traffic with a commit after each switch. Unit tests: `unit_deep_capture`, `unit_pass_handover` (every cursor 0 to 256, waits of 0, 1 and 23), `unit_pass_merge`, and the second-pass cases of `unit_parse_stage`, `unit_md_assemble`, `unit_csum_window`, `unit_egress` and `unit_cfg` | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
 | randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes, 23 of 23 runs (the randomized top-level tests and every unit testbench). The unit testbenches ran on seeds 1 and 3 to 20, 299 of 304 passing, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor for one kind of second-pass packet, with no mismatch of a result (`dv/known_failures.txt`). The top-level randomized tests did not run on seeds past 2. Release 1.2: 20 of 20 on seed 2. Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
@@ -175,15 +177,15 @@ the layout figures are from one unit routed at the small configuration.
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. With the second pass: `rpe_parse_stage` +201.6 ps (104,242 cells), `rpe_xmatch` with three comparator sets +297.2 ps (160,561 cells), `rpe_pass_handover` with the window shift +551.3 ps (126,826 cells), `rpe_deep_capture` +786.1 ps (17,030 cells), `rpe_lane_tail` of a head lane +367.6 ps (170,210 cells), `rpe_csum_window` of a head lane +718.8 ps (72,505 cells) and `rpe_egress` with the lane output mux, the delay line to L2 and the non-zero scan of second-pass ICMPv4 ranges +265.4 ps (113,868 cells, on a macro write-enable net that layout buffers). The second-pass variants (`PASS` = 1) of `rpe_lane_tail` (+226.6 ps, 187,190 cells) and `rpe_csum_window` (+380.2 ps, 87,325 cells) were run from a copy of `syn/synth.tcl` with the parameter set, because `make synth` builds each unit at its default parameters. `rpe_lane_delay` +476.6 ps (9,557 cells, 25 macros, one 38-cycle section at its defaults), `rpe_pass_merge` +941.3 ps (2,445 cells), `rpe_cfg` with the mode register +870.2 ps (143,096 cells) and `rpe_ingress` with the deep capture +166.9 ps (68,182 cells, 64 macros, through an unbuffered macro write-enable net). The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration of release 1.2, two comparator sets, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. The three-lane `rpe_xmatch` of release 1.3 reached global routing (20,957 cells, setup +282.2 ps at WC, hold +26.5 ps at BC, no antenna violation), and its detailed routing has not finished (known issues). No unit with SRAM macros is routed. Best figures: `rpe_ingress` of release 1.2 (full size, 32 `fakeregfile_64x64` macros in a central array) through global routing with setup +562.7 ps, and `rpe_skid_fifo` alone (20,847 cells, 32 macros) through global routing with setup +671.7 ps and detailed routing down to 1,574 violations in its second iteration, each stopped in detailed routing by the memory of the build machine (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small, release 1.2, two lanes): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist. The three-lane netlist of release 1.3 passes the same target on its synthesized netlist before layout (1,366 output bits unknown before reset and none after, 60,000 checks with 1,309 hits in the second-pass lane). No routed three-lane netlist exists yet (known issues) | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone `.ci/run` of release 1.3 with an empty HOME, alone on the 8-core build machine, took 31 min 21 s and 156.9 CPU minutes: 1,292 s for lint, elab and the 80 tests, 67 s for seed 2 (23 runs) and 517 s for the 137-row mutant table. That run was of the tree before the last fix to the `random_pass` stimulus, which it failed, and the fixed test passed on the same testbench. 2 cores: not measured on release 1.3 (known issues). Runs and step figures in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. The clean-clone `.ci/run` of the final release 1.3 tree with an empty HOME passed in 52 min 09 s and 215.4 CPU minutes: 1,200 s for lint, elab and the 82 tests, 93 s for seed 2 (26 runs) and 1,832 s for the 165-row mutant table, with a `make macro-test` build at `nice -n 10` on three jobs beside it for its last 20 minutes. An earlier run of release 1.3, alone on the machine, took 31 min 21 s and 156.9 CPU minutes. 2 cores: not measured on release 1.3 (known issues). Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.2: passes with `fakeregfile_64x64` models (240 packets, latency 52, every statistics counter as the model gives it) | `make macro-test` |
-| planted faults | every row caught, at most two waived | 137 rows: 126 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`), on release 1.3. Rows follow their lines as the second pass moved them, and m177 left with its line (`dv/mutants/equivalent.rst`). No row has yet been drawn in the new logic of the second pass (known issues) | `make mutants` |
+| planted faults | every row caught, at most two waived | 165 rows: 154 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`), 0 survived, on release 1.3 in a clean-clone `.ci/run`. The 28 rows drawn in the lines the second pass added or changed (m243 to m270) are all caught: 20 by unit testbenches, 7 by top-level tests and one (m262, a bank select that exists only at the small configuration) by the bank-select range assertion of `rpe_delay_line_checker` in `small_csum_placement`. Older rows follow their lines, and m177 left with its line (`dv/mutants/equivalent.rst`) | `make mutants` |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. The framing harnesses cut the lanes, lane delays, handover, match bank, root table and L4 checks free right after the frontend (`dv/formal/frame/cuts.ys`), because no net behind them reaches the beat framing, and a check in every run stops it when anything but the drain flag is left free. `frame/order_pass` proves order with the second pass switched on through one `PASS_CTRL` write before the first beat, at depth 40. `frame/latency_pass` proves the latency L2 with the second pass on with `abc bmc3` at depth 50, with the ingress cut at the delay line entry and its beats free, so it follows the start beats that enter in the first 15 cycles with the mode on. `frame/latency` ties that cut back to the ingress by proving, with the mode off, that every admission is its start beat entering the delay line. An unbounded `abc pdr` run of the L2 harness gave no result in 18 minutes. `ingress/full_head` proves by induction that no cycle admits two heads with the full-window flag. The header bound lemmas cover the second pass: `bounds/header` runs every lemma with the mode off and on (handover exactly where the specification places it, a handed-over slot unchanged but for its resume marks, no second handover), and `bounds/second` runs them in the second-pass lane against the second window, with an entry lemma over `rpe_pass_handover`. Not proved: that the handover's wait RAM returns each slot unchanged (the entry lemma assumes it, and `unit_pass_handover` tests it), a TLV feed lemma for the second-pass lane, a mode switch between packets, latency L2 past the first 15 cycles or with the full ingress in the model, and any size but the small configuration. On the tree of release 1.3 before its last checksum change, all 56 runs of `make formal` passed in 1,992 s on a loaded machine, the longest `frame/latency_pass` at 727 s of the 900 s limit per run (`doc/verification.rst`). |
+| proofs at the small configuration | The framing, epoch and minimum-length proofs under `dv/formal` are bounded checks (30 cycles for order, 28 for latency, 16 for epochs, 6 for the minimum length), and the TLV timing check is bounded at 8 cycles. The window proof is unbounded: an induction over the whole ingress at full size proves that every valid head reaches a lane with a window length of at most 256. The header and TLV proofs are cycle lemmas of depth 1 and carry lemmas of depth 2, which hold for every register value. Together they prove, flag-field nodes included, that in every stage and cycle a node whose header passes the window of a packet not held whole ends the walk with `TRUNCATED` (or `PARITY` or `CONFIG` when a profile check failed first) and that a node that passes reads nothing past the window. The carry lemmas prove that every assumption of a cycle lemma is met by what the cycle before leaves in its registers, that each stage leaves its slot as the next stage assumes it, and that the lane tail feeds each TLV engine a region of 1 to 16 bytes. The walk lemma proves that the pointer-doubling steps of a TLV engine together reach exactly the positions of the walk along its position table. The lemmas are separate runs, and their chain (each run's assumptions met by another run's assertions) is checked by reading, as `doc/verification.rst` sets it out. Not proved: anything past the depth of a bounded check, the read side of the epochs (left to the transition match checker), and any size but the small configuration, since every proof except the window proof runs there with the abstractions listed in `doc/verification.rst` and the TLV lemmas use 16-byte regions. No cover run shows how deep the traffic in the framing proofs reaches. The framing harnesses cut the lanes, lane delays, handover, match bank, root table and L4 checks free right after the frontend (`dv/formal/frame/cuts.ys`), because no net behind them reaches the beat framing, and a check in every run stops it when anything but the drain flag is left free. `frame/order_pass` proves order with the second pass switched on through one `PASS_CTRL` write before the first beat, at depth 40. `frame/latency_pass` proves the latency L2 with the second pass on with `abc bmc3` at depth 50, with the ingress cut at the delay line entry and its beats free, so it follows the start beats that enter in the first 15 cycles with the mode on. `frame/latency` ties that cut back to the ingress by proving, with the mode off, that every admission is its start beat entering the delay line. An unbounded `abc pdr` run of the L2 harness gave no result in 18 minutes. `ingress/full_head` proves by induction that no cycle admits two heads with the full-window flag. The header bound lemmas cover the second pass: `bounds/header` runs every lemma with the mode off and on (handover exactly where the specification places it, a handed-over slot unchanged but for its resume marks, no second handover), and `bounds/second` runs them in the second-pass lane against the second window, with an entry lemma over `rpe_pass_handover`. Not proved: that the handover's wait RAM returns each slot unchanged (the entry lemma assumes it, and `unit_pass_handover` tests it), a TLV feed lemma for the second-pass lane, a mode switch between packets, latency L2 past the first 15 cycles or with the full ingress in the model, and any size but the small configuration. On the tree of release 1.3 before its last change to the checksum check and the bound checker, all 56 runs of `make formal` passed in 1,992 s on a loaded machine, the longest `frame/latency_pass` at 727 s of the 900 s limit per run (`doc/verification.rst`). `make formal` was not run on the final tree. |
 | waived mutants | Two rows of the mutant table survive their tests and are waived, the limit. m232 (the area select of `rpe_toeplitz`) and m242 (the read select of `rpe_match_bank`) change the output only for an area index or a stage that other units never pass to them, the table command's limits and the walk's depth limit. The unit's own ports take those values, so the module proof of `make mutants` cannot show them equivalent. A proof of m242 over `rpe_cfg` and `rpe_match_bank` joined as `rpe_top` joins them was tried by hand and stopped when Yosys, building the miter (341,601 flip-flops once the tables were mapped to registers), reached 21 GB of memory. No proof over the units around `rpe_toeplitz` was tried, because its inputs come from the whole lane. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
