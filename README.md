@@ -178,7 +178,7 @@ the layout figures are from one unit routed at the small configuration.
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration of release 1.2, two comparator sets, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. The three-lane `rpe_xmatch` of release 1.3 reached global routing (20,957 cells, setup +282.2 ps at WC, hold +26.5 ps at BC, no antenna violation), and its detailed routing has not finished (known issues). No unit with SRAM macros is routed. Best figures: `rpe_ingress` of release 1.2 (full size, 32 `fakeregfile_64x64` macros in a central array) through global routing with setup +562.7 ps, and `rpe_skid_fifo` alone (20,847 cells, 32 macros) through global routing with setup +671.7 ps and detailed routing down to 1,574 violations in its second iteration, each stopped in detailed routing by the memory of the build machine (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small, release 1.2, two lanes): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist. The three-lane netlist of release 1.3 passes the same target on its synthesized netlist before layout (1,366 output bits unknown before reset and none after, 60,000 checks with 1,309 hits in the second-pass lane). No routed three-lane netlist exists yet (known issues) | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. The clean-clone `.ci/run` of the final release 1.3 tree with an empty HOME passed in 52 min 09 s and 215.4 CPU minutes: 1,200 s for lint, elab and the 82 tests, 93 s for seed 2 (26 runs) and 1,832 s for the 165-row mutant table, with a `make macro-test` build at `nice -n 10` on three jobs beside it for its last 20 minutes. An earlier run of release 1.3, alone on the machine, took 31 min 21 s and 156.9 CPU minutes. 2 cores: not measured on release 1.3 (known issues). Runs and step figures in `doc/verification.rst` | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.2: passes with `fakeregfile_64x64` models (240 packets, latency 52, every statistics counter as the model gives it) | `make macro-test` |
+| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.3: all 11 RAMs of the full-size top, the deep capture and lane delays included, are built from 230 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
 | planted faults | every row caught, at most two waived | 165 rows: 154 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`), 0 survived, on release 1.3 in a clean-clone `.ci/run`. The 28 rows drawn in the lines the second pass added or changed (m243 to m270) are all caught: 20 by unit testbenches, 7 by top-level tests and one (m262, a bank select that exists only at the small configuration) by the bank-select range assertion of `rpe_delay_line_checker` in `small_csum_placement`. Older rows follow their lines, and m177 left with its line (`dv/mutants/equivalent.rst`) | `make mutants` |
 
 ## Known issues
@@ -197,7 +197,7 @@ the layout figures are from one unit routed at the small configuration.
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants`, `make coverage`, `make macro-test` and `make synth` of the changed units. `make pnr` was not run on it. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
-| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` with 28 rows drawn in the new and changed logic, `make formal` (56 runs, among them the second-pass header lemmas and the latency L2 at depth 50), `make synth` of every second-pass unit, and `make regress` of the unit testbenches on seeds 1 to 20. Not done, each stopped when the shared build machine ran out of memory: a complete `make coverage` of release 1.3 (so `pass_edges` and the second-pass covergroups `cg_pass` and `cg_resume` have run only in `make test`, with no bin count), `make macro-test` with the deep capture and lane delay RAMs (the build check finds all 11 RAMs of the full-size top in 230 macros, but the build did not finish), and the top-level randomized tests on seeds past 2. The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. `rpe_pass_handover_checker` has no cover points. |
+| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` with 28 rows drawn in the new and changed logic, `make formal` (56 runs, among them the second-pass header lemmas and the latency L2 at depth 50), `make synth` of every second-pass unit, `make macro-test` with the second pass, and `make regress` of the unit testbenches on seeds 1 to 20. Not done, each stopped when the shared build machine ran out of memory: a complete `make coverage` of release 1.3 (so `pass_edges` and the second-pass covergroups `cg_pass` and `cg_resume` have run only in `make test`, with no bin count), and the top-level randomized tests on seeds past 2. The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. `rpe_pass_handover_checker` has no cover points. |
 | routed `rpe_xmatch` is of two lanes | `rpe_xmatch` now compares for three lanes, and its routed netlist has not been made again. A run of `make pnr PNR_UNITS=rpe_xmatch` on release 1.3 passed global routing (figures in the results) and was stopped in detailed routing whenever the shared build machine ran short of memory, eight times, so `make gate-test` still runs on the release 1.2 netlist unless `GATE_NETLIST` names another. The gate harness now declares the three-lane ports itself, because Icarus 13.0 rejects the non-constant indices in the package functions, and the target fails when the netlist ports differ from the harness. `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
 | CI time on 2 cores | No 2-core run of release 1.3 has finished. Two clean-clone runs pinned with `taskset -c 0,1` were started beside other builds on the remaining cores, and the kernel ended their top-level testbench builds for memory both times, so they were stopped. The 8-core run used 156.9 CPU minutes, so two busy cores need at least 79 minutes of the 100-minute target. The second-pass lane doubles the compiled copies of `rpe_parse_stage` in the top-level build (Verilator makes one per parameter set, `STAGE` and `PASS`), which is the largest lever left. A top-level build held its Verilator process (3.7 GB) while its compiler jobs ran, and the 8-core run fell to 61 MB of free memory for a few seconds, so `dv/tb/run_top.sh` now runs Verilator and the compiler as two steps. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
