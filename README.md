@@ -171,7 +171,7 @@ the layout figures are from one unit routed at the small configuration.
 | second pass | every result as the specification gives it, latency exactly L2 | the twelve second-pass tests (`pass_ipv6_ext`, `pass_bounds`, `pass_tunnels`, `pass_csum`, `pass_tlv`, `pass_limits`, `pass_parity`, `pass_mode`, `pass_gaps`, `pass_throughput`, `random_pass`, `pass_edges`) and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model, over 29,000 packets of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window. `pass_csum` holds 175 ICMPv4 ranges from bytes 274 to 454 to the end of frames of up to 9,216 bytes, zero, near zero and good. `pass_mode` switches the mode twice between traffic with a commit after each switch. Unit tests: `unit_deep_capture`, `unit_pass_handover` (every cursor 0 to 256, waits of 0, 1 and 23), `unit_pass_merge`, and the second-pass cases of `unit_parse_stage`, `unit_md_assemble`, `unit_csum_window`, `unit_egress` and `unit_cfg` | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
-| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes, 23 of 23 runs (the randomized top-level tests and every unit testbench). The unit testbenches ran on seeds 1 and 3 to 20, 299 of 304 passing, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor for one kind of second-pass packet, with no mismatch of a result (`dv/known_failures.txt`). The top-level randomized tests did not run on seeds past 2. Release 1.2: 20 of 20 on seed 2. Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
+| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes, 23 of 23 runs (the randomized top-level tests and every unit testbench). The unit testbenches ran on seeds 1 and 3 to 20, 299 of 304 passing, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor for one kind of second-pass packet, with no mismatch of a result (`dv/known_failures.txt`). The ten top-level randomized tests, `random_pass` among them, passed on seeds 3, 4 and 5 (30 of 30 runs) and were not run on later seeds. Release 1.2: 20 of 20 on seed 2. Release 1.0: 340 runs passed on seeds 1 to 20, each seed running `random`, `throughput`, `linerate`, `overflow`, `hold`, `commit_offsets`, `stats` and the ten unit testbenches. `unit_parse_stage` failed on seeds 5 and 10 through a testbench fault, which is fixed, and it and `unit_digest`, whose vectors now follow the seed, passed on all 20 seeds when run again | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.3: no complete run (known issues). Its 16 unit testbenches alone reach line points 99.9% (680 of 681) and branches 99.4% (686 of 690) with 4 exclusions and 26 of 26 cover points, and every second-pass file they reach is at 100% of lines and branches. Release 1.2, complete: over its 46 top-level tests and 13 unit testbenches, line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins hit. The steering hash files (`rpe_toeplitz`, `rpe_hash_check`, `rpe_table_ctrl`) and the changed `rpe_parse_stage` and `rpe_lane_tail` are at 100% of lines and branches. `rpe_csum_fields`, `rpe_hdr_view` and `rpe_ingress` have no point (continuous assignments and instances only). The run took 1 h 35 min on a machine shared with other builds. Release 1.1: 100.0% (557 of 557) and 99.4% (520 of 523); release 1.0: 100.0% (429 of 429) and 99.3% (408 of 411) | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. With the second pass: `rpe_parse_stage` +201.6 ps (104,242 cells), `rpe_xmatch` with three comparator sets +297.2 ps (160,561 cells), `rpe_pass_handover` with the window shift +551.3 ps (126,826 cells), `rpe_deep_capture` +786.1 ps (17,030 cells), `rpe_lane_tail` of a head lane +367.6 ps (170,210 cells), `rpe_csum_window` of a head lane +718.8 ps (72,505 cells) and `rpe_egress` with the lane output mux, the delay line to L2 and the non-zero scan of second-pass ICMPv4 ranges +265.4 ps (113,868 cells, on a macro write-enable net that layout buffers). The second-pass variants (`PASS` = 1) of `rpe_lane_tail` (+226.6 ps, 187,190 cells) and `rpe_csum_window` (+380.2 ps, 87,325 cells) were run from a copy of `syn/synth.tcl` with the parameter set, because `make synth` builds each unit at its default parameters. `rpe_lane_delay` +476.6 ps (9,557 cells, 25 macros, one 38-cycle section at its defaults), `rpe_pass_merge` +941.3 ps (2,445 cells), `rpe_cfg` with the mode register +870.2 ps (143,096 cells) and `rpe_ingress` with the deep capture +166.9 ps (68,182 cells, 64 macros, through an unbuffered macro write-enable net). The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
@@ -197,7 +197,7 @@ the layout figures are from one unit routed at the small configuration.
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants`, `make coverage`, `make macro-test` and `make synth` of the changed units. `make pnr` was not run on it. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
-| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` with 28 rows drawn in the new and changed logic, `make formal` (56 runs, among them the second-pass header lemmas and the latency L2 at depth 50), `make synth` of every second-pass unit, `make macro-test` with the second pass, and `make regress` of the unit testbenches on seeds 1 to 20. Not done, each stopped when the shared build machine ran out of memory: a complete `make coverage` of release 1.3 (so `pass_edges` and the second-pass covergroups `cg_pass` and `cg_resume` have run only in `make test`, with no bin count), and the top-level randomized tests on seeds past 2. The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. `rpe_pass_handover_checker` has no cover points. |
+| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` with 28 rows drawn in the new and changed logic, `make formal` (56 runs, among them the second-pass header lemmas and the latency L2 at depth 50), `make synth` of every second-pass unit, `make macro-test` with the second pass, `make regress` of the unit testbenches on seeds 1 to 20 and of the top-level randomized tests on seeds 3 to 5. Not done, each stopped when the shared build machine ran out of memory: a complete `make coverage` of release 1.3 (so `pass_edges` and the second-pass covergroups `cg_pass` and `cg_resume` have run only in `make test`, with no bin count), and the top-level randomized tests on seeds past 5. The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. `rpe_pass_handover_checker` has no cover points. |
 | routed `rpe_xmatch` is of two lanes | `rpe_xmatch` now compares for three lanes, and its routed netlist has not been made again. A run of `make pnr PNR_UNITS=rpe_xmatch` on release 1.3 passed global routing (figures in the results) and was stopped in detailed routing whenever the shared build machine ran short of memory, eight times, so `make gate-test` still runs on the release 1.2 netlist unless `GATE_NETLIST` names another. The gate harness now declares the three-lane ports itself, because Icarus 13.0 rejects the non-constant indices in the package functions, and the target fails when the netlist ports differ from the harness. `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
 | CI time on 2 cores | No 2-core run of release 1.3 has finished. Two clean-clone runs pinned with `taskset -c 0,1` were started beside other builds on the remaining cores, and the kernel ended their top-level testbench builds for memory both times, so they were stopped. The 8-core run used 156.9 CPU minutes, so two busy cores need at least 79 minutes of the 100-minute target. The second-pass lane doubles the compiled copies of `rpe_parse_stage` in the top-level build (Verilator makes one per parameter set, `STAGE` and `PASS`), which is the largest lever left. A top-level build held its Verilator process (3.7 GB) while its compiler jobs ran, and the 8-core run fell to 61 MB of free memory for a few seconds, so `dv/tb/run_top.sh` now runs Verilator and the compiler as two steps. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
