@@ -392,9 +392,10 @@ wall-clock time (18.6 min of user CPU time), and the runs 30 min for
 seeds 1 and 3 to 10 and 12 min for seeds 11 to 20, at most two jobs at a
 time on the loaded build machine. The stimulus of the top-level runs was drawn for
 seeds 1 and 3 to 20 without a failure in the generator or the model. The
-top-level runs themselves were not made on any seed past 2, because the
-top-level testbench build was not finished, so ``random_pass`` has run
-on seed 1 only, in ``make test``.
+top-level runs were then made on seeds 3, 4 and 5 only, with
+``make regress SEEDS="3 4 5" REGRESS_UNITS=`` on the testbench of the
+final clean-clone run, and all 30 passed, ``random_pass`` on each seed
+among them. Seed 2 passed 26 of 26 runs in that clean-clone run.
 
 Small configuration
 ===================
