@@ -102,6 +102,22 @@ module rpe_pass_handover_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_1.valid |-> !(built.whole && built.full));
 
+  // the handover from the second head lane, at the window end, of a cut packet and of a
+  // packet that ends inside the second window
+  c_lane_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) handover_1);
+
+  c_window_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      taken.valid && (int'(taken.cursor) == WINDOW_BYTES));
+
+  c_deep_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_1.valid && deep_trunc);
+
+  c_second_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slot_1.valid && deep_ended && (expected_len < WINDOW_BYTES));
+
 endmodule
 
 bind rpe_pass_handover rpe_pass_handover_checker #(
