@@ -1842,6 +1842,12 @@ counts the hits of both lanes in all twelve stages.
        first deep segment, and an entry allocated again
    * - ``rpe_egress_checker``, ``c_resumed_leaves``
      - a resumed packet leaving the egress
+   * - ``rpe_pass_handover_checker``, ``c_lane_1``, ``c_window_end``
+     - a walk handed over from the second head lane, and one handed over
+       at a cursor of 256, the end of the head window
+   * - ``rpe_pass_handover_checker``, ``c_deep_cut``, ``c_second_short``
+     - a second window built from a cut deep capture, and one of a
+       packet that ends inside the second window
 
 Covergroups
 -----------
@@ -2017,7 +2023,9 @@ for it. Its 16 unit testbenches, each built and run by the unit rule of
 ``make coverage``, reach on their own 680 of 681 line points (99.9%) and
 686 of 690 branch points (99.4%) of the files they elaborate, after the
 four exclusions, and hit all 26 cover points, the seven of the second
-pass included. ``rpe_deep_capture``, ``rpe_pass_handover``,
+pass included. The four cover points of ``rpe_pass_handover_checker``
+were added after that run and have not been counted by any coverage run.
+``rpe_deep_capture``, ``rpe_pass_handover``,
 ``rpe_window_shift``, ``rpe_pass_merge``, ``rpe_parse_stage``,
 ``rpe_lane_tail``, ``rpe_egress``, ``rpe_delay_line``, ``rpe_cfg`` and
 ``rpe_csum_window`` are at 100% of both. ``rpe_lane``, ``rpe_lane_delay``

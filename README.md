@@ -197,7 +197,7 @@ the layout figures are from one unit routed at the small configuration.
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the register can only be written to zero, so no test reaches it. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken, but Verilator 5.052 does not count them. All three stay in the figures as missed. |
 | steering hash closure | Release 1.2 was checked by `make lint`, `make elab`, `make test` (65 tests), `make regress SEEDS=2` (20 runs), `make mutants`, `make coverage`, `make macro-test` and `make synth` of the changed units. `make pnr` was not run on it. The frame proofs still run to depth 28, which at the small configuration's latency of 22 covers one cycle less of admissions than before. `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. The published receive-side scaling hash values in `hash_rss`, `unit_toeplitz` and the model self-test were typed in from public code that quotes Microsoft's "Verifying the RSS Hash Calculation", and agree with a separate bit-serial computation. The randomized tests ran on seeds 1 and 2 only. |
-| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` with 28 rows drawn in the new and changed logic, `make formal` (56 runs, among them the second-pass header lemmas and the latency L2 at depth 50), `make synth` of every second-pass unit, `make macro-test` with the second pass, `make regress` of the unit testbenches on seeds 1 to 20 and of the top-level randomized tests on seeds 3 to 5. Not done, each stopped when the shared build machine ran out of memory: a complete `make coverage` of release 1.3 (so `pass_edges` and the second-pass covergroups `cg_pass` and `cg_resume` have run only in `make test`, with no bin count), and the top-level randomized tests on seeds past 5. The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. `rpe_pass_handover_checker` has no cover points. |
+| second pass closure | Release 1.3 was checked by `make lint`, `make elab`, `make test`, `make mutants` with 28 rows drawn in the new and changed logic, `make formal` (56 runs, among them the second-pass header lemmas and the latency L2 at depth 50), `make synth` of every second-pass unit, `make macro-test` with the second pass, `make regress` of the unit testbenches on seeds 1 to 20 and of the top-level randomized tests on seeds 3 to 5. Not done, each stopped when the shared build machine ran out of memory: a complete `make coverage` of release 1.3 (so `pass_edges` and the second-pass covergroups `cg_pass` and `cg_resume` have run only in `make test`, with no bin count), and the top-level randomized tests on seeds past 5. The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. `rpe_pass_handover_checker` has four cover points (second head lane, window end, cut deep capture, packet ending inside the second window), which no coverage run has counted yet. |
 | routed `rpe_xmatch` is of two lanes | `rpe_xmatch` now compares for three lanes, and its routed netlist has not been made again. A run of `make pnr PNR_UNITS=rpe_xmatch` on release 1.3 passed global routing (figures in the results) and was stopped in detailed routing whenever the shared build machine ran short of memory, eight times, so `make gate-test` still runs on the release 1.2 netlist unless `GATE_NETLIST` names another. The gate harness now declares the three-lane ports itself, because Icarus 13.0 rejects the non-constant indices in the package functions, and the target fails when the netlist ports differ from the harness. `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
 | CI time on 2 cores | No 2-core run of release 1.3 has finished. Two clean-clone runs pinned with `taskset -c 0,1` were started beside other builds on the remaining cores, and the kernel ended their top-level testbench builds for memory both times, so they were stopped. The 8-core run used 156.9 CPU minutes, so two busy cores need at least 79 minutes of the 100-minute target. The second-pass lane doubles the compiled copies of `rpe_parse_stage` in the top-level build (Verilator makes one per parameter set, `STAGE` and `PASS`), which is the largest lever left. A top-level build held its Verilator process (3.7 GB) while its compiler jobs ran, and the 8-core run fell to 61 MB of free memory for a few seconds, so `dv/tb/run_top.sh` now runs Verilator and the compiler as two steps. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
