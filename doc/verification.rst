@@ -2384,6 +2384,13 @@ the kernel's memory limit within 15 minutes, so no 2-core figure of release
 1.3 exists. Since then ``dv/tb/run_top.sh`` runs Verilator and the compiler
 as two steps, because Verilator held its 3.7 GB while its compiler jobs ran.
 
+A clean-clone run of tree 666fb31 (release 1.3 with the four cover points
+of ``rpe_pass_handover_checker``), alone on the 8-core machine with an empty
+HOME, passed in 50 min 28 s and 209.4 CPU minutes (12,012 s user and 555 s
+system): 1,176 s for lint, elab and the 82 tests, 78 s for seed 2 (26 of
+26) and 1,769 s for the mutant stage (154 caught, 9 proved, 2 waived,
+0 survived).
+
 The clean-clone run of the final release 1.3 tree (82 tests and 165 mutant
 rows) passed on 8 cores in 52 min 09 s and 215.4 CPU minutes (12,405 s
 user and 517 s system): 1,200 s for lint, elab and the tests, 93 s for

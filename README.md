@@ -177,7 +177,7 @@ the layout figures are from one unit routed at the small configuration.
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | release 1.0: met in every unit (`rpe_parse_stage`, `rpe_xmatch`, `rpe_tlv`, `rpe_lane_tail` around its extractor and assembler, `rpe_md_extract`, `rpe_md_assemble`, `rpe_ingress`, `rpe_egress`, `rpe_cfg` with the digest and statistics, and the top around its leaf units), worst +210.9 ps in `rpe_parse_stage`. With the steering hash, on the present tree: `rpe_toeplitz` +1,003.1 ps (60,066 cells, `md` through the area select, offset shift and product tree to the hash register), `rpe_parse_stage` with the hash profile check +171.3 ps (103,861 cells, next-protocol key to `rpe_xmatch` within its 900 ps budget, the same path as before), `rpe_lane_tail` +413.2 ps (169,384 cells, with `rpe_csum_window` inside and the extractor, assembler and hash unit as black boxes) and `rpe_cfg` with the hash profile table +900.3 ps (142,792 cells). From release 1.1: `rpe_csum_window` +730.1 ps and `rpe_egress` +775.7 ps. With the second pass: `rpe_parse_stage` +201.6 ps (104,242 cells), `rpe_xmatch` with three comparator sets +297.2 ps (160,561 cells), `rpe_pass_handover` with the window shift +551.3 ps (126,826 cells), `rpe_deep_capture` +786.1 ps (17,030 cells), `rpe_lane_tail` of a head lane +367.6 ps (170,210 cells), `rpe_csum_window` of a head lane +718.8 ps (72,505 cells) and `rpe_egress` with the lane output mux, the delay line to L2 and the non-zero scan of second-pass ICMPv4 ranges +265.4 ps (113,868 cells, on a macro write-enable net that layout buffers). The second-pass variants (`PASS` = 1) of `rpe_lane_tail` (+226.6 ps, 187,190 cells) and `rpe_csum_window` (+380.2 ps, 87,325 cells) were run from a copy of `syn/synth.tcl` with the parameter set, because `make synth` builds each unit at its default parameters. `rpe_lane_delay` +476.6 ps (9,557 cells, 25 macros, one 38-cycle section at its defaults), `rpe_pass_merge` +941.3 ps (2,445 cells), `rpe_cfg` with the mode register +870.2 ps (143,096 cells) and `rpe_ingress` with the deep capture +166.9 ps (68,182 cells, 64 macros, through an unbuffered macro write-enable net). The other units were not run again. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` (small configuration of release 1.2, two comparator sets, 17,795 cells, clean run): setup +316.5 ps at WC, hold +28.3 ps at BC, 0 DRC violations. The three-lane `rpe_xmatch` of release 1.3 reached global routing (20,957 cells, setup +282.2 ps at WC, hold +26.5 ps at BC, no antenna violation), and its detailed routing has not finished (known issues). No unit with SRAM macros is routed. Best figures: `rpe_ingress` of release 1.2 (full size, 32 `fakeregfile_64x64` macros in a central array) through global routing with setup +562.7 ps, and `rpe_skid_fifo` alone (20,847 cells, 32 macros) through global routing with setup +671.7 ps and detailed routing down to 1,574 violations in its second iteration, each stopped in detailed routing by the memory of the build machine (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small, release 1.2, two lanes): 1,019 output bits unknown before reset and none after, `tb_xmatch` passes its 40,000 checks on the routed netlist. The three-lane netlist of release 1.3 passes the same target on its synthesized netlist before layout (1,366 output bits unknown before reset and none after, 60,000 checks with 1,309 hits in the second-pass lane). No routed three-lane netlist exists yet (known issues) | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. The clean-clone `.ci/run` of the final release 1.3 tree with an empty HOME passed in 52 min 09 s and 215.4 CPU minutes: 1,200 s for lint, elab and the 82 tests, 93 s for seed 2 (26 runs) and 1,832 s for the 165-row mutant table, with a `make macro-test` build at `nice -n 10` on three jobs beside it for its last 20 minutes. An earlier run of release 1.3, alone on the machine, took 31 min 21 s and 156.9 CPU minutes. 2 cores: not measured on release 1.3 (known issues). Runs and step figures in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. The clean-clone `.ci/run` of the final release 1.3 tree with an empty HOME passed in 52 min 09 s and 215.4 CPU minutes: 1,200 s for lint, elab and the 82 tests, 93 s for seed 2 (26 runs) and 1,832 s for the 165-row mutant table, with a `make macro-test` build at `nice -n 10` on three jobs beside it for its last 20 minutes. A second clean-clone run, of the tree with the handover checker cover points (666fb31), alone on the machine with an empty HOME, passed in 50 min 28 s and 209.4 CPU minutes (1,176 s for lint, elab and 82 tests, 78 s for seed 2, 1,769 s for the mutant stage, 154 caught, 9 proved, 2 waived, 0 survived). An earlier run of release 1.3, alone on the machine, took 31 min 21 s and 156.9 CPU minutes. 2 cores: not measured on release 1.3 (known issues). Runs and step figures in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.3: all 11 RAMs of the full-size top, the deep capture and lane delays included, are built from 230 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
 | planted faults | every row caught, at most two waived | 165 rows: 154 caught, 9 proved equivalent, 2 waived (m232 and m242, equivalent only through other units, reasons in `dv/mutants/waivers.txt`), 0 survived, on release 1.3 in a clean-clone `.ci/run`. The 28 rows drawn in the lines the second pass added or changed (m243 to m270) are all caught: 20 by unit testbenches, 7 by top-level tests and one (m262, a bank select that exists only at the small configuration) by the bank-select range assertion of `rpe_delay_line_checker` in `small_csum_placement`. Older rows follow their lines, and m177 left with its line (`dv/mutants/equivalent.rst`) | `make mutants` |
 
