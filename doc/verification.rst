@@ -395,7 +395,17 @@ seeds 1 and 3 to 20 without a failure in the generator or the model. The
 top-level runs were then made on seeds 3, 4 and 5 only, with
 ``make regress SEEDS="3 4 5" REGRESS_UNITS=`` on the testbench of the
 final clean-clone run, and all 30 passed, ``random_pass`` on each seed
-among them. Seed 2 passed 26 of 26 runs in that clean-clone run.
+among them. Seed 2 passed 26 of 26 runs in that clean-clone run. An
+earlier count on release 1.3 had seed 2 passing 23 of 23 runs (the
+randomized top-level tests and every unit testbench).
+
+Release 1.2 passed 20 of 20 runs on seed 2, and its randomized tests ran
+on seeds 1 and 2 only. On release 1.0, 340 runs passed on seeds 1 to 20,
+each seed running ``random``, ``throughput``, ``linerate``, ``overflow``,
+``hold``, ``commit_offsets``, ``stats`` and the ten unit testbenches of
+that release. ``unit_parse_stage`` had failed on seeds 5 and 10 through a
+fault of its testbench, which is fixed, and it and ``unit_digest``, whose
+vectors now follow the seed, passed on all 20 seeds when run again.
 
 Small configuration
 ===================
@@ -929,6 +939,11 @@ sequence over the next N - 1 cycles. At depth 30 the framing proofs see
 the packets that arrive in the first few cycles leave, with backpressure.
 At depth 6 the minimum proof sees every node that can enter the stage,
 because the stage holds no state from one node to the next.
+
+``frame/latency`` still runs to depth 28, so at the small configuration's
+latency of 22, one cycle more than before the steering hash, it covers one
+cycle less of admissions. No cover run shows how deep the traffic in the
+framing proofs reaches.
 
 Header bound
 ------------
@@ -1567,6 +1582,27 @@ and end with the statistics check.
        lengths, in either segment, with MAC errors and holds of 15 and 16
        cycles. The generator asserts at least 300 resumed walks
 
+The published hash values in ``hash_rss``, ``unit_toeplitz`` and
+``model_selftest`` were typed in from public code that quotes *Verifying
+the RSS Hash Calculation* (Microsoft), and they agree with a separate
+bit-serial computation.
+
+On release 1.3 the twelve second-pass tests (``pass_ipv6_ext``,
+``pass_bounds``, ``pass_tunnels``, ``pass_csum``, ``pass_tlv``,
+``pass_limits``, ``pass_parity``, ``pass_mode``, ``pass_gaps``,
+``pass_throughput``, ``random_pass`` and ``pass_edges``) and
+``small_pass_gaps`` compared every metadata block, status word, L4 result
+and counter with the model, over 29,000 packets of which about 5,000
+resume. ``pass_edges`` hands over at stage 0 and cursor 0 and at cursors
+255 and 256 with 1 to 4 bytes past the window. ``pass_csum`` holds 175
+ICMPv4 ranges from bytes 274 to 454 to the end of frames of up to 9,216
+bytes, zero, near zero and good. ``pass_mode`` switches the mode twice
+between traffic, with a commit after each switch. The second pass is also
+covered by ``unit_deep_capture``, ``unit_pass_handover`` (every cursor 0
+to 256, waits of 0, 1 and 23), ``unit_pass_merge`` and the second-pass
+cases of ``unit_parse_stage``, ``unit_md_assemble``, ``unit_csum_window``,
+``unit_egress`` and ``unit_cfg``.
+
 The mutant table in ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
 ``make mutants`` plants all of them behind a run-time switch in one copy of
 the tree and runs the test named in each row with that row selected, and a
@@ -2016,7 +2052,11 @@ testbenches, all passing, and took 1 h 25 min on the loaded build machine,
 of which 1,613 s went to the top-level coverage build. The release 1.2
 run covered its 46 top-level tests and 13 unit testbenches, all passing,
 and took 1 h 35 min beside other builds and proofs, of which 1,807 s went
-to the top-level coverage build.
+to the top-level coverage build. In that run the steering hash files
+(``rpe_toeplitz``, ``rpe_hash_check``, ``rpe_table_ctrl``) and the changed
+``rpe_parse_stage`` and ``rpe_lane_tail`` were at 100% of lines and
+branches, and ``rpe_csum_fields``, ``rpe_hdr_view`` and ``rpe_ingress`` had
+no point, because they hold continuous assignments and instances only.
 
 Release 1.3 has no complete run yet, so the table above holds no column
 for it. Its 16 unit testbenches, each built and run by the unit rule of
@@ -2170,6 +2210,22 @@ survived, including a wall-clock time-out, a run that leaves no log, a log
 whose result cannot be read, and a proof that finds a difference, fails or
 gets no verdict, and ``make mutants`` fails unless that count is zero.
 ``.ci/run`` fails when the line is missing.
+
+In the clean-clone run of release 1.3 the table held 165 rows, of which
+154 were caught, 9 proved, 2 waived and 0 survived. The 28 rows drawn in
+the lines that the second pass added or changed (m243 to m270) were all
+caught: 20 by unit testbenches, 7 by top-level tests and m262 by the
+bank-select range assertion of ``rpe_delay_line_checker`` in
+``small_csum_placement``. Older rows follow their lines, and m177 left
+with its line (``dv/mutants/equivalent.rst``).
+
+The waived rows m232 and m242 could be proved only over the units that
+feed them. A proof of m242 over ``rpe_cfg`` and ``rpe_match_bank``, joined
+as ``rpe_top`` joins them, was tried outside ``make mutants`` and stopped
+when Yosys, building the miter (341,601 flip-flops once the tables were
+mapped to registers), reached 21 GB of memory. No proof over the units
+around ``rpe_toeplitz`` was tried, because its inputs come from the whole
+lane.
 
 Run time
 --------
@@ -2381,8 +2437,13 @@ jobs, the top-level testbench build and the unit builds ran together. Two
 2-core runs of release 1.3 (``taskset -c 0,1``) were started beside other
 builds on cores 2 to 7, and both lost their top-level testbench build to
 the kernel's memory limit within 15 minutes, so no 2-core figure of release
-1.3 exists. Since then ``dv/tb/run_top.sh`` runs Verilator and the compiler
-as two steps, because Verilator held its 3.7 GB while its compiler jobs ran.
+1.3 exists. The 156.9 CPU minutes of this 8-core run mean that two busy
+cores need at least 79 minutes of the 100-minute target. The second-pass
+lane doubles the compiled copies of ``rpe_parse_stage`` in the top-level
+build, because Verilator makes one per parameter set (``STAGE`` and
+``PASS``), and this is the largest lever left. Since then
+``dv/tb/run_top.sh`` runs Verilator and the compiler as two steps, because
+Verilator held its 3.7 GB while its compiler jobs ran.
 
 A clean-clone run of tree 666fb31 (release 1.3 with the four cover points
 of ``rpe_pass_handover_checker``), alone on the 8-core machine with an empty
@@ -2652,3 +2713,294 @@ steps above, with the seed 2 runs (about 570 s) and the mutant rows (about
 against the aim of 150. The largest parts are the full-size top-level build
 (2,445 s), the top-level tests (2,167 s), the unit builds of the test stage
 and of the copy (about 1,500 s each) and elab (841 s).
+
+Synthesis history
+=================
+
+``make synth`` times each unit alone at full size before placement, at the
+ASAP7 slow corner and against the 2,604 ps clock, with the leaf units of
+the top and of ``rpe_lane_tail`` as black boxes. The latest figures of
+every unit, with their paths, are given in *Rosalind-PPE design*, section
+Synthesis and timing. The figures of every release are kept here.
+
+On release 1.0 every unit met the clock: ``rpe_parse_stage``,
+``rpe_xmatch``, ``rpe_tlv``, ``rpe_lane_tail`` around its extractor and
+assembler, ``rpe_md_extract``, ``rpe_md_assemble``, ``rpe_ingress``,
+``rpe_egress``, ``rpe_cfg`` with the digest and statistics, and the top
+around its leaf units. The worst slack was +210.9 ps, in
+``rpe_parse_stage``. Later releases ran only the units below again, and a
+unit that a release does not list kept its earlier figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 29 11 11 40
+
+   * - release
+     - unit
+     - slack (ps)
+     - cells
+     - notes
+   * - 1.1
+     - ``rpe_csum_window``
+     - +730.1
+     - not recorded
+     -
+   * - 1.1
+     - ``rpe_egress``
+     - +775.7
+     - not recorded
+     -
+   * - 1.2
+     - ``rpe_toeplitz``
+     - +1,003.1
+     - 60,066
+     - ``md`` through the area select, offset shift and product tree to
+       the hash register
+   * - 1.2
+     - ``rpe_parse_stage`` with the hash profile check
+     - +171.3
+     - 103,861
+     - next-protocol key to ``rpe_xmatch`` within its 900 ps budget, the
+       same path as before
+   * - 1.2
+     - ``rpe_lane_tail``
+     - +413.2
+     - 169,384
+     - ``rpe_csum_window`` inside, the extractor, assembler and hash unit
+       as black boxes
+   * - 1.2
+     - ``rpe_cfg`` with the hash profile table
+     - +900.3
+     - 142,792
+     -
+   * - 1.3
+     - ``rpe_parse_stage``
+     - +201.6
+     - 104,242
+     -
+   * - 1.3
+     - ``rpe_xmatch`` with three comparator sets
+     - +297.2
+     - 160,561
+     -
+   * - 1.3
+     - ``rpe_pass_handover`` with the window shift
+     - +551.3
+     - 126,826
+     -
+   * - 1.3
+     - ``rpe_deep_capture``
+     - +786.1
+     - 17,030
+     -
+   * - 1.3
+     - ``rpe_lane_tail`` of a head lane
+     - +367.6
+     - 170,210
+     -
+   * - 1.3
+     - ``rpe_csum_window`` of a head lane
+     - +718.8
+     - 72,505
+     -
+   * - 1.3
+     - ``rpe_egress`` with the lane output mux, the delay line to L2 and
+       the non-zero scan of second-pass ICMPv4 ranges
+     - +265.4
+     - 113,868
+     - on a macro write-enable net that layout buffers
+   * - 1.3
+     - ``rpe_lane_tail``, ``PASS`` = 1
+     - +226.6
+     - 187,190
+     - from a copy of ``syn/synth.tcl``
+   * - 1.3
+     - ``rpe_csum_window``, ``PASS`` = 1
+     - +380.2
+     - 87,325
+     - from a copy of ``syn/synth.tcl``
+   * - 1.3
+     - ``rpe_lane_delay``
+     - +476.6
+     - 9,557
+     - 25 macros, one 38-cycle section at its defaults
+   * - 1.3
+     - ``rpe_pass_merge``
+     - +941.3
+     - 2,445
+     -
+   * - 1.3
+     - ``rpe_cfg`` with the mode register
+     - +870.2
+     - 143,096
+     -
+   * - 1.3
+     - ``rpe_ingress`` with the deep capture
+     - +166.9
+     - 68,182
+     - 64 macros, through an unbuffered macro write-enable net
+
+The second-pass variants (``PASS`` = 1) were run from a copy of
+``syn/synth.tcl`` with the parameter set, because ``make synth`` builds
+each unit at its default parameters.
+
+The lane tail was first run with its extractor and assembler inside it,
+and that run was stopped after 15 minutes in the frontend on a loaded
+machine. ``rpe_tlv`` skips the resource sharing pass, because that pass
+ran for over 30 minutes on it without finishing.
+
+Layout history
+==============
+
+``make pnr`` lays out ``rpe_xmatch`` at the small configuration and
+``rpe_ingress`` at full size, from one config and SDC, and checks setup at
+WC and hold at BC after routing at 2,604 ps. The flow, its constraints and
+the figures of the latest runs are given in *Rosalind-PPE design*, section
+Layout. Every run is kept here.
+
+Transition match
+----------------
+
+``rpe_xmatch`` at the small configuration of release 1.2, with two
+comparator sets, was routed in a clean run. It has 17,795 cells, setup
++316.5 ps at WC, hold +28.3 ps at BC and 0 DRC violations.
+
+The three-lane ``rpe_xmatch`` of release 1.3 (``make pnr
+PNR_UNITS=rpe_xmatch``) passed global routing with 20,957 cells, setup
++282.2 ps at WC, hold +26.5 ps at BC and no antenna violation. Its
+detailed routing was stopped eight times when the shared build machine ran
+short of memory, so no routed three-lane netlist exists.
+
+``make gate-test`` passed on the routed two-lane netlist of release 1.2,
+with 1,019 output bits unknown before reset and none after, and
+``tb_xmatch`` passed its 40,000 checks. On the synthesized three-lane
+netlist of release 1.3, before layout, 1,366 output bits were unknown
+before reset and none after, and ``tb_xmatch`` passed its 60,000 checks,
+with 1,309 hits in the second-pass lane. The gate harness declares the
+three-lane ports itself, because Icarus 13.0 rejects the non-constant
+indices in the package functions, and the target fails when the netlist
+ports differ from the harness.
+
+Units with SRAM macros
+----------------------
+
+``rpe_ingress`` holds the skid FIFO as 32 ``fakeregfile_64x64`` macros.
+No unit with SRAM macros has a routed figure. The runs of ``rpe_ingress``
+below are listed in the order they were made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 24 16 32
+
+   * - run
+     - tree
+     - settings
+     - stopped in
+     - figures
+   * - ``rpe_ingress``, first
+     - before the macro read flag gained its reset
+     - macros placed by the macro placer along the die edge
+     - clock tree synthesis, failed after 1 h 28 min
+     - 64,794 cells, 32 macros. Setup met after detailed placement. The
+       macros got their clock so late that 2,268 inputs missed hold at BC
+       by up to 178 ps, and the 7,600 hold buffers that repair inserted
+       could not be legalised
+   * - ``rpe_ingress``, second
+     - the same
+     - macros in a central array (``syn/pnr/rpe_ingress/macro_place.tcl``)
+     - global routing, still removing overflow
+     - clock tree synthesis passed with 4,721 hold buffers, setup
+       +778.0 ps at WC and no hold violation at BC
+   * - ``rpe_ingress``, third
+     - release 1.0
+     - central array, the same settings, ``PNR_CORES=2``, load average 15
+       to 50
+     - before clock tree synthesis
+     - global placement took 2 h 1 min and ended with 5.8 % of its routing
+       tiles over capacity. Setup +782.1 ps at WC after resizing and
+       +797.1 ps after detailed placement
+   * - ``rpe_ingress``, fourth
+     - release 1.1
+     - central array, 30 % utilisation, placement density 0.50,
+       ``PNR_CORES=4`` at ``nice -n 15`` beside other builds
+     - after clock tree synthesis
+     - global placement took 37 min and converged to an overflow of 0.10.
+       Setup +714.6 ps at WC after detailed placement. Clock tree
+       synthesis passed in 11 min with 2,729 hold buffers, setup +687.0 ps
+       at WC and no hold violation at BC
+   * - the fourth, resumed from its clock tree result
+     - release 1.1
+     - the same
+     - detailed routing, 10 %
+     - global routing finished after 1 h 52 min with 76,361 instances
+       including 32 macros and 1,837 more hold buffers, setup +638.2 ps
+       and hold −0.4 ps on 5 endpoints (TNS −0.5 ps) in the flow's
+       global-route report. Detailed routing reached 10 % with 0
+       violations after 5 min 35 s, and it was stopped when its memory
+       grew to 16 GB of the machine's 24 GB while tests ran beside it
+   * - ``rpe_ingress``, fifth
+     - release 1.2
+     - ``PNR_CORES=8`` beside unit builds
+     - detailed routing, 20 %, ended by the kernel
+     - clock tree synthesis in about 25 min (3,864 hold buffers, no setup
+       violation). Global routing in 71 min with 551 more hold buffers,
+       setup +562.7 ps in the flow's report and no antenna violation.
+       Detailed routing had 0 violations at 20 % when the kernel ended it
+       for memory (19.4 GB after 3 min, 24.3 GB at its peak)
+   * - the fifth, resumed from its global-route result
+     - release 1.2
+     - three threads
+     - detailed routing, 20 %
+     - 18.6 GB at 20 %, stopped before the machine ran out
+   * - ``rpe_skid_fifo`` alone (``syn/pnr/rpe_skid_fifo``)
+     - not recorded
+     - the same macros, array and utilisation, four threads
+     - detailed routing, second iteration
+     - 20,847 cells, 32 macros. Clock tree synthesis passed with 122 hold
+       buffers, and global routing with setup +671.7 ps. Detailed routing
+       at 14.9 GB ended its first iteration with 4,007 violations and was
+       at 1,574 in the second when it was stopped after 9 min 25 s to free
+       the machine for the release run
+
+The first run failed because the macros, placed along the die edge, got
+their clock late. With the macros in a central array, every later run that
+reached clock tree synthesis passed it. The fifth run and its resumed run
+show that detailed routing of ``rpe_ingress`` needs more than the 24 GB
+of the build machine, whatever its thread count.
+
+The macro placement script finds the FIFO columns by name under either
+top. ``rpe_ingress`` with the deep capture RAMs has not been laid out. The
+full-size ``rpe_xmatch``, ``rpe_egress`` and ``rpe_parse_stage`` were not
+tried, because they are larger than one run on the build machine can take.
+
+Release checks
+==============
+
+A release is checked by the three CI targets and by the targets that run
+outside CI. The table gives, for each release whose checks were recorded,
+what was run and what was not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 55 35
+
+   * - release
+     - run
+     - not run
+   * - 1.2
+     - ``make lint``, ``make elab``, ``make test`` (65 tests), ``make
+       regress SEEDS=2`` (20 runs), ``make mutants``, ``make coverage``,
+       ``make macro-test`` and ``make synth`` of the changed units
+     - ``make pnr``, and the randomized tests on seeds other than 1 and 2
+   * - 1.3
+     - ``make lint``, ``make elab``, ``make test``, ``make mutants`` with 28
+       rows drawn in the new and changed logic, ``make formal`` (56 runs,
+       among them the second-pass header lemmas and the latency L2 at
+       depth 50, on the tree before the last change to the checksum check
+       and the bound checker), ``make synth`` of every second-pass unit,
+       ``make macro-test`` with the second pass, and ``make regress`` of
+       the unit testbenches on seeds 1 to 20 and of the top-level
+       randomized tests on seeds 3 to 5
+     - a complete ``make coverage`` and the top-level randomized tests on
+       seeds past 5, each stopped when the shared build machine ran out of
+       memory, and ``make formal`` on the final tree
