@@ -579,6 +579,7 @@ COV_TARGET ?= 90
 COV_UNIT_TARGET ?= 80
 COV_VERILATOR_JOBS ?= 2
 COV_PARALLEL ?= 2
+COV_UNIT_PARALLEL ?= 1
 COV_BUILD_TIMEOUT ?= 7200
 COV_RUN_TIMEOUT ?= 3600
 COV_UNITS ?= $(UNITS)
@@ -610,11 +611,11 @@ coverage:
 	timeout $(COV_BUILD_TIMEOUT) verilator --binary -j $(COV_VERILATOR_JOBS) --top-module tb_top \
 		--x-assign unique --x-initial unique --assert \
 		-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD $(COV_FLAGS) -CFLAGS -O1 \
-		-Mdir $(COV)/obj -o tb_top -f $(COV)/rtl.f -f $(COV)/tb.f > $(COV)/build.log 2>&1 \
+		-Mdir $(COV)/obj -o tb_top $(CURDIR)/dv/tb/tb_build.vlt -f $(COV)/rtl.f -f $(COV)/tb.f > $(COV)/build.log 2>&1 \
 		|| { tail -40 $(COV)/build.log; echo "coverage: top-level build failed"; exit 1; }; \
 	echo "coverage: built in $$(( $$(date +%s) - start )) s"
 	@$(MAKE) --no-print-directory -k -j $(COV_PARALLEL) $(COV_TOP_DATA) || true
-	@$(MAKE) --no-print-directory -k -j 1 $(COV_UNIT_DATA) || true
+	@$(MAKE) --no-print-directory -k -j $(COV_UNIT_PARALLEL) $(COV_UNIT_DATA) || true
 	@# figures come from the runs that passed, and a failed run still fails the target
 	@missing=; present=; \
 	for data in $(COV_DATA); do if test -s $$data; then present="$$present $$data"; \

@@ -39,7 +39,7 @@ if [ "$1" = build ]; then
   verilator --cc --exe --main --timing -j "$jobs" --top-module tb_top $defines \
     --x-assign unique --x-initial unique --assert \
     -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-    -Mdir "$build/obj" -o tb_top \
+    -Mdir "$build/obj" -o tb_top "$root/dv/tb/tb_build.vlt" \
     -f "$build/rtl.f" -f "$build/tb.f" > "$build/build.log" 2>&1 || {
     tail -40 "$build/build.log"
     exit 1
