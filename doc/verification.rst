@@ -419,16 +419,18 @@ after IPv4 with ``HEADER_LIMIT`` or ``NO_TRANSITION``, and the model
 predicts exactly that. The testbench is built with
 ``+define+RPE_CONFIG_SMALL``, which also sets its latency figure to 21.
 
-``make test`` runs each test of ``SMALL_TESTS`` (``five_tuple``) on the
-small configuration as ``small_<test>``, from its own build in
-``build/small/top`` and its own stimulus in ``build/small/tests``. The
-mutant rows m021, m024, m152, m153, m212 and m213, in ``rpe_match_bank``,
-``rpe_lane`` and ``rpe_top``, name ``small_five_tuple``, so the mutant copy
-needs no full-size top-level build. In that test m021 fails on the status
-words of lane 1, m153 on the staging words read back after ``READ`` while
-the tables are loaded, m213 on the statistics counters, and m024, m152 and
-m212 on the bound checkers (``rpe_parse_stage_checker``,
-``rpe_lane_checker`` and ``rpe_cfg_checker``).
+``make test`` runs each test of ``SMALL_TESTS`` (``five_tuple``,
+``pass_gaps`` and ``csum_placement``) on the small configuration as
+``small_<test>``, from its own build in ``build/small/top`` and its own
+stimulus in ``build/small/tests``. Every mutant row with a top-level test
+names one of these, so the mutant copy needs no full-size top-level build.
+The rows m021, m024, m152, m153, m212 and m213, in ``rpe_match_bank``,
+``rpe_lane`` and ``rpe_top``, name ``small_five_tuple``. In that test m021
+fails on the status words of lane 1, m153 on the staging words read back
+after ``READ`` while the tables are loaded, m213 on the statistics
+counters, and m024, m152 and m212 on the bound checkers
+(``rpe_parse_stage_checker``, ``rpe_lane_checker`` and
+``rpe_cfg_checker``).
 
 Proofs
 ======
@@ -1628,8 +1630,10 @@ cycle of the mode clear.
 m248 (the L4 checks that ``rpe_lane_tail`` leaves to its own checksum
 unit) and m264 (its hash choice) survive ``unit_md_assemble``, whose slots
 carry no check for the lane's own nodes and no enabled hash profile. Both
-change the head lanes too, so they name ``pass_csum`` and ``pass_tunnels``,
-which catch them.
+change the head lanes too, so they name small-configuration tests.
+``small_csum_placement`` catches m248 on the L4 result (``m_axis_tl4``) of
+its first packet and on the ``L4_BAD`` counter, and ``small_five_tuple``
+catches m264 on the hash field of the first status word.
 
 m262 (the bank select of ``rpe_delay_line`` with a single bank) exists only
 at the small configuration. Its select of a bank that does not exist reads
