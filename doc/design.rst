@@ -51,8 +51,9 @@ modules (``rtl/*_checker.sv``).
      - the wait (``rpe_ram_1r1w`` when it is two cycles or more),
        ``rpe_hdr_view``, ``rpe_csum_compress`` and ``rpe_window_shift``
    * - ``rpe_lane_delay``
-     - two ``rpe_ram_1r1w`` sections in series, the first ending at the
-       partial-result tap
+     - two sections in series, the first ending at the partial-result tap,
+       each a ring in ``rpe_ram_1r1w`` or, at up to 4 cycles, a register
+       chain
    * - ``rpe_parse_stage``
      - ``rpe_hdr_view``, ``rpe_len_fn``, ``rpe_flag_fields``,
        ``rpe_node_ops``, ``rpe_node_checks`` and ``rpe_rule_records``
@@ -995,7 +996,7 @@ Every RAM of the block is at most 64 words deep, so each is one row of
 columns, and the wrapper stops elaboration for a deeper one. The macro
 gives no read value in a cycle without a read, so the wrapper holds the
 last word read. Every other array is at most 4,096 bits and is built from
-flip-flops. The full-size top holds 230 macros:
+flip-flops. The full-size top holds 180 macros:
 
 .. list-table::
    :header-rows: 1
@@ -1025,17 +1026,16 @@ flip-flops. The full-size top holds 230 macros:
      - ``u_lane_delay_0``, ``u_lane_delay_1``, ``g_section[0].g_ring.u_ram``
      - 64 x one entry
      - 2 x 25
-   * - lane delay of each head lane, after the tap
-     - ``u_lane_delay_0``, ``u_lane_delay_1``, ``g_section[1].g_ring.u_ram``
-     - 4 x one entry
-     - 2 x 25
 
 A lane delay entry is the lane output and its walk trail, which takes 25
-columns. The section after the tap spans 4 cycles and uses 4 words of each
-of its macros. The handover wait RAM of ``rpe_pass_handover`` is not built
-at full size, because the walk outlasts the deep capture bound and the
-wait is 0 cycles. At the small configuration the wait is 25 cycles and the
-RAM is 32 words deep.
+columns. The section after the tap spans 4 cycles and is a register chain
+(``g_section[1].g_chain``) with no macro, because a ring of 4 words would
+take the same 25 columns as the long section. Every section of up to
+``CHAIN_SPAN_MAX`` (4) cycles is built as a chain, whose entries all shift
+together and are not a memory. The handover wait RAM of
+``rpe_pass_handover`` is not built at full size, because the walk outlasts
+the deep capture bound and the wait is 0 cycles. At the small
+configuration the wait is 25 cycles and the RAM is 32 words deep.
 
 ``make macro-test`` builds the top-level testbench with
 ``RPE_ASAP7_MACROS`` defined and behavioural models of the macros from
@@ -1205,14 +1205,14 @@ and it leaves out the port budgets.
      - ``walk_status`` to ``status``, port to port
      - 2,375.6, depth 3 (held result)
    * - ``rpe_lane_delay``
-     - 9,557
-     - 776
-     - 1,652
-     - 476.6
+     - 9,647
+     - 781
+     - 1,668
+     - 482.1
      - 2
      - ``advance`` to the write enable of the section RAM, through one
        unbuffered macro enable net
-     - 943.0, depth 4 (write row to the macro read address)
+     - 931.2, depth 4 (write row to the macro read address)
    * - ``rpe_top``
      - 397,364
      - 44,737
@@ -1233,6 +1233,17 @@ timed alone and inside the tail, and ``make synth`` without
 (``PASS`` = 1) were timed from a copy of ``syn/synth.tcl`` with the
 parameter set: ``rpe_lane_tail`` +226.6 ps (187,190 cells) and
 ``rpe_csum_window`` +349.7 ps (86,715 cells).
+
+The ``rpe_lane_delay`` row was measured again after its short section
+became a register chain. At its defaults the unit is one ring and a wire,
+which that change leaves as they were. At the parameters of the top
+(``DELAY`` = 38, ``TAP_DELAY`` = 34) it was timed from a copy of
+``syn/synth.tcl`` with the parameters set, and gives +236.4 ps with 30,244
+cells, 8,056 flip-flops and 25 macros, 10,579.8 um\ :sup:`2` in all. Its
+worst path runs from ``advance`` through the unbuffered enable net of the
+ring to one of its valid bits. With both sections as rings the unit held
+50 macros in 13,667.4 um\ :sup:`2` and missed setup by 92.0 ps on the
+macro enable net.
 
 In ``rpe_ingress``, ``rpe_egress`` and ``rpe_lane_delay`` the worst path
 passes one small cell that drives 25 to 37 loads, most of them macro
@@ -1313,10 +1324,10 @@ the spread comes from the way ABC maps the multiplexer in each run.
      - 3
      - 0
    * - ``rpe_lane_delay``
-     - 7,026.8
-     - 8
-     - 5
-     - 1
+     - 7,038.7
+     - 21
+     - 11
+     - 4
 
 The cell area includes the macros, 229.3 um\ :sup:`2` each. The times are
 wall-clock, with the ABC pass as Yosys reports it. The runs shared the 8

@@ -21,6 +21,9 @@ module rpe_lane_delay
 );
 
   localparam int SECTIONS = 2;
+  // sections up to this many cycles are register chains, because a ring of a few words still
+  // takes a whole row of macro columns
+  localparam int CHAIN_SPAN_MAX = 4;
 
   if (TAP_DELAY < 0 || TAP_DELAY > DELAY) begin : g_tap_check
     $error("rpe_lane_delay: the tap must lie inside the delay");
@@ -53,27 +56,33 @@ module rpe_lane_delay
     if (SPAN == 0) begin : g_wire
       assign chain[section+1] = chain[section];
 
-    end else if (SPAN == 1) begin : g_register
-      logic   valid_q;
-      entry_t entry_q;
+    end else if (SPAN <= CHAIN_SPAN_MAX) begin : g_chain
+      logic   [SPAN-1:0] valid_q;
+      entry_t [SPAN-1:0] entry_q;
 
       always_ff @(posedge clk) begin
         if (!rst_n || pass_clear) begin
-          valid_q <= 1'b0;
+          valid_q <= '0;
         end else if (advance) begin
-          valid_q <= chain[section].out.valid;
+          valid_q[0] <= chain[section].out.valid;
+          for (int stage = 1; stage < SPAN; stage++) begin
+            valid_q[stage] <= valid_q[stage-1];
+          end
         end
       end
 
       always_ff @(posedge clk) begin
         if (advance) begin
-          entry_q <= chain[section];
+          entry_q[0] <= chain[section];
+          for (int stage = 1; stage < SPAN; stage++) begin
+            entry_q[stage] <= entry_q[stage-1];
+          end
         end
       end
 
       always_comb begin
-        chain[section+1]           = entry_q;
-        chain[section+1].out.valid = valid_q;
+        chain[section+1]           = entry_q[SPAN-1];
+        chain[section+1].out.valid = valid_q[SPAN-1];
       end
 
     end else begin : g_ring
