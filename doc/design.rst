@@ -1502,9 +1502,13 @@ reports, are given below.
      - 20,957 cells, 2,381.1 um², 42.4 % utilisation, setup +282.2 ps at
        WC with no negative slack, hold +26.5 ps at BC, no hold buffer, no
        antenna violation
+   * - detailed routing
+     - 0 DRC violations, setup +296.3 ps at WC (TNS 0), hold +19.3 ps at
+       BC, power 2.1 mW at WC
    * - run time
      - 12.5 min for the steps up to global routing (6.2 min of it in
-       global routing), on two threads
+       global routing), on two threads. Detailed routing on four threads
+       took 42 min and peaked at 6.6 GB
 
 No unit with SRAM macros has a routed figure. The table below gives the
 furthest each run of such a unit reached, from the flow's own logs.
@@ -1551,19 +1555,20 @@ furthest each run of such a unit reached, from the flow's own logs.
      - DRC
      - power at WC (mW)
    * - ``rpe_xmatch``
-     - small
-     - +316.5
+     - small, three lanes
+     - +296.3
      - 0
-     - +28.3
-     - 2,093.4
-     - 42.7 %
-     - 17,795
+     - +19.3
+     - 2,381.1
+     - 42.4 %
+     - 20,957
      - 0
-     - 1.9
+     - 2.1
 
 Cells include tap cells and the clock tree. Power uses the flow's default
 switching activity, not a simulation. No hold buffer was needed at the fast
-corner. The detailed router reached zero violations after its fourth pass.
+corner. The two-lane ``rpe_xmatch`` of release 1.2 had setup +316.5 ps,
+hold +28.3 ps and 17,795 cells.
 
 ``rpe_ingress`` has no routed figures. A clean ``make pnr``
 (``PNR_UNITS=rpe_ingress PNR_CORES=4``) on five cores of the shared build

@@ -2873,7 +2873,19 @@ The three-lane ``rpe_xmatch`` of release 1.3 (``make pnr
 PNR_UNITS=rpe_xmatch``) passed global routing with 20,957 cells, setup
 +282.2 ps at WC, hold +26.5 ps at BC and no antenna violation. Its
 detailed routing was stopped eight times when the shared build machine ran
-short of memory, so no routed three-lane netlist exists.
+short of memory.
+
+A later clean run of the three-lane ``rpe_xmatch`` of release 1.3 (``make
+pnr PNR_UNITS=rpe_xmatch PNR_CORES=4``) reached detailed routing in about
+15 minutes. The kernel ended its detailed routing for memory in the second
+optimisation iteration (1,177 violations left), at 6.5 GB, while testbench
+builds ran beside it. The flow was started again on the same folder, so it
+resumed from the global-route result, and it finished with 20,957 cells,
+2,381.1 µm² at 42.4 % utilisation, setup +296.3 ps at WC (TNS 0), hold
++19.3 ps at BC and 0 DRC violations. ``make gate-test`` on that routed
+netlist found 1,366 output bits unknown before reset and none after, and
+``tb_xmatch`` passed its 60,000 checks (6,659 hits, 2,889 parity errors,
+40,723 clean lookups and 115 copy mismatches).
 
 ``make gate-test`` passed on the routed two-lane netlist of release 1.2,
 with 1,019 output bits unknown before reset and none after, and

@@ -182,8 +182,8 @@ recorded in `doc/verification.rst`.
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed in 1,992 s on the release 1.3 tree before its last change to the checksum check and the bound checker. `make formal` was not run on the final tree, and the depths and what is not proved are given under known issues | `make formal` |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
-| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | `rpe_xmatch` at the small configuration of release 1.2, with two comparator sets (17,795 cells, clean run), has setup +316.5 ps at WC, hold +28.3 ps at BC and 0 DRC violations. The three-lane `rpe_xmatch` of release 1.3 reached global routing only (20,957 cells, setup +282.2 ps at WC, hold +26.5 ps at BC). No unit with SRAM macros is routed (known issues) | `make pnr` |
-| routed netlist from unknown values | every control output known after reset, unit testbench passes | `rpe_xmatch` (small, release 1.2, two lanes) has 1,019 output bits unknown before reset and none after, and `tb_xmatch` passes its 40,000 checks on the routed netlist. The three-lane netlist of release 1.3 passes the same target before layout, on its synthesized netlist (1,366 output bits unknown before reset and none after, 60,000 checks). No routed three-lane netlist exists yet (known issues) | `make gate-test` |
+| layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
+| routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone `.ci/run` of release 1.3 with the handover checker cover points, alone on the machine with an empty HOME, passed in 50 min 28 s and 209.4 CPU minutes. 2 cores: not measured on release 1.3 (known issues) | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.3: all 11 RAMs of the full-size top, the deep capture and lane delays included, are built from 230 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
 | planted faults | every row caught, at most two waived | 165 rows in the clean-clone `.ci/run` of release 1.3: 154 caught, 9 proved equivalent, 2 waived (m232 and m242, reasons in `dv/mutants/waivers.txt`), 0 survived. The 28 rows drawn in the lines that the second pass added or changed (m243 to m270) are all caught | `make mutants` |
@@ -200,7 +200,6 @@ recorded in `doc/verification.rst`.
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. |
 | layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size, and only `rpe_xmatch` has been routed, because detailed routing of `rpe_ingress` needs more than the 24 GB of the build machine. `rpe_ingress` with the deep capture RAMs has not been laid out, and the full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
 | port delays in layout | The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
-| routed `rpe_xmatch` is of two lanes | Detailed routing of the three-lane `rpe_xmatch` was stopped each time the shared build machine ran short of memory, so `make gate-test` still runs on the two-lane netlist of release 1.2 unless `GATE_NETLIST` names another. |
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
 | no complete coverage of release 1.3 | `make coverage` of release 1.3 was stopped when the shared build machine ran out of memory. `pass_edges` and the covergroups `cg_pass` and `cg_resume` have therefore run only in `make test`, with no bin count, and no coverage run has counted the four cover points of `rpe_pass_handover_checker`. |
@@ -208,7 +207,6 @@ recorded in `doc/verification.rst`.
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
 | branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
-| lane delay macros | The short section of `rpe_lane_delay` after its tap (4 cycles) is built from the same 25 macro columns as a long one, about 11,500 µm² for both lanes, where a shift register would be smaller. |
 | CI time on 2 cores | Both 2-core attempts on release 1.3 ran beside other builds, and the kernel ended their top-level testbench builds for memory, so no 2-core run has finished. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly, and counter wrap is tested only in `unit_stats`. |
