@@ -1049,11 +1049,11 @@ pin lists of the macros' LEF and Liberty views. The read data after a
 cycle without ``ren_in``, or after a read of the word written in the same
 cycle, is unknown, so that the design cannot come to rely on either.
 
-On release 1.3 the check found all 11 RAMs of the full-size top in 230
-``fakeregfile_64x64`` macros, and both tests passed: ``five_tuple`` with 240
-packets at a latency of 52 cycles, and ``pass_ipv6_ext`` with 295 packets at
-a latency of 90 cycles with the second pass on, each packet as the model
-gives it.
+With the short lane delay sections as register chains, the check found
+all 9 RAMs of the full-size top in 180 ``fakeregfile_64x64`` macros, and
+both tests passed: ``five_tuple`` with 240 packets at a latency of 52
+cycles, and ``pass_ipv6_ext`` with 295 packets at a latency of 90 cycles
+with the second pass on, each packet as the model gives it.
 
 Results
 -------

@@ -185,7 +185,7 @@ recorded in `doc/verification.rst`.
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met. A clean-clone `.ci/run` of release 1.3 with the handover checker cover points, alone on the machine with an empty HOME, passed in 50 min 28 s and 209.4 CPU minutes. 2 cores: not measured on release 1.3 (known issues) | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.3: all 11 RAMs of the full-size top, the deep capture and lane delays included, are built from 230 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
+| ASAP7 macro path | `five_tuple` with the same expected values | All 9 RAMs of the full-size top, the deep capture and the long lane delay sections included, are built from 180 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
 | planted faults | every row caught, at most two waived | 165 rows in the clean-clone `.ci/run` of release 1.3: 154 caught, 9 proved equivalent, 2 waived (m232 and m242, reasons in `dv/mutants/waivers.txt`), 0 survived. The 28 rows drawn in the lines that the second pass added or changed (m243 to m270) are all caught | `make mutants` |
 
 ## Known issues
