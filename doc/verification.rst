@@ -2116,9 +2116,36 @@ output at 4,000 statements per file and per function (``--output-groups 0
 only the files that hold the changed code. Note that a change that adds or
 removes a variable of the model changes the class header that every file
 includes, and the whole testbench is then compiled again. The top-level
-testbench keeps the default grouping, because its sources are named by
-absolute path, which the generated code repeats in its messages, so a
-copy misses the cache there in any case.
+testbench keeps the default grouping, one file per build job, because its
+sources are named by absolute path, which the generated code repeats in
+its messages, so a copy would miss the cache there in any case. The mutant
+copy builds no full-size top-level testbench.
+
+Top-level testbench build
+-------------------------
+
+Verilator inlines every module into the root class of the model unless
+told otherwise, so each of the 36 parse stages and three lane tails was
+compiled as its own copy of the code, in as many translation units as
+build jobs. ``dv/tb/tb_build.vlt`` keeps ``rpe_parse_stage``,
+``rpe_lane_tail``, ``rpe_xmatch``, ``rpe_lane_delay``, ``rpe_ingress``,
+``rpe_egress``, ``rpe_cfg`` and ``rpe_pass_handover`` as classes of their
+own (``no_inline``). Instances of one parameter set then share one class,
+so the two head lanes share their stage and tail code and the twelve
+transition match units share theirs. ``dv/tb/run_top.sh`` and the coverage
+build read the file ahead of the sources. The RTL is not changed by it.
+
+The full-size build was measured at four jobs on the same tree, beside
+other builds. Without the file it generated 664 MB of C++ and took 3,564 s
+of CPU time (Verilator about 280 s), and its longest compiler job ran for
+about 25 minutes. With the file it generated 357 MB and took 2,120 s
+(Verilator 268 s, compiler 1,851 s in 12 min 39 s). ``random`` took 109 s
+and 144 s of CPU time on the two builds, and ``parity`` 512 s and 442 s,
+so the simulation cost is about the same. A stage number passed as a tied
+port instead of the ``STAGE`` parameter was also tried. Without the file
+it brought the build to 2,776 s, but with the file the general stage
+(whose own entries are selected by the port) grew to 112 MB of C++ for the
+head lanes alone, 550 MB in all, so the parameter was kept.
 
 Elaboration checks
 ------------------
