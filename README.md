@@ -180,7 +180,7 @@ recorded in `doc/verification.rst`.
 | randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result (known issues). The ten top-level randomized tests passed on seeds 3, 4 and 5 (30 of 30) and were not run on later seeds | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.3 has no complete run (known issues). Its 16 unit testbenches alone reach line points 99.9% (680 of 681) and branches 99.4% (686 of 690), with 4 exclusions and 26 of 26 cover points. The last complete run, of release 1.2, reached line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, with 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed in 1,992 s on the release 1.3 tree before its last change to the checksum check and the bound checker. `make formal` was not run on the final tree, and the depths and what is not proved are given under known issues | `make formal` |
+| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on the final release 1.3 tree in 2,834 s, two at a time, each inside its 900 s limit (the longest, `frame_order_pass`, took 846 s on a loaded machine). The depths and what is not proved are given under known issues | `make formal` |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
