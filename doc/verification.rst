@@ -2498,6 +2498,22 @@ cache served 5.8 % of the compiler runs. In the mutant stage the switched
 copy's top-level build spent most of its time in one compiler job on one
 large group of classes, which the earlier runs did not show.
 
+A clean-clone run of the tree with the lane delay chains, the top-level
+build of ``dv/tb/tb_build.vlt`` and no full-size build in the mutant copy
+was pinned to cores 0 and 1 with ``taskset -c 0,1``, with every other
+process of the machine confined to cores 2 to 7. For about 25 of its
+minutes another job (a proof and a top-level build) also ran on cores 0
+and 1 before it was moved. The top-level testbench build ended after about
+46 minutes, and after 85 minutes the run had written 61 of its 82 test
+logs and used about 146 CPU minutes. Make had started the top-level tests
+of ``TOP_TESTS_FIRST`` last, not first, because the goals that waited for
+the top-level build were passed over while the unit testbenches took the
+two job slots. The longest top-level tests (``parity`` alone takes about
+500 s of CPU time), seed 2 and the mutant stage were still to run. A
+complete mutant stage with proofs took 5,495 CPU seconds in a separate run
+on the same tree, so the 2-core run would have needed well over 120
+minutes, and it was stopped unfinished. The 2-core target is missed.
+
 .. code-block:: sh
 
    git clone <repository> /tmp/ci_meas8
