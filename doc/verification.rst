@@ -2511,7 +2511,7 @@ the top-level build were passed over while the unit testbenches took the
 two job slots. The longest top-level tests (``parity`` alone takes about
 500 s of CPU time), seed 2 and the mutant stage were still to run. A
 complete mutant stage with proofs took 5,495 CPU seconds in a separate run
-on the same tree, so the 2-core run would have needed well over 120
+with the same mutant tests, on the tree before the lane delay change, so the 2-core run would have needed well over 120
 minutes, and it was stopped unfinished. The 2-core target is missed.
 
 .. code-block:: sh
