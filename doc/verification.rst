@@ -399,6 +399,14 @@ among them. Seed 2 passed 26 of 26 runs in that clean-clone run. An
 earlier count on release 1.3 had seed 2 passing 23 of 23 runs (the
 randomized top-level tests and every unit testbench).
 
+On the final release 1.3 tree the ten top-level randomized tests ran on
+seeds 6 to 20 (``make`` of the ``regress`` run logs with ``SEEDS="6 ... 20"
+REGRESS_UNITS=``, on the top-level testbench of a clean-clone build of the
+same RTL), three at a time beside a coverage run and the proofs. Seeds 6
+to 11 finished with 60 of 60 runs passing, ``random_pass`` with the second
+pass on among them. Seeds 12 to 20 were stopped unfinished, and none of
+their finished runs failed.
+
 Release 1.2 passed 20 of 20 runs on seed 2, and its randomized tests ran
 on seeds 1 and 2 only. On release 1.0, 340 runs passed on seeds 1 to 20,
 each seed running ``random``, ``throughput``, ``linerate``, ``overflow``,
