@@ -3067,11 +3067,10 @@ what was run and what was not.
      - ``make lint``, ``make elab``, ``make test``, ``make mutants`` with 28
        rows drawn in the new and changed logic, ``make formal`` (56 runs,
        among them the second-pass header lemmas and the latency L2 at
-       depth 50, on the tree before the last change to the checksum check
-       and the bound checker), ``make synth`` of every second-pass unit,
-       ``make macro-test`` with the second pass, and ``make regress`` of
-       the unit testbenches on seeds 1 to 20 and of the top-level
-       randomized tests on seeds 3 to 5
-     - a complete ``make coverage`` and the top-level randomized tests on
-       seeds past 5, each stopped when the shared build machine ran out of
-       memory, and ``make formal`` on the final tree
+       depth 50, on the final tree), ``make synth`` of every second-pass
+       unit, ``make macro-test`` with the second pass, ``make pnr`` of the
+       three-lane ``rpe_xmatch`` with ``make gate-test`` on its routed
+       netlist, and ``make regress`` of the unit testbenches on seeds 1 to
+       20 and of the top-level randomized tests on seeds 3 to 11
+     - a complete ``make coverage`` of the final tree, the top-level
+       randomized tests on seeds 12 to 20, and a finished 2-core CI run
