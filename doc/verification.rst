@@ -402,10 +402,11 @@ randomized top-level tests and every unit testbench).
 On the final release 1.3 tree the ten top-level randomized tests ran on
 seeds 6 to 20 (``make`` of the ``regress`` run logs with ``SEEDS="6 ... 20"
 REGRESS_UNITS=``, on the top-level testbench of a clean-clone build of the
-same RTL), three at a time beside a coverage run and the proofs. Seeds 6
-to 11 finished with 60 of 60 runs passing, ``random_pass`` with the second
-pass on among them. Seeds 12 to 20 were stopped unfinished, and none of
-their finished runs failed.
+same RTL), three at a time beside a coverage run and the proofs. All 150
+runs passed, ``random_pass`` with the second pass on among them. Three
+runs of seed 13 (``linerate``, ``overflow`` and ``commit_offsets``) were
+ended by a stray signal in the first attempt and passed when made again
+on the same testbench.
 
 Release 1.2 passed 20 of 20 runs on seed 2, and its randomized tests ran
 on seeds 1 and 2 only. On release 1.0, 340 runs passed on seeds 1 to 20,
@@ -2016,26 +2017,31 @@ When any figure of the table above is not reached, it ends with
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 16 16 17 17 17 17
 
    * - figure
      - target
+     - release 1.3
      - release 1.2
      - release 1.1
      - release 1.0
    * - line points of ``rtl/``
      - 90% in total, 80% in every file
+     - 689 of 690 (99.9%), lowest ``rpe_lane_delay`` at 13 of 14 (92.9%)
      - 604 of 604 (100.0%), every file at 100%
      - 557 of 557 (100.0%), every file at 100%
      - 429 of 429 (100.0%), every file at 100%
    * - branch points of ``rtl/``
      - 90% in total, 80% in every file
+     - 697 of 702 (99.3%), lowest ``rpe_lane_delay`` at 10 of 12
+       (83.3%)
      - 556 of 559 (99.5%), lowest ``rpe_par_capture`` and
        ``rpe_skid_fifo`` at 13 of 14 (92.9%)
      - 520 of 523 (99.4%), the same lowest files
      - 408 of 411 (99.3%), the same lowest files
    * - exclusions
      - each with a reason
+     - 4
      - 3
      - 3
      - 1
@@ -2044,13 +2050,16 @@ When any figure of the table above is not reached, it ends with
      - every one
      - every one
      - every one
+     - every one
    * - cover points
      - every one hit
+     - 30 of 30
      - 19 of 19
      - 19 of 19
      - 19 of 19
    * - covergroup bins
      - every one hit
+     - 433 of 433
      - 353 of 353
      - 291 of 291
      - 267 of 267
@@ -2074,20 +2083,17 @@ to the top-level coverage build. In that run the steering hash files
 branches, and ``rpe_csum_fields``, ``rpe_hdr_view`` and ``rpe_ingress`` had
 no point, because they hold continuous assignments and instances only.
 
-Release 1.3 has no complete run yet, so the table above holds no column
-for it. Its 16 unit testbenches, each built and run by the unit rule of
-``make coverage``, reach on their own 680 of 681 line points (99.9%) and
-686 of 690 branch points (99.4%) of the files they elaborate, after the
-four exclusions, and hit all 26 cover points, the seven of the second
-pass included. The four cover points of ``rpe_pass_handover_checker``
-were added after that run and have not been counted by any coverage run.
-``rpe_deep_capture``, ``rpe_pass_handover``,
-``rpe_window_shift``, ``rpe_pass_merge``, ``rpe_parse_stage``,
-``rpe_lane_tail``, ``rpe_egress``, ``rpe_delay_line``, ``rpe_cfg`` and
-``rpe_csum_window`` are at 100% of both. ``rpe_lane``, ``rpe_lane_delay``
-and ``rpe_match_bank`` are elaborated only by the top-level testbench, and
-the covergroups, ``cg_pass`` and ``cg_resume`` among them, are sampled
-only there.
+The release 1.3 run (tree 343bdd6, which differs from the release only in
+documents) covered its 58 top-level tests and 16 unit testbenches, all
+passing, and took 1 h 46 min and 12,848 CPU seconds with
+``COV_VERILATOR_JOBS=4 COV_PARALLEL=4 COV_UNIT_PARALLEL=2`` beside the
+randomized runs of seeds 6 to 20, of which 978 s went to the top-level
+coverage build. It counted the four cover points of
+``rpe_pass_handover_checker``, 22 of 22 bins of ``cg_pass`` and 58 of 58
+of ``cg_resume``. Two of its five missed branch points and its one missed
+line are in the function ``section_delay`` of ``rpe_lane_delay``, which
+runs only while the design is elaborated and so is never counted. The
+other three are those described above.
 
 On the loaded build machine the release 1.0 target took 78 minutes before
 ``exception_lanes`` was added, and the top-level coverage build 1,438 s of
@@ -3071,6 +3077,6 @@ what was run and what was not.
        unit, ``make macro-test`` with the second pass, ``make pnr`` of the
        three-lane ``rpe_xmatch`` with ``make gate-test`` on its routed
        netlist, and ``make regress`` of the unit testbenches on seeds 1 to
-       20 and of the top-level randomized tests on seeds 3 to 11
-     - a complete ``make coverage`` of the final tree, the top-level
-       randomized tests on seeds 12 to 20, and a finished 2-core CI run
+       20 and of the top-level randomized tests on seeds 3 to 20, and
+       ``make coverage`` of the final tree
+     - a finished 2-core CI run

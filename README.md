@@ -177,8 +177,8 @@ recorded in `doc/verification.rst`.
 | second pass | every result as the specification gives it, latency exactly L2 | The twelve second-pass tests and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model, over 29,000 packets of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
-| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result (known issues). The ten top-level randomized tests, `random_pass` (second pass on) among them, passed on seeds 3 to 11 (90 of 90 runs). Seeds 12 to 20 were started and not finished | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.3 has no complete run (known issues). Its 16 unit testbenches alone reach line points 99.9% (680 of 681) and branches 99.4% (686 of 690), with 4 exclusions and 26 of 26 cover points. The last complete run, of release 1.2, reached line points 100.0% (604 of 604) and branches 99.5% (556 of 559), every file at 92.9% or more, with 3 exclusions, 19 of 19 cover points and 353 of 353 covergroup bins | `make coverage` |
+| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result (known issues). The ten top-level randomized tests, `random_pass` (second pass on) among them, passed on seeds 3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20) | `make regress` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.3 (tree 343bdd6, which differs from the release only in documents): line points 99.9% (689 of 690) and branches 99.3% (697 of 702), every file at 83.3% or more, with 4 exclusions, 30 of 30 cover points (the four of `rpe_pass_handover_checker` among them) and 433 of 433 covergroup bins (`cg_pass` 22 of 22, `cg_resume` 58 of 58), over every top-level test and all 16 unit testbenches | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on the final release 1.3 tree in 2,834 s, two at a time, each inside its 900 s limit (the longest, `frame_order_pass`, took 846 s on a loaded machine). The depths and what is not proved are given under known issues | `make formal` |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
@@ -202,10 +202,8 @@ recorded in `doc/verification.rst`.
 | port delays in layout | The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
-| no complete coverage of release 1.3 | A `make coverage` run of the final release 1.3 tree passed every top-level run and 15 of its 16 unit runs, and was stopped unfinished while it built the last unit (`unit_xmatch`), so no figures were reported. An earlier run was stopped when the shared build machine ran out of memory. `pass_edges` and the covergroups `cg_pass` and `cg_resume` have therefore run only in `make test`, with no bin count, and no coverage run has counted the four cover points of `rpe_pass_handover_checker`. |
-| top-level randomized tests past seed 11 | On release 1.3 the top-level randomized tests have passed on seeds 3 to 11. The run of seeds 12 to 20 was started beside other work and stopped unfinished, with the runs it had made all passing. |
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
-| branch points not reached | `make coverage` leaves three branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports, and the `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052. |
+| coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
 | CI time on 2 cores | The 2-core target is missed. A clean-clone `.ci/run` pinned with `taskset -c 0,1` (other work confined to cores 2 to 7, and another build on the same two cores for about 25 of its minutes) had 61 of its 82 test logs after 85 minutes, with the longest top-level tests, seed 2 and the mutant stage still to run. From the CPU time those steps took before, it would have needed well over 120 minutes, so the run was stopped unfinished. The largest remaining costs are the top-level tests themselves, the unit testbenches built again in the mutant copy and the equivalence proofs of the mutant stage. Figures in `doc/verification.rst`. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
