@@ -79,8 +79,13 @@ SIM_ARGS := $(call seed_args,$(SIM_SEED)) $(SIM_PLUSARGS)
 need = for tool in $(1); do command -v $$tool > /dev/null || { echo "error: $$tool not found"; exit 1; }; done
 need_file = test -f $(1) || { echo "error: $(1) missing"; exit 1; }
 
+# processor time of each step, a line of name, user, system and wall-clock seconds
+CPU_LOG := $(BUILD)/cpu.txt
+cpu_format = TIMEFORMAT="$(1) %U %S %R"
+
 # run a command into a result log and append its exit code
-record = set +e; ( set -e; $(2) ) > $(RESULTS)/$(1).log 2>&1; echo "EXIT $$?" >> $(RESULTS)/$(1).log
+record = set +e; $(call cpu_format,$(1)); { time { ( set -e; $(2) ) > $(RESULTS)/$(1).log 2>&1; }; } 2>> $(CPU_LOG); \
+	echo "EXIT $$?" >> $(RESULTS)/$(1).log
 
 .PHONY: all lint lint-lists elab test test-small formal summary synth macro-test mutants draw-mutants \
 	clean FORCE
@@ -151,17 +156,46 @@ elab:
 
 # test
 
-# The top-level testbench build and the stimulus go first, because every top-level
-# test waits for them. The longest top-level tests follow, so that none of them is
-# left running alone at the end on few cores.
+# Make starts its goals in the order given, one for each free job slot, and passes
+# over a goal whose prerequisites are still running until its next pass over the
+# list. The builds and the stimulus lead and the unit testbenches follow, longest
+# build first, so that they hold the slots while the top-level testbench builds.
+# The longest top-level tests come next, so that the slots freed after that build
+# go to them and the run ends on short tests. Placed ahead of the unit testbenches,
+# they would be passed over during the build and started after every short test.
 TOP_TESTS_FIRST ?= parity digest epochs parity_capture linerate exception_lanes overflow throughput \
 	pass_throughput random_pass pass_bounds
-TEST_ORDER := $(filter $(TOP_TESTS),$(TOP_TESTS_FIRST)) $(filter-out $(TOP_TESTS_FIRST),$(ALL_TESTS))
+UNITS_FIRST ?= md_assemble cfg csum_window pass_handover parse_stage
+in_order = $(filter $(2),$(1)) $(filter-out $(1),$(2))
+UNIT_ORDER := $(call in_order,$(UNITS_FIRST),$(UNITS))
+TEST_ORDER := gen_tests $(addprefix unit_,$(UNIT_ORDER)) $(SMALL_STAGE_TESTS) $(PY_TESTS) $(HEADER_TESTS) \
+	$(call in_order,$(TOP_TESTS_FIRST),$(TOP_TESTS))
+ifneq ($(sort $(TEST_ORDER)),$(sort $(ALL_TESTS)))
+$(error TEST_ORDER does not hold every test exactly)
+endif
+test_logs = $(addprefix $(RESULTS)/,$(addsuffix .log,$(1)))
+
+# The randomized runs of each seed in TEST_SEEDS join the same make, so that they
+# fill the slots that the test stage leaves idle. Their stimulus leads, their unit
+# runs follow the unit testbenches, and their top-level runs follow the longest
+# top-level tests. Each prints its summary through make regress-summary.
+TEST_SEEDS ?=
+seed_logs = $(foreach seed,$(TEST_SEEDS),$(addprefix $(REGRESS)/seed_$(seed)/,$(addsuffix .log,$(1))))
+TEST_GOALS = $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log \
+	$(if $(SMALL_TESTS),$(SMALL)/top/build.stamp $(SMALL)/tests.stamp) \
+	$(foreach seed,$(TEST_SEEDS),$(REGRESS)/seed_$(seed)/tests.stamp) \
+	$(call test_logs,$(addprefix unit_,$(UNIT_ORDER))) \
+	$(call seed_logs,$(addprefix unit_,$(filter $(REGRESS_UNITS),$(UNIT_ORDER)))) \
+	$(call test_logs,$(SMALL_STAGE_TESTS) $(PY_TESTS) $(HEADER_TESTS)) \
+	$(call test_logs,$(filter $(TOP_TESTS),$(TOP_TESTS_FIRST))) \
+	$(call seed_logs,$(call in_order,$(REGRESS_TOP_FIRST),$(REGRESS_TOP))) \
+	$(call test_logs,$(filter-out $(TOP_TESTS_FIRST),$(TOP_TESTS)))
 
 test:
-	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log \
-		$(addprefix $(RESULTS)/,$(addsuffix .log,$(filter-out gen_tests,$(TEST_ORDER)))) || true
+	@rm -rf $(RESULTS) $(CPU_LOG) $(foreach seed,$(TEST_SEEDS),$(REGRESS)/seed_$(seed)) \
+		$(if $(TEST_SEEDS),$(REGRESS)/unit)
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_GOALS) $(if $(TEST_SEEDS),SEEDS="$(TEST_SEEDS)") || true
 	@$(MAKE) --no-print-directory summary
 
 summary:
@@ -297,8 +331,9 @@ TB_RUN := env TB_BUILD=$(abspath $(BUILD)/top) STIM_DIR=$(abspath $(BUILD)/tests
 $(BUILD)/top/build.stamp: FORCE
 	@mkdir -p $(BUILD)/top
 	@rm -f $@
-	@set +e; ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
-		timeout $(TOP_BUILD_TIMEOUT) $(TB_RUN) build ) > $(BUILD)/top/build.out 2>&1 && echo ok > $@ || echo failed > $@
+	@set +e; $(call cpu_format,top_build); { time { ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
+		timeout $(TOP_BUILD_TIMEOUT) $(TB_RUN) build ) > $(BUILD)/top/build.out 2>&1; }; } 2>> $(CPU_LOG) \
+		&& echo ok > $@ || echo failed > $@
 	@echo "top-level testbench build: $$(cat $@)"
 
 $(addprefix $(RESULTS)/,$(addsuffix .log,$(TOP_TESTS))): $(RESULTS)/%.log: $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log FORCE | $(RESULTS)
@@ -331,15 +366,17 @@ test-small:
 $(SMALL)/top/build.stamp: FORCE
 	@mkdir -p $(SMALL)/top
 	@rm -f $@
-	@set +e; ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
-		timeout $(TOP_BUILD_TIMEOUT) $(SMALL_RUN) build ) > $(SMALL)/top/build.out 2>&1 && echo ok > $@ || echo failed > $@
+	@set +e; $(call cpu_format,small_build); { time { ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
+		timeout $(TOP_BUILD_TIMEOUT) $(SMALL_RUN) build ) > $(SMALL)/top/build.out 2>&1; }; } 2>> $(CPU_LOG) \
+		&& echo ok > $@ || echo failed > $@
 	@echo "small testbench build: $$(cat $@)"
 
 $(SMALL)/tests.stamp: FORCE
 	@rm -rf $(SMALL)/tests $@
 	@mkdir -p $(SMALL)/tests
-	@RPE_CONFIG=small $(PYTHON) dv/model/gen_tests.py --out $(SMALL)/tests $(addprefix --test ,$(SMALL_TESTS)) \
-		> $(SMALL)/gen_tests.log 2>&1 || { tail -20 $(SMALL)/gen_tests.log; echo "small stimulus FAILED"; exit 1; }
+	@$(call cpu_format,small_gen_tests); { time { RPE_CONFIG=small $(PYTHON) dv/model/gen_tests.py --out $(SMALL)/tests \
+		$(addprefix --test ,$(SMALL_TESTS)) > $(SMALL)/gen_tests.log 2>&1; }; } 2>> $(CPU_LOG) \
+		|| { tail -20 $(SMALL)/gen_tests.log; echo "small stimulus FAILED"; exit 1; }
 	@touch $@
 
 $(addprefix $(RESULTS)/,$(addsuffix .log,$(SMALL_STAGE_TESTS))): $(RESULTS)/small_%.log: $(SMALL)/top/build.stamp \
@@ -676,13 +713,15 @@ $(COV)/data/unit_%.dat: FORCE
 # Every randomized test runs once per seed of SEEDS into build/regress/seed_<n>, with
 # the stimulus drawn for that seed. The top-level testbench and every unit testbench
 # are built by the commands of the test stage into the same folders, so a testbench
-# that make test has just built is reused as it stands. Do not run it beside make test.
+# that make test has just built is reused as it stands. Do not run it beside make test,
+# but run make test TEST_SEEDS="..." to have both in one make.
 
-.PHONY: regress
+.PHONY: regress regress-summary
 
 REGRESS := $(BUILD)/regress
 SEEDS ?= 1 2 3
 REGRESS_TOP ?= random throughput linerate overflow hold commit_offsets stats tlv_options tlv_errors random_pass
+REGRESS_TOP_FIRST ?= throughput random linerate random_pass overflow
 REGRESS_UNITS ?= $(UNITS)
 REGRESS_STIM := $(sort $(foreach test,$(REGRESS_TOP),$(or $(STIM_OF_$(test)),$(test))))
 REGRESS_RUNS := $(REGRESS_TOP) $(addprefix unit_,$(REGRESS_UNITS))
@@ -698,14 +737,22 @@ regress:
 	@test "$$(cat $(BUILD)/top/build.stamp)" = ok \
 		|| { tail -40 $(BUILD)/top/build.out; echo "regress: top-level testbench build failed"; exit 1; }
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(REGRESS_LOGS) || true
+	@$(MAKE) --no-print-directory regress-summary
+
+regress-summary:
 	@$(PYTHON) dv/summarize.py --results $(REGRESS) --known dv/known_failures.txt \
 		$(foreach seed,$(SEEDS),$(addprefix seed_$(seed)/,$(REGRESS_RUNS)))
+
+# in the make of the test stage a unit is built again only once its test has run
+ifneq ($(TEST_SEEDS),)
+$(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: $(RESULTS)/unit_%.log
+endif
 
 $(REGRESS_STIM_STAMPS): $(REGRESS)/seed_%/tests.stamp:
 	@rm -rf $(@D)/tests $@
 	@mkdir -p $(@D)/tests
-	@$(PYTHON) dv/model/gen_tests.py --seed $* --out $(@D)/tests $(addprefix --test ,$(REGRESS_STIM)) \
-		> $(@D)/gen_tests.log 2>&1 \
+	@$(call cpu_format,seed_$*/gen_tests); { time { $(PYTHON) dv/model/gen_tests.py --seed $* --out $(@D)/tests \
+		$(addprefix --test ,$(REGRESS_STIM)) > $(@D)/gen_tests.log 2>&1; }; } 2>> $(CPU_LOG) \
 		|| { tail -20 $(@D)/gen_tests.log; echo "regress: seed $* stimulus failed"; exit 1; }
 	@touch $@
 
@@ -726,24 +773,25 @@ $(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
 	@touch $@
 
 # one run, $(1) the seed and $(2) the test, into a log that ends with its exit status
-regress_top = set +e; ( set -e; \
+regress_top = set +e; $(call cpu_format,seed_$(1)/$(2)); { time { ( set -e; \
+		test "$$(cat $(BUILD)/top/build.stamp 2> /dev/null)" = ok || { echo "BUILD-ERROR top-level testbench"; false; }; \
 		test -f $(@D)/tests/$(or $(STIM_OF_$(2)),$(2)).stim || { echo "missing stimulus"; false; }; \
 		timeout $(TOP_TIMEOUT) $(BUILD)/top/obj/tb_top +test=$(2) +stimdir=$(abspath $(@D)/tests) \
-			$(call seed_args,$(1)) ) > $@ 2>&1; \
+			$(call seed_args,$(1)) ) > $@ 2>&1; }; } 2>> $(CPU_LOG); \
 	echo "EXIT $$?" >> $@; echo "seed $(1) $(2): $$(grep -E '^TEST ' $@ | tail -1)"
 
 # a unit with its own Makefile runs through its sim target, as make test runs it
-regress_unit = set +e; ( set -e; \
+regress_unit = set +e; $(call cpu_format,seed_$(1)/unit_$(2)); { time { ( set -e; \
 		if test -f dv/unit/$(2)/Makefile; then \
 			timeout $(UNIT_TIMEOUT) $(MAKE) --no-print-directory -C dv/unit/$(2) sim SIM_SEED=$(1) \
 				BUILD=$(abspath $(BUILD)/unit/$(2)) VECTORS=$(abspath $(@D)/vectors_$(2)); \
 		else \
 			timeout $(UNIT_TIMEOUT) $(BUILD)/unit/$(2)/obj/Vtb_$(2) $(call seed_args,$(1)); \
-		fi ) > $@ 2>&1; \
+		fi ) > $@ 2>&1; }; } 2>> $(CPU_LOG); \
 	echo "EXIT $$?" >> $@; echo "seed $(1) unit_$(2): $$(grep -E '^\s*TEST ' $@ | tail -1 | sed 's/^ *//')"
 
 define regress_seed
-$(REGRESS)/seed_$(1)/%.log: $(REGRESS)/seed_$(1)/tests.stamp
+$(REGRESS)/seed_$(1)/%.log: $(REGRESS)/seed_$(1)/tests.stamp $(if $(TEST_SEEDS),$(BUILD)/top/build.stamp)
 	@$$(call regress_top,$(1),$$*)
 
 $(REGRESS)/seed_$(1)/unit_%.log: $(REGRESS)/unit/%/build.stamp
