@@ -372,7 +372,10 @@ and vectors of ``make test`` and the seed of the run. Seed 1 therefore
 repeats the ``make test`` run exactly. ``make regress`` must not run beside
 ``make test``, because both write ``build/unit`` and ``build/top``, and it
 must get the same ``VERILATOR_JOBS``, because a changed Verilator option
-starts a new build.
+starts a new build. ``make test TEST_SEEDS="2 ..."`` runs the same runs in
+the make of the test stage instead, where each unit is checked for a rebuild
+only after its own test has run, and ``make regress-summary SEEDS="2 ..."``
+then prints their summary.
 
 It prints one line per finished run and then the summary of
 ``dv/summarize.py`` over every run, each named ``seed_<n>/<test>``, which
@@ -2103,13 +2106,14 @@ Continuous integration
 ``.ci/run`` runs on a clean clone, as root and with an empty home
 directory. It installs ``tshark``, ``ccache`` and ``rsync`` from the Debian
 packages and scapy from PyPI, and fails when a tool of the flow is missing.
-It runs ``make lint elab test`` with the three targets side by side, then
-``make regress SEEDS=2``, which runs the randomized tests again on seed 2
-with the testbenches that the test stage has just built, and then ``make
-mutants``. The seed 2 summary and the mutant summary are printed next, and
-the test summary ``N passed, N failed`` closes the output. A failed run on
-seed 2 fails CI unless ``dv/known_failures.txt`` lists it. When the test
-stage leaves no top-level testbench, the seed 2 step is not run and fails.
+It runs ``make lint elab test TEST_SEEDS=2`` with the three targets side
+by side, so the randomized tests run again on seed 2 in the make of the
+test stage, on the testbenches that it builds, and then ``make mutants``.
+The seed 2 summary and the mutant summary are printed next, and the test
+summary ``N passed, N failed`` closes the output. A failed run on seed 2 fails CI
+unless ``dv/known_failures.txt`` lists it. When the test stage leaves no
+top-level testbench, every top-level run of seed 2 fails and so does the
+step.
 
 Make runs as many jobs as ``nproc`` reports. Each Verilator build gets half
 of them, and at least two, so that the unit and top-level builds of the test
@@ -2403,13 +2407,107 @@ Job counts
 The top-level build gates every top-level test, so ``.ci/run`` gives it
 every core (``TOP_VERILATOR_JOBS``, one group per job) and runs lint, elab
 and the unit testbenches beside it under ``nice -n 10``
-(``SIDE_PRIORITY``). The seed 2 step passes the same job counts, because
-Verilator rebuilds a testbench whose command line has changed. The effect
+(``SIDE_PRIORITY``). Seed 2 runs in the same make, so its testbenches are
+those of the test stage with the same job counts, because Verilator
+rebuilds a testbench whose command line has changed. The effect
 of these two changes on wall-clock time has not been measured. At four
 jobs one compiler run of a 39 MB evaluation group at ``-O1`` took up to
 3.2 GB, and one of a 29 MB slow group at ``-O0`` up to 2.1 GB. Eight jobs
 halve the groups, and the memory of eight such runs at once has not been
 measured either.
+
+Schedule
+~~~~~~~~
+
+``make test`` hands its goals to one make in this order:
+
+#. the top-level testbench build, the stimulus of seed 1 and the
+   small-configuration build and stimulus;
+#. the stimulus of each seed in ``TEST_SEEDS``;
+#. the unit testbenches, the longest builds first (``UNITS_FIRST``), then
+   their runs on those seeds;
+#. the small-configuration tests and the Python and header checks;
+#. the longest top-level tests (``TOP_TESTS_FIRST``), then the top-level
+   runs of the seeds, the longest first (``REGRESS_TOP_FIRST``), then the
+   other top-level tests.
+
+Make starts the goals in list order, one for each free job slot, and
+waits for a slot at the next goal in the list. A goal whose prerequisites
+are still running is passed over, and make takes it up again only in its
+next pass over the list, after it has started every goal behind it. The
+unit testbenches therefore hold the slots while the top-level testbench
+builds, and the slots that free up after that build go to the longest
+top-level tests, so the run ends on short ones. With the longest top-level
+tests at the head of the list, make passed over them during the build and
+started them after every short test. For the same reason ``make test``
+creates ``build/results`` before its make starts. Otherwise the stimulus
+waits for that directory as a job of its own and is started only in the
+next pass, after the unit testbenches. ``make test`` stops with an error
+when the order leaves out a test.
+
+The mutant stage starts after the test make has ended, and not beside it
+at a lower priority, because the copy's builds, its runs and its proofs
+have wall-clock limits (``MUTANTS_BUILD_TIMEOUT`` and ``MUTANTS_TIMEOUT``).
+Beside two top-level tests at normal priority, a job at ``nice -n 10``
+gets about a tenth of a core, so the copy's build of ``unit_md_assemble``
+(about 840 s of CPU time) or the proof of m038 could reach its limit and
+fail a run that would pass alone.
+
+Every step of ``make test`` and of the seed runs appends a line to
+``build/cpu.txt`` with its name and its user, system and wall-clock
+seconds, and the tests of the mutant copy do the same in the copy's
+``build/cpu.txt``. ``.ci/run`` prints a ``cpu:`` line for the test make
+and one for the mutant stage, and after the mutant stage the 40 largest
+steps of both files. Lint and elab have no line of their own. Their share
+is the test make's CPU time less the sum of its steps, and the Yosys log
+of each elab job gives its own time.
+
+The stopped 2-core run above left its logs, and their times show where
+the stages ran short of work. Times are from the start of the run. For
+about 25 minutes of its test stage another job shared the two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - phase
+     - minutes from start
+     - one core idle
+   * - stimulus of seed 1 done
+     - 21
+     - none
+   * - top-level testbench build done
+     - 44
+     - none
+   * - unit testbenches done, first top-level test done
+     - 62 to 64
+     - none
+   * - ``TOP_TESTS_FIRST`` run
+     - 85 to 108
+     - none
+   * - test stage done
+     - 108
+     - 34 s, ``pass_bounds`` alone
+   * - seed 2 stimulus, beside the seed 2 unit runs
+     - 108 to 109
+     - none
+   * - seed 2 done
+     - 119
+     - 111 s, ``random_pass`` alone
+   * - mutant copy's builds and runs with no row, beside the proofs
+     - 119 to 186
+     - up to 1 min at the end
+   * - run stopped, 52 of 156 rows run
+     - 191
+     - not measured
+
+The old order held the ``TOP_TESTS_FIRST`` tests back until 85 minutes
+in. They still filled both slots to the end, so that run lost only the
+stage ends, about 3.5 minutes of one core before the rows. With
+``parity`` (about 500 s) started last, the test stage alone could leave
+one core idle for up to 8 minutes. In the joined schedule seed 2 has no
+end of its own, and the ends left are those of the test make and of the
+mutant stage. No 2-core run of it has been taken.
 
 Other steps
 ~~~~~~~~~~~
