@@ -284,7 +284,6 @@ unit_build = dir=dv/unit/$(1); log=$(or $(2),$(BUILD)/unit/$(1)/build.log); \
 # directed tests that take their packet expectations from another test's file
 STIM_OF_commit_offsets := commit
 STIM_OF_drain := commit
-STIM_OF_overflow := random
 
 # runs of a test under another name, here the reset test from the random initial
 # values of a second seed

@@ -340,15 +340,16 @@ Seeds
 
 ``SIM_SEED`` (default 1) selects the random streams of a run, and
 ``dv/model/gen_tests.py`` reads it from the environment or from
-``--seed``. The randomized generator tests (``random``, ``throughput``, ``linerate``,
+``--seed``. The randomized generator tests (``random``, ``overflow``, ``throughput``, ``linerate``,
 ``hold``, ``commit``, ``stats``, ``tlv_options``, ``tlv_errors`` and
 ``random_pass``) draw
 their stimulus from their own seed when ``SIM_SEED`` is 1, and from that
 seed times 1,000,003 plus ``SIM_SEED`` otherwise. The seed is written to
 the file's ``M seed`` line, so the testbench's idle beats, backpressure and
 register handshake gaps follow it as well. ``commit_offsets`` and ``drain``
-reuse the ``commit`` stimulus and ``overflow`` reuses ``random``, so they
-change with it too. The other top-level tests are directed and keep their
+reuse the ``commit`` stimulus, so they change with it too. The ``overflow``
+file holds the first 500 packets of ``random`` on the same seed, more than
+its trials take from their pool. The other top-level tests are directed and keep their
 fixed stimulus. ``reset_seed2`` is the ``reset`` test run again on seed 2
 under its own name in ``make test``, so that reset is tested from two sets
 of random initial values. Every unit testbench takes ``+seed=<n>`` and

@@ -201,7 +201,8 @@ class Entry:
 class Loader:
     """Shadow of the table contents, membership and staging registers, as the driver keeps it."""
 
-    def __init__(self):
+    def __init__(self, keep_idle=False):
+        self.keep_idle = keep_idle
         self.reset()
 
     def reset(self):
@@ -317,6 +318,9 @@ class Loader:
                 if image is None:
                     continue
                 entry = self.entries[(table, stage, index)]
+                if self.keep_idle and entry.member[idle] and entry.image == image and not entry.bad:
+                    entry.role = self.roles[(table, stage, index)]
+                    continue
                 if not (entry.member[self.active] and entry.image == image and not entry.bad):
                     self.stage_image(image)
                     self.command(CMD_WRITE, table, stage, index)

@@ -44,8 +44,8 @@ PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config
 
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
-SEEDED_TESTS = {"random", "throughput", "linerate", "hold", "commit", "stats", "tlv_options", "tlv_errors",
-                "random_pass"}
+SEEDED_TESTS = {"random", "overflow", "throughput", "linerate", "hold", "commit", "stats", "tlv_options",
+                "tlv_errors", "random_pass"}
 run_seed = int(os.environ.get("SIM_SEED", "1"))
 
 
@@ -822,15 +822,15 @@ def random_hash_graph(rng):
     return cpl.load_graph(source, "random_hash")
 
 
-def test_random(folder):
-    stim = Stim("random", 113)
+def random_traffic(folder, name, count):
+    stim = Stim(name, 113)
     stim.knobs(idle_pct=40, bp_pct=10)
     loader = Loader()
     # profiles come from their own stream, so the packets stay those of the seed
-    graph = random_hash_graph(random.Random(test_seed("random", 113) + 1))
+    graph = random_hash_graph(random.Random(test_seed(name, 113) + 1))
     epoch = setup(stim, loader, graph)
     rng = stim.rng
-    for _ in range(3000):
+    for _ in range(count):
         pkt = random_packet(rng)
         data = bytes(pkt)
         size = random_size(rng, len(data))
@@ -841,6 +841,15 @@ def test_random(folder):
         stim.packet(data, [(graph, epoch)], port=port, err=err, seg=seg)
     stim.drain()
     return stim.save(folder)
+
+
+def test_random(folder):
+    return random_traffic(folder, "random", 3000)
+
+
+# the first packets of random, more than the overflow trials take from their pool
+def test_overflow(folder):
+    return random_traffic(folder, "overflow", 500)
 
 
 def test_throughput(folder):
@@ -1002,7 +1011,7 @@ def parity_traffic(stim, graph, epoch, faults):
 def test_parity(folder):
     stim = Stim("parity", 118)
     stim.knobs(idle_pct=5)
-    loader = Loader()
+    loader = Loader(keep_idle=True)
     graph = cpl.case("gre_ipv6_tcp")
     source = copy.deepcopy(graph.source)
     source["parsers"][0]["limits"]["headers"] = 3
@@ -1742,7 +1751,7 @@ def par_packets(stim, graph, epoch, faults, meets, count, seg="a"):
 def test_parity_capture(folder):
     stim = Stim("parity_capture", 121)
     stim.knobs(idle_pct=5)
-    loader = Loader()
+    loader = Loader(keep_idle=True)
     graph = cpl.case("gre_ipv6_tcp")
     options = cpl.case("tcp_options")
     stim.comment("reset values, and the register block responses")
@@ -2287,7 +2296,7 @@ def fresh_setup(stim, loader, graph):
 
 def test_exception_lanes(folder):
     stim = Stim("exception_lanes", 123)
-    loader = Loader()
+    loader = Loader(keep_idle=True)
 
     stim.comment("every code on each lane, without and with backpressure")
     for name, traffic in (("exceptions", exception_traffic), ("tlv", tlv_limit_traffic)):
@@ -4358,7 +4367,7 @@ def pass_parity_traffic(stim, graph, epoch, faults, count=40):
 def test_pass_parity(folder):
     stim = Stim("pass_parity", 156)
     stim.knobs(idle_pct=5)
-    loader = Loader()
+    loader = Loader(keep_idle=True)
     graph = pass_pair_graph("pass_pair")
     epoch = setup(stim, loader, graph)
     pass_on(stim)
@@ -4392,6 +4401,7 @@ def test_pass_parity(folder):
     stim.check_stats()
 
     stim.comment("a commit while packets are in the second pass, and a load of the old epoch after the drain")
+    loader.keep_idle = False
     rng = stim.rng
     keys = random.Random(1560)
     ports = hash_spec(random_key(keys), [("current", 0, 8), ("current", 8, 4)])
@@ -4732,6 +4742,7 @@ TESTS = {
     "exceptions": test_exceptions,
     "commit": test_commit,
     "random": test_random,
+    "overflow": test_overflow,
     "throughput": test_throughput,
     "linerate": test_linerate,
     "hold": test_hold,
