@@ -5,7 +5,7 @@ sys.dont_write_bytecode = True
 
 from cpl import (SOURCES, COUNT_OPS, CSUM_KINDS, HASH_FIELDS, HASH_KEY_BYTES, HASH_PROFILES, STAGES, hash_profile,
                  load_graph)
-from rpe_config import ENTRIES
+from rpe_config import ENTRIES, SMALL
 from rpe_model import Faults
 
 REG_COMMIT = 0x014
@@ -201,8 +201,10 @@ class Entry:
 class Loader:
     """Shadow of the table contents, membership and staging registers, as the driver keeps it."""
 
-    def __init__(self, keep_idle=False):
+    # the small configuration keeps plan order, the order its planted faults were caught under
+    def __init__(self, keep_idle=False, by_image=not SMALL):
         self.keep_idle = keep_idle
+        self.by_image = by_image
         self.reset()
 
     def reset(self):
@@ -313,22 +315,25 @@ class Loader:
                 self.command(CMD_CLEAR_IDLE, *key)
                 entry.member[idle] = 0
 
-        for (table, stage), rows in sorted(plan.items()):
-            for index, image in rows:
-                if image is None:
-                    continue
-                entry = self.entries[(table, stage, index)]
-                if self.keep_idle and entry.member[idle] and entry.image == image and not entry.bad:
-                    entry.role = self.roles[(table, stage, index)]
-                    continue
-                if not (entry.member[self.active] and entry.image == image and not entry.bad):
-                    self.stage_image(image)
-                    self.command(CMD_WRITE, table, stage, index)
-                self.command(CMD_SET_IDLE, table, stage, index)
-                entry.image = image
-                entry.member[idle] = 1
-                entry.bad = False
-                entry.role = self.roles[(table, stage, index)]
+        rows = [((table, stage, index), image) for (table, stage), table_rows in sorted(plan.items())
+                for index, image in table_rows if image is not None]
+        # equal images in a row, so that the staging registers change as little as possible
+        if self.by_image:
+            rows.sort(key=lambda row: row[1])
+
+        for key, image in rows:
+            entry = self.entries[key]
+            if self.keep_idle and entry.member[idle] and entry.image == image and not entry.bad:
+                entry.role = self.roles[key]
+                continue
+            if not (entry.member[self.active] and entry.image == image and not entry.bad):
+                self.stage_image(image)
+                self.command(CMD_WRITE, *key)
+            self.command(CMD_SET_IDLE, *key)
+            entry.image = image
+            entry.member[idle] = 1
+            entry.bad = False
+            entry.role = self.roles[key]
         return self.ops
 
     def locate(self, role):
