@@ -2774,6 +2774,133 @@ against the aim of 150. The largest parts are the full-size top-level build
 (2,445 s), the top-level tests (2,167 s), the unit builds of the test stage
 and of the copy (about 1,500 s each) and elab (841 s).
 
+Top-level test length
+~~~~~~~~~~~~~~~~~~~~~
+
+One cycle of the full-size testbench costs about 3 ms of CPU time. In a
+``perf record`` profile of ``parity`` and ``pass_throughput``, 92 to 93
+percent of the samples fell in the evaluation of the RTL modules and about
+5 percent in the inlined top level, the bound checkers and the sampled
+values of their assertions. The driver, monitor, scoreboard and coverage
+code took under 0.6 percent, and so did the timing scheduler of
+``--timing``. The testbench was therefore left as it was, and a test's CPU
+time follows its cycle count.
+
+Most of those cycles went to register writes. A write takes about four
+cycles with the random handshakes, a graph load took 1,300 to 3,800
+writes, and the stimulus files of seed 1 held 176,000 writes in all. Three
+changes to the stimulus brought that down to 48,000, and every packet,
+expectation and check stayed as it was:
+
+* The loader writes the entries of a load in the order of their images,
+  so that equal images follow one another without staging writes between
+  them. This takes about two thirds of the writes out of every load in the
+  full configuration.
+* ``parity``, ``parity_capture``, ``exception_lanes`` and the parity cases
+  of ``pass_parity`` load graphs into an epoch that already holds them,
+  and now skip the entries that hold the wanted image.
+* ``overflow`` ran the whole ``random`` stimulus before its trials, which
+  repeated the ``random`` test exactly. Its own file now holds the first
+  500 of those packets, and its trials dropped and cut the same packets as
+  before (29 and 3 on seed 1, 30 and 2 on seed 2).
+
+The table gives the tests that had taken about 100 s or more. Every
+figure was taken on one prebuilt testbench of this tree with
+``/usr/bin/time``, before on the old stimulus and after with all three
+changes, at a load average of 6 to 9. CPU time on that machine varies with the load (one run
+of ``overflow`` on the old stimulus took 149 s and another 100 s), so the
+simulated time at ``$finish`` (384 cycles to the microsecond) is the
+figure to compare. The runs without a simulated time were made with
+``+verilator+quiet``, which leaves it out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - test
+     - before, CPU s
+     - before, simulated us
+     - after, CPU s
+     - after, simulated us
+   * - ``digest``
+     - 460
+     - not taken
+     - 349
+     - 265
+   * - ``parity``
+     - 423
+     - not taken
+     - 28
+     - 18
+   * - ``pass_parity``
+     - 291
+     - 186
+     - 54
+     - 41
+   * - ``epochs``
+     - 235
+     - 191
+     - 95
+     - 73
+   * - ``exception_lanes``
+     - 225
+     - 145
+     - 46
+     - 34
+   * - ``parity_capture``
+     - 200
+     - 135
+     - 45
+     - 34
+   * - ``linerate``
+     - 125
+     - 98
+     - 90
+     - 70
+   * - ``pass_throughput``
+     - 121
+     - not taken
+     - 87
+     - 67
+   * - ``random_pass``
+     - 106
+     - not taken
+     - 59
+     - 41
+   * - ``overflow``
+     - 100
+     - 67
+     - 32
+     - 25
+   * - ``throughput``
+     - 94
+     - not taken
+     - 50
+     - 40
+   * - ``random``
+     - 70
+     - 63
+     - 56
+     - 35
+
+All 58 top-level tests passed on seed 1 with the new stimulus, and so did
+the ten randomized tests of ``make regress`` on seed 2. The seed 1 runs
+took 2,032 s of CPU time together and the seed 2 runs 426 s. The rate
+figures of ``throughput`` (768.0 Mpps), ``linerate`` (400.1 Gb/s) and the
+three phases of ``pass_throughput`` did not change, and every test
+measured its fixed latency of 52 cycles, or 90 with the second pass.
+The small configuration's stimulus is byte for byte as before. Covergroup
+bins were not counted, because no coverage build was made. The packets are
+unchanged, but those sent in either segment may now start in the other,
+because the receive driver's random stream advances every idle cycle.
+
+The other long tests keep their length. ``throughput`` sends the 20,000
+frames that the throughput target names, and ``linerate`` and
+``pass_throughput`` give the line-rate figures of the README over their
+stated packet counts. ``digest`` hashes twelve graphs with different
+images at 160 cycles per SHA-256 block, and every load of ``epochs``
+follows a reset, so neither repeats a check.
+
 Synthesis history
 =================
 
