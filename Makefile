@@ -163,8 +163,8 @@ elab:
 # The longest top-level tests come next, so that the slots freed after that build
 # go to them and the run ends on short tests. Placed ahead of the unit testbenches,
 # they would be passed over during the build and started after every short test.
-TOP_TESTS_FIRST ?= parity digest epochs parity_capture linerate exception_lanes overflow throughput \
-	pass_throughput random_pass pass_bounds
+TOP_TESTS_FIRST ?= digest epochs linerate pass_throughput random_pass random pass_parity throughput \
+	exception_lanes parity_capture
 UNITS_FIRST ?= md_assemble cfg csum_window pass_handover parse_stage
 in_order = $(filter $(2),$(1)) $(filter-out $(1),$(2))
 UNIT_ORDER := $(call in_order,$(UNITS_FIRST),$(UNITS))
