@@ -2121,17 +2121,26 @@ Compiler cache
 Every Verilator build compiles through one ccache in ``build/ccache``
 (``OBJCACHE=ccache``), and so does the switched copy under
 ``build/mutants``. Paths are hashed relative to the tree
-(``CCACHE_BASEDIR``), so a copy finds the entries of the unchanged tree.
-The unit testbenches turn Verilator's file grouping off and split its
-output at 4,000 statements per file and per function (``--output-groups 0
---output-split 4000 --output-split-cfuncs 4000``), so a change recompiles
-only the files that hold the changed code. Note that a change that adds or
-removes a variable of the model changes the class header that every file
-includes, and the whole testbench is then compiled again. The top-level
+(``CCACHE_BASEDIR``). The unit testbenches turn Verilator's file grouping
+off and split its output at 4,000 statements per file and per function
+(``--output-groups 0 --output-split 4000 --output-split-cfuncs 4000``), so
+a change to the logic of a module recompiles only the files that hold its
+code. Every generated file includes the precompiled header, which holds
+the class headers and the symbol table, so a change that adds or removes a
+variable of the model compiles the whole testbench again. The top-level
 testbench keeps the default grouping, one file per build job, because its
 sources are named by absolute path, which the generated code repeats in
 its messages, so a copy would miss the cache there in any case. The mutant
 copy builds no full-size top-level testbench.
+
+The switched copy adds a variable to every unit testbench (the row of
+``rpe_mutant_pkg``), and its switches change the root class, so no file of
+a unit build in the copy hits the entries of the product, although about
+half of the files are equal (17 of 31 in ``unit_egress``, 62 of 95 in
+``unit_cfg``). The only hits are the three objects of the Verilator
+runtime, which every build compiles alike. With a cache of their own,
+``unit_egress`` and ``unit_xmatch`` built in the copy after the product hit
+6 of 101 compiler runs.
 
 Top-level testbench build
 -------------------------
@@ -2249,9 +2258,11 @@ test reports a failure, an assertion fails or the cycle watchdog fires, and
 proved when its equivalence is proved at every parameter set of both
 configurations. A surviving row listed in ``dv/mutants/waivers.txt`` (at
 most two, each with its reason) is waived. Every other row counts as
-survived, including a wall-clock time-out, a run that leaves no log, a log
-whose result cannot be read, and a proof that finds a difference, fails or
-gets no verdict, and ``make mutants`` fails unless that count is zero.
+survived, including a simulation past its wall-clock limit, a run that
+leaves no log, a log whose result cannot be read, and a proof that finds a
+difference, fails, runs past its CPU time limit or gets no verdict, and
+``make mutants`` fails unless that count is zero. Both limits are
+``MUTANTS_TIMEOUT`` (1,800 s).
 ``.ci/run`` fails when the line is missing.
 
 In the clean-clone run of release 1.3 the table held 165 rows, of which
@@ -2772,6 +2783,97 @@ steps above, with the seed 2 runs (about 570 s) and the mutant rows (about
 against the aim of 150. The largest parts are the full-size top-level build
 (2,445 s), the top-level tests (2,167 s), the unit builds of the test stage
 and of the copy (about 1,500 s each) and elab (841 s).
+
+Two-core step figures
+~~~~~~~~~~~~~~~~~~~~~
+
+The steps below were run one at a time on release 1.3 with the rows m248
+and m264 on small tests. Each was pinned with ``taskset -c 0,1`` and ran at
+the job counts that ``.ci/run`` sets on two cores (two make jobs and two
+Verilator jobs), and the compiler cache was empty before the first build.
+Other builds kept the rest of the machine at a load average of 8 to 12, so
+these CPU times are higher than on a quiet machine. The memory column gives
+the largest resident set of one process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - step
+     - CPU s
+     - wall-clock
+     - memory
+   * - top-level testbench build, full size
+     - 3,377
+     - 37 min 7 s
+     - 3.7 GB (Verilator), 4.2 GB (one compiler job)
+   * - top-level testbench build, small configuration
+     - 584
+     - 5 min 42 s
+     - 1.6 GB
+   * - the 16 unit testbenches, each built and run
+     - 2,227
+     - 24 min 6 s
+     - 3.0 GB (``unit_md_assemble``)
+   * - ``make elab``, four jobs
+     - 875
+     - 13 min 52 s
+     - 6.7 GB (the ``top`` job)
+   * - ``make mutants``, compiles served by the cache
+     - 5,025
+     - 28 min 42 s
+     - 2.9 GB
+   * - proof of m038 at full size, alone
+     - 1,000
+     - 17 min 26 s
+     - 1.6 GB
+   * - ``pass_csum`` and ``pass_tunnels``, one run each
+     - 80 and 74
+     - 1 min 41 s and 1 min 32 s
+     - 0.1 GB
+
+The unit testbenches that took the most were ``unit_md_assemble`` (837 s),
+``unit_cfg`` (296 s), ``unit_csum_window`` (177 s), ``unit_pass_handover``
+(157 s) and ``unit_parse_stage`` (134 s). In the full-size build Verilator
+ran alone for its first 6 min 20 s and the last compiler job ran alone for
+its last 5 min 40 s. In the test stage these two stretches leave one core
+to the work that runs beside the build at ``nice -n 10`` (lint, elab and
+the unit testbenches), which takes about 56 CPU minutes, so it can fill
+them. The largest set of processes that can meet in the test stage on two
+cores is the Verilator step of the full-size build, the ``top`` job of
+elab, the ``unit_md_assemble`` build and lint, about 15 GB together. The
+two compiler jobs of the full-size build held at most 6.3 GB together.
+
+The mutant copy now builds the 16 unit testbenches and the small
+top-level testbench, exactly those that its rows name. It no longer builds
+the full-size testbench (3,377 s above), generates no stimulus of the
+full-size tests (78 s for all of them), and runs neither ``pass_csum`` nor
+``pass_tunnels``, with no row and with m248 and m264. Those two rows now
+take 3 to 4 s each on the small testbench, which the copy builds for other
+rows anyway.
+
+In the first ``make mutants`` run on two cores, with the copy's compiles
+served only by the product's entries, the stage took 5,495 CPU s and
+46 min 5 s. The proof of m038 at the full size ended undecided at its
+wall-clock limit of 1,800 s, because it ran at ``nice -n 5`` beside the
+copy's builds, and the stage failed. Alone on the same two cores that proof
+took 1,000 CPU s. The proofs have since been limited in CPU time, as
+*Equivalent and waived mutants*, section Proof of a row, describes. The second run, whose compiles the cache
+of the first served, passed with 154 caught, 9 proved, 2 waived and 0
+survived. Its proofs took 2,283 CPU s, of which m038 took 1,135 s at the
+full size and 408 s at the small size, and its 14 ``unit_md_assemble``
+rows ran for 1,254 s of wall-clock time between them. Apart from the last 50 s of each run, at
+least two processes of the stage were running in every 5 s sample.
+
+No 2-core clean-clone run was taken. The figures above, with the older ones
+for lint (242 s), the 40 top-level tests (2,167 s) and seed 2 (about
+570 s), add up to 260 to 270 CPU minutes on this loaded machine, which two
+cores cannot run in 100 minutes. The last 8-core clean-clone run on a quiet
+machine took 209.4 CPU minutes with the copy's full-size build and runs.
+Without them, at about 63 CPU minutes by the figures above or 46 by the
+older build figure of 2,445 s, that run would have taken 146 to 164 CPU
+minutes, which needs 73 to 82 minutes of two busy cores. This is an
+estimate, not a measured run.
 
 Synthesis history
 =================

@@ -20,6 +20,8 @@ import argparse
 import json
 import pathlib
 import re
+import resource
+import signal
 import subprocess
 import sys
 import time
@@ -108,17 +110,35 @@ def instance_parameters(root, module, defines, scratch):
     return found
 
 
+# Each run is limited in CPU time, not wall-clock time, because the proofs run at a lower
+# priority beside the builds of the copy, and on two cores a wall-clock limit ended a long
+# proof undecided.
+def cpu_used():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def cpu_limit(seconds):
+    seconds = max(1, int(seconds))
+    return lambda: resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 10))
+
+
+def out_of_time(code):
+    return code in (-signal.SIGXCPU, -signal.SIGKILL)
+
+
 def run(command, cwd, log, limit):
-    try:
-        with open(log, "w") as handle:
-            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=limit).returncode == 0
-    except subprocess.TimeoutExpired:
-        return False
+    with open(log, "w") as handle:
+        code = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                              preexec_fn=cpu_limit(limit)).returncode
+    if code:
+        print(f"{command[0]} exited with status {code} under a limit of {int(limit)} s of CPU time")
+    return code == 0
 
 
 def prove(root, work, top, files, defines, overrides, limit):
     start = time.time()
+    spent = cpu_used()
     work.mkdir(parents=True, exist_ok=True)
     aig = work / "miter.aig"
     aig.unlink(missing_ok=True)
@@ -129,20 +149,20 @@ def prove(root, work, top, files, defines, overrides, limit):
         (work / f"{side}.ys").write_text(READ.format(
             defines=" ".join(defines), overrides=overrides, files=" ".join(str(file) for file in files[side]),
             top=name, rtlil=work / f"{side}.il"))
-        command = ["timeout", str(max(1, limit)), "yosys", "-q", "-l", str(work / f"{side}.log"),
-                   "-s", str(work / f"{side}.ys")]
-        readers.append(subprocess.Popen(command, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT))
+        command = ["yosys", "-q", "-l", str(work / f"{side}.log"), "-s", str(work / f"{side}.ys")]
+        readers.append(subprocess.Popen(command, cwd=root, stdout=subprocess.DEVNULL,
+                                        stderr=subprocess.STDOUT, preexec_fn=cpu_limit(limit)))
     codes = [reader.wait() for reader in readers]
-    if any(code == 124 for code in codes):
+    if any(out_of_time(code) for code in codes):
         print("yosys ran out of time reading the modules")
         return "undecided"
     if any(codes):
-        print(f"yosys failed reading the modules, see {work}/gold.log and {work}/gate.log")
+        print(f"yosys failed reading the modules (status {codes}), see {work}/gold.log and {work}/gate.log")
         return "undecided"
 
     (work / "miter.ys").write_text(MITER.format(
         gold=work / "gold.il", gate=work / "gate.il", top=top, aig=aig))
-    left = limit - int(time.time() - start)
+    left = limit - (cpu_used() - spent)
     if left <= 0 or not run(["yosys", "-q", "-l", str(work / "miter.log"), "-s", str(work / "miter.ys")],
                             root, work / "miter.out", left):
         print(f"yosys failed or ran out of time building the miter, see {work}/miter.log")
@@ -156,12 +176,11 @@ def prove(root, work, top, files, defines, overrides, limit):
         print("the miter has not exactly one output")
         return "undecided"
 
-    left = max(60, limit - int(time.time() - start))
-    try:
-        abc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; dprove"],
-                             capture_output=True, text=True, timeout=left)
-    except subprocess.TimeoutExpired:
-        print(f"dprove ran past {left} s")
+    left = max(60, limit - (cpu_used() - spent))
+    abc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; dprove"],
+                         capture_output=True, text=True, preexec_fn=cpu_limit(left))
+    if out_of_time(abc.returncode):
+        print(f"dprove ran past {int(left)} s of CPU time")
         return "undecided"
     (work / "abc.log").write_text(abc.stdout + abc.stderr)
     print("\n".join([line for line in abc.stdout.split("\n") if line.strip()][-2:]))
@@ -181,7 +200,8 @@ def main():
     parser.add_argument("id")
     parser.add_argument("config", choices=sorted(CONFIGS))
     parser.add_argument("--work", type=pathlib.Path, required=True)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--cpu-limit", type=int, default=1800,
+                        help="CPU seconds for the row at this configuration")
     args = parser.parse_args()
     root = HERE.parent.parent
     work = args.work.resolve() / f"{args.id}.{args.config}"
@@ -190,6 +210,7 @@ def main():
 
     def finish(result, note):
         print(note)
+        print(f"CPU time {int(cpu_used())} s")
         print(f"RESULT {result} {args.config} {int(time.time() - start)}")
         return 0 if result == "proved" else 1
 
@@ -216,7 +237,7 @@ def main():
         overrides = " ".join(f"-G {name}={value}" for name, value in values)
         print(f"instance parameters {number}: {overrides or 'none'}")
         verdicts.append(prove(root, work / f"set{number}", top, files, defines, overrides,
-                              args.timeout - int(time.time() - start)))
+                              args.cpu_limit - cpu_used()))
     if "differs" in verdicts:
         return finish("differs", "a parameter set differs")
     if all(verdict == "proved" for verdict in verdicts):

@@ -80,7 +80,7 @@ tests=$(cut -f3 "$jobs_file" | sort -u)
 # every proof at both configurations, beside the simulations
 prove() {
   local id=$1 config=$2
-  python3 "$root/dv/mutants/prove_row.py" --work "$work/proofs" --timeout "$limit" \
+  python3 "$root/dv/mutants/prove_row.py" --work "$work/proofs" --cpu-limit "$limit" \
     "$table" "$id" "$config" > "$work/proofs/$id.$config.log" 2>&1 || true
 }
 export root table work limit
