@@ -13,6 +13,13 @@ Both copies start from the same state, every register zero, and the 'x
 constants of the front end are tied to zero in both alike. The proof then
 holds for every input sequence from that state, reset included.
 
+A module that instantiates others is first proved with those instances cut
+out: each is read as a black box and removed, its inputs become outputs of
+the miter and its outputs become inputs shared by both copies. The
+instances are the same in both, which is checked, so a proof of the cut
+miter holds for the whole module. Only a cut miter that is not proved goes
+on to the flattened one, whose verdict then stands.
+
 Prints one line "RESULT <proved|differs|undecided> <config> <seconds>" and
 exits 0 only when the row is proved equivalent.
 """
@@ -34,10 +41,10 @@ CONFIGS = {"full": [], "small": ["-DRPE_CONFIG_SMALL"]}
 
 # the front end's 'x constants go to zero before any optimization can pick a value for them
 READ = """\
-read_slang {defines} {overrides} -f rtl/rpe.f {files} --top {top}
+read_slang {defines} {overrides} -f rtl/rpe.f {files} --top {top}{boxes}
 hierarchy -top {top}
 proc
-flatten
+{cut}flatten
 hierarchy -top {top}
 setundef -zero
 opt -full
@@ -127,6 +134,21 @@ def out_of_time(code):
     return code in (-signal.SIGXCPU, -signal.SIGKILL)
 
 
+# modules of the design that the row's file instantiates, each one a cut point
+def submodules(root, file):
+    names = set()
+    for source in (root / "rtl").glob("*.sv"):
+        names.update(re.findall(r"^\s*module\s+(\w+)", source.read_text(), re.M))
+    text = (root / file).read_text()
+    return sorted(name for name in names if re.search(rf"^\s*{name}\s*(#|\w+\s*\()", text, re.M))
+
+
+# type and parameters of every cut instance, without source positions
+def cut_instances(path):
+    lines = path.read_text().split("\n") if path.is_file() else []
+    return [line.strip() for line in lines if re.match(r"\s*(cell|parameter) ", line)]
+
+
 def run(command, cwd, log, limit):
     with open(log, "w") as handle:
         code = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
@@ -136,7 +158,7 @@ def run(command, cwd, log, limit):
     return code == 0
 
 
-def prove(root, work, top, files, defines, overrides, limit):
+def prove(root, work, top, files, defines, overrides, limit, boxes=()):
     start = time.time()
     spent = cpu_used()
     work.mkdir(parents=True, exist_ok=True)
@@ -148,7 +170,10 @@ def prove(root, work, top, files, defines, overrides, limit):
     for side, name in (("gold", top), ("gate", f"{top}_mutant")):
         (work / f"{side}.ys").write_text(READ.format(
             defines=" ".join(defines), overrides=overrides, files=" ".join(str(file) for file in files[side]),
-            top=name, rtlil=work / f"{side}.il"))
+            top=name, rtlil=work / f"{side}.il",
+            boxes="".join(f" --blackboxed-module {box}" for box in boxes),
+            cut="".join(f"tee -q -o {work}/{side}.cut dump {name}/t:{box}\nexpose -evert {name}/t:{box}\n"
+                        f"select -assert-none t:{box}\n" for box in boxes)))
         command = ["yosys", "-q", "-l", str(work / f"{side}.log"), "-s", str(work / f"{side}.ys")]
         readers.append(subprocess.Popen(command, cwd=root, stdout=subprocess.DEVNULL,
                                         stderr=subprocess.STDOUT, preexec_fn=cpu_limit(limit)))
@@ -159,6 +184,12 @@ def prove(root, work, top, files, defines, overrides, limit):
     if any(codes):
         print(f"yosys failed reading the modules (status {codes}), see {work}/gold.log and {work}/gate.log")
         return "undecided"
+    if boxes:
+        cut = cut_instances(work / "gold.cut")
+        if not cut or cut != cut_instances(work / "gate.cut"):
+            print(f"the instances of {' '.join(boxes)} differ between the product and the copy")
+            return "undecided"
+        print(f"cut at {sum(line.startswith('cell') for line in cut)} instances of {' '.join(boxes)}")
 
     (work / "miter.ys").write_text(MITER.format(
         gold=work / "gold.il", gate=work / "gate.il", top=top, aig=aig))
@@ -232,12 +263,20 @@ def main():
         return finish("undecided", f"no instance of {module} in rpe_top")
 
     # every distinct parameter set is one miter, and the row stands only when all are proved
+    boxes = submodules(root, rows[0]["file"])
     verdicts = []
     for number, values in enumerate(sets):
         overrides = " ".join(f"-G {name}={value}" for name, value in values)
         print(f"instance parameters {number}: {overrides or 'none'}")
-        verdicts.append(prove(root, work / f"set{number}", top, files, defines, overrides,
-                              args.cpu_limit - cpu_used()))
+        verdict = "undecided"
+        if boxes:
+            verdict = prove(root, work / f"set{number}.cut", top, files, defines, overrides,
+                            args.cpu_limit - cpu_used(), boxes)
+            print(f"cut miter: {verdict}")
+        if verdict != "proved":
+            verdict = prove(root, work / f"set{number}", top, files, defines, overrides,
+                            args.cpu_limit - cpu_used())
+        verdicts.append(verdict)
     if "differs" in verdicts:
         return finish("differs", "a parameter set differs")
     if all(verdict == "proved" for verdict in verdicts):
