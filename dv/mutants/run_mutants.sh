@@ -171,7 +171,8 @@ run_row() {
   local id=$1 number=$2 test=$3 log=$work/rows/$1.log start status unit target vectors
   start=$(date +%s)
   rm -rf "$log" "$work/rows/$id.vectors"
-  export SIM_PLUSARGS=+rpe_mutant=$number
+  # a row is decided by its first failure, so its run stops there
+  export SIM_PLUSARGS="+rpe_mutant=$number +stop_on_failure"
   set +e
   case $test in
     unit_*)

@@ -673,4 +673,14 @@ module tb_csum_check;
     end
   end
 
+  // mutant runs end at the first mismatch
+  bit stop_on_failure = $test$plusargs("stop_on_failure");
+
+  always @(posedge clk) begin
+    if (stop_on_failure && (errors != 0)) begin
+      $display("TEST tb_csum_check FAIL stopped at the first mismatch");
+      $fatal(1);
+    end
+  end
+
 endmodule

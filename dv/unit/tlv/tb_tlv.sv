@@ -750,4 +750,14 @@ module tb_tlv;
     $finish;
   end
 
+  // mutant runs end at the first mismatch
+  bit stop_on_failure = $test$plusargs("stop_on_failure");
+
+  always @(posedge clk) begin
+    if (stop_on_failure && (errors != 0 || assert_fails != 0)) begin
+      $display("TEST unit_tlv FAIL stopped at the first mismatch");
+      $fatal(1);
+    end
+  end
+
 endmodule
