@@ -2239,7 +2239,14 @@ selected, and it must pass, which checks the switches themselves. Every row
 is then a single run of the testbench already built, with ``+rpe_mutant=<N>``
 added through the ``SIM_PLUSARGS`` variable that the Makefile, the unit
 Makefiles and ``dv/tb/run_top.sh`` append to the simulator's arguments.
-``MUTANTS_JOBS`` rows run side by side, and no row builds anything. A unit
+``MUTANTS_JOBS`` rows run side by side, and no row builds anything. Row
+runs also get ``+stop_on_failure``, which every unit testbench except
+``root_lookup`` (a combinational lookup that runs in under a second) reads.
+The testbench then checks its mismatch count on every clock edge and, once
+it is not zero, prints its ``TEST <name> FAIL`` line and ends through
+``$fatal``, because a row is decided by its first failure. The cycle
+watchdogs and the final checks are unchanged, and runs with no row selected
+never get the plusarg, so they still run in full. A unit
 Makefile with a ``rerun`` target (``parse_stage``) runs its rows on the
 vectors that the copy's run with no row wrote, on the same seed, because its
 stage model takes about 22 s of CPU time per run. A row named
@@ -2250,7 +2257,8 @@ proves each of them at the full and the small configuration, ``MUTANTS_JOBS``
 at a time beside the builds and simulations, as ``dv/mutants/equivalent.rst``
 describes, and writes its logs to ``build/mutants/proofs``. The same run
 checks the caught row m016 that way and stops unless the check finds that it
-differs.
+differs. The proof of m038 cuts out the six ``rpe_md_merge`` instances of
+``rpe_md_assemble`` and so does not read their merge trees.
 
 The run ends with a table of the rows (test, result and seconds) and the
 line ``N caught, N proved, N waived, N survived``. A row is caught when its
@@ -2272,6 +2280,46 @@ caught: 20 by unit testbenches, 7 by top-level tests and m262 by the
 bank-select range assertion of ``rpe_delay_line_checker`` in
 ``small_csum_placement``. Older rows follow their lines, and m177 left
 with its line (``dv/mutants/equivalent.rst``).
+
+The figures below were taken on the shared machine at a load average of
+about 9, with ``/usr/bin/time``, on the rows named on the command line of
+``dv/mutants/run_mutants.sh`` (``MUTANTS_JOBS=2``,
+``MUTANTS_VERILATOR_JOBS=2``). The 138 rows with a unit test were all
+caught again except m232, which survived and is waived as before, and the
+138 rows ran in 196 s. The proof rows were run on their own with
+``MUTANTS_JOBS=1``, and all 9 were proved while m016 came out as differing.
+Rows run once with and once without ``+stop_on_failure`` on the same binary
+of the copy give the first four lines of the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run
+     - CPU time in full
+     - CPU time now
+   * - md_assemble rows m023, m045, m170
+     - 64 to 70 s each
+     - 0.2 to 1.7 s each
+   * - md_assemble row m249
+     - 71 s
+     - 37 s
+   * - parse_stage rows m001, m030, m140, m247
+     - 12 to 15 s each
+     - 11 to 14 s each
+   * - proof of m038 at the full configuration
+     - 1,086 s
+     - 35 s
+   * - every proof and the m016 check
+     -
+     - 701 s
+
+The parse_stage rows gain little because most of their run is spent
+reading the vectors. The copy's builds and its runs with no row took 1,127 s
+of wall-clock time beside the product's build of ``md_assemble``, and the
+whole run of the 138 rows took 3,197 s of CPU time. Every testbench that the
+copy builds holds at least one switched row, so none of them can reuse the
+product's binary.
 
 The waived rows m232 and m242 could be proved only over the units that
 feed them. A proof of m242 over ``rpe_cfg`` and ``rpe_match_bank``, joined
