@@ -13,6 +13,13 @@ Both copies start from the same state, every register zero, and the 'x
 constants of the front end are tied to zero in both alike. The proof then
 holds for every input sequence from that state, reset included.
 
+A module that instantiates others is first proved with those instances cut
+out: each is read as a black box and removed, its inputs become outputs of
+the miter and its outputs become inputs shared by both copies. The
+instances are the same in both, which is checked, so a proof of the cut
+miter holds for the whole module. Only a cut miter that is not proved goes
+on to the flattened one, whose verdict then stands.
+
 Prints one line "RESULT <proved|differs|undecided> <config> <seconds>" and
 exits 0 only when the row is proved equivalent.
 """
@@ -20,6 +27,8 @@ import argparse
 import json
 import pathlib
 import re
+import resource
+import signal
 import subprocess
 import sys
 import time
@@ -32,10 +41,10 @@ CONFIGS = {"full": [], "small": ["-DRPE_CONFIG_SMALL"]}
 
 # the front end's 'x constants go to zero before any optimization can pick a value for them
 READ = """\
-read_slang {defines} {overrides} -f rtl/rpe.f {files} --top {top}
+read_slang {defines} {overrides} -f rtl/rpe.f {files} --top {top}{boxes}
 hierarchy -top {top}
 proc
-flatten
+{cut}flatten
 hierarchy -top {top}
 setundef -zero
 opt -full
@@ -108,17 +117,50 @@ def instance_parameters(root, module, defines, scratch):
     return found
 
 
+# Each run is limited in CPU time, not wall-clock time, because the proofs run at a lower
+# priority beside the builds of the copy, and on two cores a wall-clock limit ended a long
+# proof undecided.
+def cpu_used():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def cpu_limit(seconds):
+    seconds = max(1, int(seconds))
+    return lambda: resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 10))
+
+
+def out_of_time(code):
+    return code in (-signal.SIGXCPU, -signal.SIGKILL)
+
+
+# modules of the design that the row's file instantiates, each one a cut point
+def submodules(root, file):
+    names = set()
+    for source in (root / "rtl").glob("*.sv"):
+        names.update(re.findall(r"^\s*module\s+(\w+)", source.read_text(), re.M))
+    text = (root / file).read_text()
+    return sorted(name for name in names if re.search(rf"^\s*{name}\s*(#|\w+\s*\()", text, re.M))
+
+
+# type and parameters of every cut instance, without source positions
+def cut_instances(path):
+    lines = path.read_text().split("\n") if path.is_file() else []
+    return [line.strip() for line in lines if re.match(r"\s*(cell|parameter) ", line)]
+
+
 def run(command, cwd, log, limit):
-    try:
-        with open(log, "w") as handle:
-            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=limit).returncode == 0
-    except subprocess.TimeoutExpired:
-        return False
+    with open(log, "w") as handle:
+        code = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                              preexec_fn=cpu_limit(limit)).returncode
+    if code:
+        print(f"{command[0]} exited with status {code} under a limit of {int(limit)} s of CPU time")
+    return code == 0
 
 
-def prove(root, work, top, files, defines, overrides, limit):
+def prove(root, work, top, files, defines, overrides, limit, boxes=()):
     start = time.time()
+    spent = cpu_used()
     work.mkdir(parents=True, exist_ok=True)
     aig = work / "miter.aig"
     aig.unlink(missing_ok=True)
@@ -128,21 +170,30 @@ def prove(root, work, top, files, defines, overrides, limit):
     for side, name in (("gold", top), ("gate", f"{top}_mutant")):
         (work / f"{side}.ys").write_text(READ.format(
             defines=" ".join(defines), overrides=overrides, files=" ".join(str(file) for file in files[side]),
-            top=name, rtlil=work / f"{side}.il"))
-        command = ["timeout", str(max(1, limit)), "yosys", "-q", "-l", str(work / f"{side}.log"),
-                   "-s", str(work / f"{side}.ys")]
-        readers.append(subprocess.Popen(command, cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT))
+            top=name, rtlil=work / f"{side}.il",
+            boxes="".join(f" --blackboxed-module {box}" for box in boxes),
+            cut="".join(f"tee -q -o {work}/{side}.cut dump {name}/t:{box}\nexpose -evert {name}/t:{box}\n"
+                        f"select -assert-none t:{box}\n" for box in boxes)))
+        command = ["yosys", "-q", "-l", str(work / f"{side}.log"), "-s", str(work / f"{side}.ys")]
+        readers.append(subprocess.Popen(command, cwd=root, stdout=subprocess.DEVNULL,
+                                        stderr=subprocess.STDOUT, preexec_fn=cpu_limit(limit)))
     codes = [reader.wait() for reader in readers]
-    if any(code == 124 for code in codes):
+    if any(out_of_time(code) for code in codes):
         print("yosys ran out of time reading the modules")
         return "undecided"
     if any(codes):
-        print(f"yosys failed reading the modules, see {work}/gold.log and {work}/gate.log")
+        print(f"yosys failed reading the modules (status {codes}), see {work}/gold.log and {work}/gate.log")
         return "undecided"
+    if boxes:
+        cut = cut_instances(work / "gold.cut")
+        if not cut or cut != cut_instances(work / "gate.cut"):
+            print(f"the instances of {' '.join(boxes)} differ between the product and the copy")
+            return "undecided"
+        print(f"cut at {sum(line.startswith('cell') for line in cut)} instances of {' '.join(boxes)}")
 
     (work / "miter.ys").write_text(MITER.format(
         gold=work / "gold.il", gate=work / "gate.il", top=top, aig=aig))
-    left = limit - int(time.time() - start)
+    left = limit - (cpu_used() - spent)
     if left <= 0 or not run(["yosys", "-q", "-l", str(work / "miter.log"), "-s", str(work / "miter.ys")],
                             root, work / "miter.out", left):
         print(f"yosys failed or ran out of time building the miter, see {work}/miter.log")
@@ -156,12 +207,11 @@ def prove(root, work, top, files, defines, overrides, limit):
         print("the miter has not exactly one output")
         return "undecided"
 
-    left = max(60, limit - int(time.time() - start))
-    try:
-        abc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; dprove"],
-                             capture_output=True, text=True, timeout=left)
-    except subprocess.TimeoutExpired:
-        print(f"dprove ran past {left} s")
+    left = max(60, limit - (cpu_used() - spent))
+    abc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; dprove"],
+                         capture_output=True, text=True, preexec_fn=cpu_limit(left))
+    if out_of_time(abc.returncode):
+        print(f"dprove ran past {int(left)} s of CPU time")
         return "undecided"
     (work / "abc.log").write_text(abc.stdout + abc.stderr)
     print("\n".join([line for line in abc.stdout.split("\n") if line.strip()][-2:]))
@@ -181,7 +231,8 @@ def main():
     parser.add_argument("id")
     parser.add_argument("config", choices=sorted(CONFIGS))
     parser.add_argument("--work", type=pathlib.Path, required=True)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--cpu-limit", type=int, default=1800,
+                        help="CPU seconds for the row at this configuration")
     args = parser.parse_args()
     root = HERE.parent.parent
     work = args.work.resolve() / f"{args.id}.{args.config}"
@@ -190,6 +241,7 @@ def main():
 
     def finish(result, note):
         print(note)
+        print(f"CPU time {int(cpu_used())} s")
         print(f"RESULT {result} {args.config} {int(time.time() - start)}")
         return 0 if result == "proved" else 1
 
@@ -211,12 +263,20 @@ def main():
         return finish("undecided", f"no instance of {module} in rpe_top")
 
     # every distinct parameter set is one miter, and the row stands only when all are proved
+    boxes = submodules(root, rows[0]["file"])
     verdicts = []
     for number, values in enumerate(sets):
         overrides = " ".join(f"-G {name}={value}" for name, value in values)
         print(f"instance parameters {number}: {overrides or 'none'}")
-        verdicts.append(prove(root, work / f"set{number}", top, files, defines, overrides,
-                              args.timeout - int(time.time() - start)))
+        verdict = "undecided"
+        if boxes:
+            verdict = prove(root, work / f"set{number}.cut", top, files, defines, overrides,
+                            args.cpu_limit - cpu_used(), boxes)
+            print(f"cut miter: {verdict}")
+        if verdict != "proved":
+            verdict = prove(root, work / f"set{number}", top, files, defines, overrides,
+                            args.cpu_limit - cpu_used())
+        verdicts.append(verdict)
     if "differs" in verdicts:
         return finish("differs", "a parameter set differs")
     if all(verdict == "proved" for verdict in verdicts):

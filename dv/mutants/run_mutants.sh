@@ -80,7 +80,7 @@ tests=$(cut -f3 "$jobs_file" | sort -u)
 # every proof at both configurations, beside the simulations
 prove() {
   local id=$1 config=$2
-  python3 "$root/dv/mutants/prove_row.py" --work "$work/proofs" --timeout "$limit" \
+  python3 "$root/dv/mutants/prove_row.py" --work "$work/proofs" --cpu-limit "$limit" \
     "$table" "$id" "$config" > "$work/proofs/$id.$config.log" 2>&1 || true
 }
 export root table work limit
@@ -171,7 +171,8 @@ run_row() {
   local id=$1 number=$2 test=$3 log=$work/rows/$1.log start status unit target vectors
   start=$(date +%s)
   rm -rf "$log" "$work/rows/$id.vectors"
-  export SIM_PLUSARGS=+rpe_mutant=$number
+  # a row is decided by its first failure, so its run stops there
+  export SIM_PLUSARGS="+rpe_mutant=$number +stop_on_failure"
   set +e
   case $test in
     unit_*)
