@@ -64,8 +64,15 @@ VERILATOR_SPLIT ?= --output-groups 0 --output-split 4000 --output-split-cfuncs 4
 # evaluation code is compiled at -O0 as well.
 VERILATOR_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VERILATOR_OPT_O0 ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
-UNITS_O0 ?= md_assemble parse_stage tlv
-unit_opt = $(if $(filter $(1),$(UNITS_O0)),$(VERILATOR_OPT_O0),$(VERILATOR_OPT))
+UNITS_O0 ?= parse_stage tlv
+# Verilator unrolls every loop of up to 64 passes, in each inlined copy of a function,
+# and the testbench of the lane tail then comes to 230 MB of C++. The units in
+# UNITS_UNROLL unroll loops of up to 8 passes only, which leaves 50 MB and lets their
+# evaluation code be compiled at -O1 again.
+VERILATOR_UNROLL ?= --unroll-count 8
+UNITS_UNROLL ?= md_assemble
+unit_opt = $(if $(filter $(1),$(UNITS_O0)),$(VERILATOR_OPT_O0),$(VERILATOR_OPT))$(if \
+	$(filter $(1),$(UNITS_UNROLL)), $(VERILATOR_UNROLL))
 export VERILATOR_SPLIT VERILATOR_OPT VERILATOR_JOBS
 
 VERILATOR_SIM := verilator --binary --assert --timing -Wno-fatal \
@@ -119,34 +126,54 @@ lint-lists:
 	exit $$status
 
 # elab
-# Yosys reads each job below on its own, all in parallel. A job cuts out the modules
-# that another job checks, because read_slang takes minutes over every copy of the
-# merge tree of rpe_md_assemble, so each parameter set of rpe_md_merge in use is read
-# once. "make elab ELAB_JOBS=flat" still reads the whole design in one piece.
+# Yosys reads each job below on its own, all in parallel, and a job of several
+# parameter sets reads them one after another. A job cuts out the modules that another
+# job checks, because read_slang and check take minutes over every copy of the merge
+# trees of rpe_md_assemble and of the parse stages, so each parameter set in use is read
+# once: rpe_md_merge at its two sets, rpe_parse_stage at every STAGE of either PASS (24
+# sets for 36 instances) and rpe_tlv once for its three lanes. The cut parse stage and
+# TLV engine must have no combinational path from an input to an output, so that no loop
+# can pass through the cut, and their jobs assert it. "make elab ELAB_JOBS=flat" still
+# reads the whole design in one piece.
 
-ELAB_JOBS ?= top md_assemble md_merge_part md_merge_region
-ELAB_top := --top rpe_top --blackboxed-module rpe_md_assemble
+ELAB_STAGES := $(shell sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' rtl/rpe_pkg.sv \
+	| sed -n -E 's/^ *localparam +int +CONFIG_STAGES *= *([0-9]+);.*/\1/p' | head -1 | xargs -r seq 0 1 | head -n -1)
+ELAB_JOBS ?= top md_assemble md_merge_part md_merge_region tlv parse_stage_0 parse_stage_1
+ELAB_top := --top rpe_top --blackboxed-module rpe_md_assemble --blackboxed-module rpe_parse_stage \
+	--blackboxed-module rpe_tlv
 ELAB_md_assemble := --top rpe_md_assemble --allow-toplevel-iface-ports --blackboxed-module rpe_md_merge
 ELAB_md_merge_part := --top rpe_md_merge -G LEAVES=12 -G MARKS=3
 ELAB_md_merge_region := --top rpe_md_merge -G LEAVES=16 -G MARKS=1
+ELAB_tlv := --top rpe_tlv
 ELAB_flat := --top rpe_top
+ELAB_SETS_parse_stage_0 := $(addprefix parse_stage_0_,$(ELAB_STAGES))
+ELAB_SETS_parse_stage_1 := $(addprefix parse_stage_1_,$(ELAB_STAGES))
+$(foreach pass,0 1,$(foreach stage,$(ELAB_STAGES),\
+	$(eval ELAB_parse_stage_$(pass)_$(stage) := --top rpe_parse_stage -G STAGE=$(stage) -G PASS=$(pass))))
+ELAB_NO_PATH := rpe_parse_stage rpe_tlv
+
+elab_sets = $(or $(ELAB_SETS_$(1)),$(1))
+elab_set = design -reset; read_slang -f $(RTL_F) $(ELAB_$(1)); hierarchy -check -top $(word 2,$(ELAB_$(1))); \
+	script syn/elab.ys;$(if $(filter $(word 2,$(ELAB_$(1))),$(ELAB_NO_PATH)), select -assert-none i:* %coe* o:* %i;)
+elab_script = $(foreach set,$(call elab_sets,$(1)),$(call elab_set,$(set)))
 
 elab:
 	@$(call need,yosys)
+	@test -n "$(ELAB_STAGES)" || { echo "elab: no CONFIG_STAGES found in rtl/rpe_pkg.sv"; exit 1; }
 	@mkdir -p $(BUILD)/elab
 	@start=$$(date +%s); pids=; \
 	$(foreach job,$(ELAB_JOBS),TMPDIR=/tmp $(SIDE_PRIORITY) yosys -q -l $(BUILD)/elab/$(job).log \
-		-p "read_slang -f $(RTL_F) $(ELAB_$(job)); \
-			hierarchy -check -top $(word 2,$(ELAB_$(job))); script syn/elab.ys" > /dev/null 2>&1 & pids="$$pids $$!"; ) \
+		-p "$(call elab_script,$(job))" > /dev/null 2>&1 & pids="$$pids $$!"; ) \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
-	for job in $(ELAB_JOBS); do \
+	$(foreach job,$(ELAB_JOBS),job=$(job); sets=$(words $(call elab_sets,$(job))); \
 		log=$(BUILD)/elab/$$job.log; \
-		if grep -q 'Found and reported 0 problems' $$log && ! grep -q '^ERROR' $$log; then \
-			echo "elab: $$job clean, $$(grep -o 'time: [0-9.]*s.*MEM: [0-9.]* MB peak' $$log)"; \
+		clean=$$(grep -c 'Found and reported 0 problems' $$log || true); \
+		if test "$$clean" = "$$sets" && ! grep -q '^ERROR' $$log; then \
+			echo "elab: $$job clean, $$sets set(s), $$(grep -o 'time: [0-9.]*s.*MEM: [0-9.]* MB peak' $$log)"; \
 		else \
-			echo "elab: $$job FAILED, see $$log"; grep -E -B2 -A8 '^(ERROR|Warning)' $$log | head -60; status=1; \
-		fi; \
-	done; \
+			echo "elab: $$job FAILED, $$clean of $$sets set(s) clean, see $$log"; \
+			grep -E -B2 -A8 '^(ERROR|Warning)' $$log | head -60; status=1; \
+		fi; ) \
 	echo "elab: $$(( $$(date +%s) - start )) s"; exit $$status
 
 # test
