@@ -2170,14 +2170,14 @@ boxes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 52
+   :widths: 24 36 40
 
    * - job
      - top
      - cut out
    * - ``top``
      - ``rpe_top``
-     - ``rpe_md_assemble``
+     - ``rpe_md_assemble``, ``rpe_parse_stage``, ``rpe_tlv``
    * - ``md_assemble``
      - ``rpe_md_assemble``
      - ``rpe_md_merge``
@@ -2187,18 +2187,35 @@ boxes.
    * - ``md_merge_region``
      - ``rpe_md_merge``, 16 leaves, 1 mark
      - none
+   * - ``tlv``
+     - ``rpe_tlv``
+     - none
+   * - ``parse_stage_0``
+     - ``rpe_parse_stage``, ``PASS`` 0, each ``STAGE``
+     - none
+   * - ``parse_stage_1``
+     - ``rpe_parse_stage``, ``PASS`` 1, each ``STAGE``
+     - none
 
 Almost all the time of a flat read goes into ``read_slang`` over the merge
-trees and into ``check`` over the netlist they leave. A flat read of
-``rpe_md_assemble`` holds six merge trees and took 366 s of CPU time on a
-quiet machine (236 s in ``read_slang``, 125 s in ``check``), and the part
-merge alone takes 87 s. The two parameter sets are those of the part and
-region merges at the full configuration, and they must follow a change of
-``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. No loop can pass
-through the cut, because ``rpe_md_assemble`` registers every output of its
-merge trees. ``make elab ELAB_JOBS=flat`` still reads the whole design in
-one run. The longest job is ``top``, at 231 s of CPU time, 164 s of
-it in ``check``.
+trees and the parse stages, and into ``check`` over the netlist they leave.
+A flat read of ``rpe_md_assemble`` holds six merge trees and took 366 s of
+CPU time on a quiet machine (236 s in ``read_slang``, 125 s in ``check``),
+and the part merge alone takes 87 s. The two parameter sets are those of
+the part and region merges at the full configuration, and they must follow
+a change of ``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. The
+top holds 36 parse stages in 24 parameter sets (each ``STAGE`` of the two
+head lanes, ``PASS`` 0, and of the second-pass lane, ``PASS`` 1) and three
+TLV engines of one set. The two parse stage jobs read their 12 sets one
+after another, and take the stage count from ``CONFIG_STAGES`` of the full
+configuration in ``rpe_pkg``.
+
+No loop can pass through a cut. ``rpe_md_assemble`` registers every output
+of its merge trees, and the ``tlv`` and parse stage jobs assert with
+``select`` that no output of ``rpe_tlv`` or ``rpe_parse_stage`` lies in the
+combinational cone of an input. ``rpe_lane_tail`` fails that check (its
+``engine_region`` follows its ``slot`` input), so it stays in ``top``.
+``make elab ELAB_JOBS=flat`` still reads the whole design in one run.
 
 Mutant run
 ----------

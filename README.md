@@ -201,7 +201,7 @@ recorded in `doc/verification.rst`.
 | layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size, and only `rpe_xmatch` has been routed, because detailed routing of `rpe_ingress` needs more than the 24 GB of the build machine. `rpe_ingress` with the deep capture RAMs has not been laid out, and the full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
 | port delays in layout | The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
-| elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs four jobs side by side: the top with `rpe_md_assemble` as a black box, `rpe_md_assemble` with `rpe_md_merge` as a black box, and `rpe_md_merge` at the two parameter sets in use. `make elab ELAB_JOBS=flat` runs the flat check. |
+| elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs seven jobs side by side: the top with `rpe_md_assemble`, `rpe_parse_stage` and `rpe_tlv` as black boxes, `rpe_md_assemble` with `rpe_md_merge` as a black box, `rpe_md_merge` at the two parameter sets in use, `rpe_tlv`, and `rpe_parse_stage` at each of its 24 parameter sets. `make elab ELAB_JOBS=flat` runs the flat check. |
 | no complete coverage of release 1.3 | A `make coverage` run of the final release 1.3 tree passed every top-level run and 15 of its 16 unit runs, and was stopped unfinished while it built the last unit (`unit_xmatch`), so no figures were reported. An earlier run was stopped when the shared build machine ran out of memory. `pass_edges` and the covergroups `cg_pass` and `cg_resume` have therefore run only in `make test`, with no bin count, and no coverage run has counted the four cover points of `rpe_pass_handover_checker`. |
 | top-level randomized tests past seed 11 | On release 1.3 the top-level randomized tests have passed on seeds 3 to 11. The run of seeds 12 to 20 was started beside other work and stopped unfinished, with the runs it had made all passing. |
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
