@@ -64,13 +64,13 @@ VERILATOR_SPLIT ?= --output-groups 0 --output-split 4000 --output-split-cfuncs 4
 # evaluation code is compiled at -O0 as well.
 VERILATOR_OPT ?= -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 VERILATOR_OPT_O0 ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
-UNITS_O0 ?= parse_stage tlv
+UNITS_O0 ?= tlv
 # Verilator unrolls every loop of up to 64 passes, in each inlined copy of a function,
 # and the testbench of the lane tail then comes to 230 MB of C++. The units in
-# UNITS_UNROLL unroll loops of up to 8 passes only, which leaves 50 MB and lets their
-# evaluation code be compiled at -O1 again.
+# UNITS_UNROLL unroll loops of up to 8 passes only, which leaves 53 MB there, so their
+# evaluation code is compiled at -O1 again and both build and run take less time.
 VERILATOR_UNROLL ?= --unroll-count 8
-UNITS_UNROLL ?= md_assemble
+UNITS_UNROLL ?= md_assemble parse_stage
 unit_opt = $(if $(filter $(1),$(UNITS_O0)),$(VERILATOR_OPT_O0),$(VERILATOR_OPT))$(if \
 	$(filter $(1),$(UNITS_UNROLL)), $(VERILATOR_UNROLL))
 export VERILATOR_SPLIT VERILATOR_OPT VERILATOR_JOBS
