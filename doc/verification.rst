@@ -2479,6 +2479,64 @@ The seed 2 step was last timed before checksum validation was added, at
 ``make test`` had built. It has not been timed on the present tree, and
 neither has the hit rate of the compiler cache.
 
+Loop unrolling and elab jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator unrolls every procedural loop of up to 64 passes
+(``--unroll-count``) and inlines a testbench function at every call. The
+testbench of ``rpe_lane_tail`` (``unit_md_assemble``) calls its model
+functions from 63 places, so 160 MB of its 230 MB of C++ was the
+testbench's initial process, and Verilator held 2.9 GB. The merge trees of
+``rpe_md_merge`` were a small part of it. With ``rpe_md_merge`` kept as one
+class per parameter set (``no_inline``) the C++ came to 210 MB, so that was
+not kept. The units in ``UNITS_UNROLL`` are built with ``--unroll-count 8``
+and, with their code that much smaller, with their evaluation code at
+``-O1`` again instead of ``-O0``. The loops that are no longer unrolled run
+as loops, with the same results.
+
+Each figure below is the CPU time (user plus system) of ``make
+build/results/unit_<unit>.log`` at two jobs without the compiler cache,
+timed with ``/usr/bin/time -v`` on the shared machine at ``nice -n 5``. The
+run is the testbench binary alone on seed 1. The ``unit_parse_stage``
+figures include the run of its vector model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - unit testbench
+     - before, CPU s
+     - after, CPU s
+     - run before, s
+     - run after, s
+   * - ``unit_md_assemble``
+     - 810
+     - 299
+     - 61
+     - 9 to 10
+   * - ``unit_parse_stage``
+     - 158
+     - 109
+     - 15.5
+     - 10.5
+
+For ``unit_md_assemble`` the C++ fell from 230.5 MB in 253 files to
+53.0 MB in 161 files, Verilator's own time from 110 s to 18 s and its
+memory from 2,970 MB to 840 MB. For ``unit_parse_stage`` it fell from 16.8
+to 12.0 MB. Verilator alone, without the compiler, wrote 17.1 and 17.3 MB
+for ``unit_cfg``, 20.3 and 13.3 MB for ``unit_csum_window``, and 13.8 and
+11.8 MB for ``unit_pass_handover`` at the two unroll counts. Those units
+keep the default. No top-level build was tried with a lower unroll count,
+because the top-level tests take more than twice the CPU time of its build.
+
+``make elab`` took 579 CPU s with the seven jobs above, of which the
+``top`` job took 241 s (3.2 GB), the two parse stage jobs 57 s each and
+``tlv`` 7 s. The ``top`` job as it was before, with only
+``rpe_md_assemble`` cut out, took 514 s and 6.9 GB on the same machine,
+321 s of it in ``check``, so the cut saves about 150 s of CPU time and
+3.7 GB. The merge tree jobs were not changed (``md_merge_part`` 124 s and
+``md_merge_region`` 89 s in this run). Lint was not changed.
+
 Clean-clone runs
 ~~~~~~~~~~~~~~~~
 
@@ -2752,7 +2810,7 @@ on seeds 1 and 2, in the copy with no row and once per mutant row, while
 its build is made twice (test stage and copy). Weighed that way, ``-O0``
 saves time for ``unit_md_assemble`` (581 s against 903 s),
 ``unit_parse_stage`` (83 s against 174 s) and ``unit_tlv`` (68 s against
-151 s), which are the units of ``UNITS_O0``. ``unit_cfg`` builds in 125 s
+151 s), which were then the units of ``UNITS_O0``. ``unit_cfg`` builds in 125 s
 instead of 203 s at ``-O0``, but its rows m100 and m101 then took 159 s
 and 158 s each in a ``make mutants`` run (four rows at a time on six
 cores, wall-clock), against 36 s and 37 s at ``-Os`` in the 8-core run,
