@@ -70,7 +70,7 @@ UNITS_O0 ?= tlv
 # UNITS_UNROLL unroll loops of up to 8 passes only, which leaves 53 MB there, so their
 # evaluation code is compiled at -O1 again and both build and run take less time.
 VERILATOR_UNROLL ?= --unroll-count 8
-UNITS_UNROLL ?= md_assemble parse_stage
+UNITS_UNROLL ?= md_assemble parse_stage csum_window
 unit_opt = $(if $(filter $(1),$(UNITS_O0)),$(VERILATOR_OPT_O0),$(VERILATOR_OPT))$(if \
 	$(filter $(1),$(UNITS_UNROLL)), $(VERILATOR_UNROLL))
 export VERILATOR_SPLIT VERILATOR_OPT VERILATOR_JOBS

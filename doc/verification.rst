@@ -2519,14 +2519,20 @@ figures include the run of its vector model.
      - 109
      - 15.5
      - 10.5
+   * - ``unit_csum_window``
+     - 121
+     - 89
+     - 1.8
+     - 2.3
 
 For ``unit_md_assemble`` the C++ fell from 230.5 MB in 253 files to
 53.0 MB in 161 files, Verilator's own time from 110 s to 18 s and its
 memory from 2,970 MB to 840 MB. For ``unit_parse_stage`` it fell from 16.8
-to 12.0 MB. Verilator alone, without the compiler, wrote 17.1 and 17.3 MB
-for ``unit_cfg``, 20.3 and 13.3 MB for ``unit_csum_window``, and 13.8 and
-11.8 MB for ``unit_pass_handover`` at the two unroll counts. Those units
-keep the default. No top-level build was tried with a lower unroll count,
+to 12.0 MB, and for ``unit_csum_window`` from 20.3 to 13.3 MB, where the
+run takes 0.5 s longer. ``unit_csum_window`` was already at ``-O1``.
+Verilator alone, without the compiler, wrote 17.1 and 17.3 MB for
+``unit_cfg`` and 13.8 and 11.8 MB for ``unit_pass_handover`` at the two
+unroll counts, and ``unit_cfg`` keeps the default. No top-level build was tried with a lower unroll count,
 because the top-level tests take more than twice the CPU time of its build.
 
 ``make elab`` took 579 CPU s with the seven jobs above, of which the
