@@ -2530,9 +2530,11 @@ For ``unit_md_assemble`` the C++ fell from 230.5 MB in 253 files to
 memory from 2,970 MB to 840 MB. For ``unit_parse_stage`` it fell from 16.8
 to 12.0 MB, and for ``unit_csum_window`` from 20.3 to 13.3 MB, where the
 run takes 0.5 s longer. ``unit_csum_window`` was already at ``-O1``.
-Verilator alone, without the compiler, wrote 17.1 and 17.3 MB for
-``unit_cfg`` and 13.8 and 11.8 MB for ``unit_pass_handover`` at the two
-unroll counts, and ``unit_cfg`` keeps the default. No top-level build was tried with a lower unroll count,
+``unit_pass_handover`` took 140 s and 130 s, with its run at 0.6 s and
+0.9 s, and keeps the default, because the difference is within the spread
+of the loaded machine. Verilator alone, without the compiler, wrote 17.1
+and 17.3 MB for ``unit_cfg`` at the two unroll counts, and it keeps the
+default too. No top-level build was tried with a lower unroll count,
 because the top-level tests take more than twice the CPU time of its build.
 
 ``make elab`` took 579 CPU s with the seven jobs above, of which the
