@@ -2190,14 +2190,14 @@ boxes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 52
+   :widths: 24 36 40
 
    * - job
      - top
      - cut out
    * - ``top``
      - ``rpe_top``
-     - ``rpe_md_assemble``
+     - ``rpe_md_assemble``, ``rpe_parse_stage``, ``rpe_tlv``
    * - ``md_assemble``
      - ``rpe_md_assemble``
      - ``rpe_md_merge``
@@ -2207,18 +2207,35 @@ boxes.
    * - ``md_merge_region``
      - ``rpe_md_merge``, 16 leaves, 1 mark
      - none
+   * - ``tlv``
+     - ``rpe_tlv``
+     - none
+   * - ``parse_stage_0``
+     - ``rpe_parse_stage``, ``PASS`` 0, each ``STAGE``
+     - none
+   * - ``parse_stage_1``
+     - ``rpe_parse_stage``, ``PASS`` 1, each ``STAGE``
+     - none
 
 Almost all the time of a flat read goes into ``read_slang`` over the merge
-trees and into ``check`` over the netlist they leave. A flat read of
-``rpe_md_assemble`` holds six merge trees and took 366 s of CPU time on a
-quiet machine (236 s in ``read_slang``, 125 s in ``check``), and the part
-merge alone takes 87 s. The two parameter sets are those of the part and
-region merges at the full configuration, and they must follow a change of
-``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. No loop can pass
-through the cut, because ``rpe_md_assemble`` registers every output of its
-merge trees. ``make elab ELAB_JOBS=flat`` still reads the whole design in
-one run. The longest job is ``top``, at 231 s of CPU time, 164 s of
-it in ``check``.
+trees and the parse stages, and into ``check`` over the netlist they leave.
+A flat read of ``rpe_md_assemble`` holds six merge trees and took 366 s of
+CPU time on a quiet machine (236 s in ``read_slang``, 125 s in ``check``),
+and the part merge alone takes 87 s. The two parameter sets are those of
+the part and region merges at the full configuration, and they must follow
+a change of ``STAGES``, ``RULES``, ``TLV_ENGINES`` or ``TLV_RECORDS``. The
+top holds 36 parse stages in 24 parameter sets (each ``STAGE`` of the two
+head lanes, ``PASS`` 0, and of the second-pass lane, ``PASS`` 1) and three
+TLV engines of one set. The two parse stage jobs read their 12 sets one
+after another, and take the stage count from ``CONFIG_STAGES`` of the full
+configuration in ``rpe_pkg``.
+
+No loop can pass through a cut. ``rpe_md_assemble`` registers every output
+of its merge trees, and the ``tlv`` and parse stage jobs assert with
+``select`` that no output of ``rpe_tlv`` or ``rpe_parse_stage`` lies in the
+combinational cone of an input. ``rpe_lane_tail`` fails that check (its
+``engine_region`` follows its ``slot`` input), so it stays in ``top``.
+``make elab ELAB_JOBS=flat`` still reads the whole design in one run.
 
 Mutant run
 ----------
@@ -2626,6 +2643,72 @@ The seed 2 step was last timed before checksum validation was added, at
 ``make test`` had built. It has not been timed on the present tree, and
 neither has the hit rate of the compiler cache.
 
+Loop unrolling and elab jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator unrolls every procedural loop of up to 64 passes
+(``--unroll-count``) and inlines a testbench function at every call. The
+testbench of ``rpe_lane_tail`` (``unit_md_assemble``) calls its model
+functions from 63 places, so 160 MB of its 230 MB of C++ was the
+testbench's initial process, and Verilator held 2.9 GB. The merge trees of
+``rpe_md_merge`` were a small part of it. With ``rpe_md_merge`` kept as one
+class per parameter set (``no_inline``) the C++ came to 210 MB, so that was
+not kept. The units in ``UNITS_UNROLL`` are built with ``--unroll-count 8``
+and, with their code that much smaller, with their evaluation code at
+``-O1`` again instead of ``-O0``. The loops that are no longer unrolled run
+as loops, with the same results.
+
+Each figure below is the CPU time (user plus system) of ``make
+build/results/unit_<unit>.log`` at two jobs without the compiler cache,
+timed with ``/usr/bin/time -v`` on the shared machine at ``nice -n 5``. The
+run is the testbench binary alone on seed 1. The ``unit_parse_stage``
+figures include the run of its vector model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - unit testbench
+     - before, CPU s
+     - after, CPU s
+     - run before, s
+     - run after, s
+   * - ``unit_md_assemble``
+     - 810
+     - 299
+     - 61
+     - 9 to 10
+   * - ``unit_parse_stage``
+     - 158
+     - 109
+     - 15.5
+     - 10.5
+   * - ``unit_csum_window``
+     - 121
+     - 89
+     - 1.8
+     - 2.3
+
+For ``unit_md_assemble`` the C++ fell from 230.5 MB in 253 files to
+53.0 MB in 161 files, Verilator's own time from 110 s to 18 s and its
+memory from 2,970 MB to 840 MB. For ``unit_parse_stage`` it fell from 16.8
+to 12.0 MB, and for ``unit_csum_window`` from 20.3 to 13.3 MB, where the
+run takes 0.5 s longer. ``unit_csum_window`` was already at ``-O1``.
+``unit_pass_handover`` took 140 s and 130 s, with its run at 0.6 s and
+0.9 s, and keeps the default, because the difference is within the spread
+of the loaded machine. Verilator alone, without the compiler, wrote 17.1
+and 17.3 MB for ``unit_cfg`` at the two unroll counts, and it keeps the
+default too. No top-level build was tried with a lower unroll count,
+because the top-level tests take more than twice the CPU time of its build.
+
+``make elab`` took 579 CPU s with the seven jobs above, of which the
+``top`` job took 241 s (3.2 GB), the two parse stage jobs 57 s each and
+``tlv`` 7 s. The ``top`` job as it was before, with only
+``rpe_md_assemble`` cut out, took 514 s and 6.9 GB on the same machine,
+321 s of it in ``check``, so the cut saves about 150 s of CPU time and
+3.7 GB. The merge tree jobs were not changed (``md_merge_part`` 124 s and
+``md_merge_region`` 89 s in this run). Lint was not changed.
+
 Clean-clone runs
 ~~~~~~~~~~~~~~~~
 
@@ -2899,7 +2982,7 @@ on seeds 1 and 2, in the copy with no row and once per mutant row, while
 its build is made twice (test stage and copy). Weighed that way, ``-O0``
 saves time for ``unit_md_assemble`` (581 s against 903 s),
 ``unit_parse_stage`` (83 s against 174 s) and ``unit_tlv`` (68 s against
-151 s), which are the units of ``UNITS_O0``. ``unit_cfg`` builds in 125 s
+151 s), which were then the units of ``UNITS_O0``. ``unit_cfg`` builds in 125 s
 instead of 203 s at ``-O0``, but its rows m100 and m101 then took 159 s
 and 158 s each in a ``make mutants`` run (four rows at a time on six
 cores, wall-clock), against 36 s and 37 s at ``-Os`` in the 8-core run,
