@@ -129,9 +129,9 @@ record `doc/design_review.rst`. Software sees the block through
 | `make gate-test` | the routed `rpe_xmatch` netlist from unknown values in Icarus, and its unit testbench on the same netlist in Verilator |
 
 The test command is `make test`. `.ci/run` installs the tools it needs,
-runs `make lint elab test`, then `make regress SEEDS=2`, which repeats the
+runs `make lint elab test TEST_SEEDS=2`, whose test make also repeats the
 randomized tests on a second seed, and then `make mutants`, which must
-catch every row of the table.
+catch every row of the table. It prints the CPU time of every step.
 
 The mutant rows are drawn by `dv/mutants/draw_mutants.py`, at least two in
 every RTL module. All of them are planted in one copy of the tree, each
