@@ -2368,6 +2368,48 @@ build machine at a load average of 11 to 35, so CPU time (user plus system)
 is the figure to compare. Wall-clock times on that machine are given only
 where they are stated as such.
 
+Release 1.3 runs
+~~~~~~~~~~~~~~~~
+
+The present schedule and the shorter steps were measured on a clean clone
+with an empty ``HOME``, ``CI=true`` and the machine's environment, as
+``bash .ci/run``. On two cores the run was pinned with ``taskset -c 0,1``
+while every other process of the machine was confined to its other cores,
+and nothing else ran during the run. The per-step figures come from the
+``cpu by step`` list that ``.ci/run`` prints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - step
+     - 2 cores
+     - 6 cores
+   * - whole run, wall-clock
+     - 89 min 27 s (5,367 s)
+     - 32 min 13 s (1,933 s)
+   * - CPU time of the run
+     - 177.8 min
+     - 187.8 min
+   * - lint, elab, tests and seed 2 (one make)
+     - 3,781 s, 7,515 CPU s
+     - 1,362 s, 7,933 CPU s
+   * - mutant stage
+     - 1,581 s, 3,147 CPU s
+     - 565 s, 3,325 CPU s
+   * - result
+     - 82 passed, 0 failed; seed 2 26 passed; 154 caught, 9 proved,
+       2 waived, 0 survived
+     - the same
+
+On two cores the largest steps were the full-size testbench build (1,929
+CPU s), the two small-configuration builds of the product and of the
+mutant copy (405 and 434 s), ``digest`` (404 s), the product's and the
+copy's ``unit_md_assemble`` (310 and 291 s) and ``unit_cfg`` (180 and 230
+s). The test make kept both cores busy for 99 percent of its wall-clock
+time. The last run of the tree before these changes, on 8 cores, took 63
+min 2 s.
+
 Top-level testbench build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3537,5 +3579,7 @@ what was run and what was not.
        three-lane ``rpe_xmatch`` with ``make gate-test`` on its routed
        netlist, and ``make regress`` of the unit testbenches on seeds 1 to
        20 and of the top-level randomized tests on seeds 3 to 20, and
-       ``make coverage`` of the final tree
-     - a finished 2-core CI run
+       ``make coverage`` of the final tree, and a clean-clone CI run on two
+       cores
+     - ``make coverage`` after the table loads of the stimulus were
+       shortened

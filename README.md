@@ -184,7 +184,7 @@ recorded in `doc/verification.rst`.
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 8 cores: met by the last measured run, 50 min 28 s and 209.4 CPU minutes, on the tree before the mutant copy stopped building a full-size testbench and the top-level build kept its large units as classes, both of which cut CPU time. 2 cores: not met. A clean-clone run of the present tree pinned to two cores had used about 146 CPU minutes after 85 minutes and was still in its test stage (known issues) | `.ci/run` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 2 cores (`taskset -c 0,1`, nothing else running): 89 min 27 s and 177.8 CPU minutes, every check passing. 6 cores: 32 min 13 s and 187.8 CPU minutes. 8 cores: not measured on this tree, whose build machine has 6 cores. Steps in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | All 9 RAMs of the full-size top, the deep capture and the long lane delay sections included, are built from 180 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
 | planted faults | every row caught, at most two waived | 165 rows in the clean-clone `.ci/run` of release 1.3: 154 caught, 9 proved equivalent, 2 waived (m232 and m242, reasons in `dv/mutants/waivers.txt`), 0 survived. The 28 rows drawn in the lines that the second pass added or changed (m243 to m270) are all caught | `make mutants` |
 
@@ -204,8 +204,8 @@ recorded in `doc/verification.rst`.
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs seven jobs side by side: the top with `rpe_md_assemble`, `rpe_parse_stage` and `rpe_tlv` as black boxes, `rpe_md_assemble` with `rpe_md_merge` as a black box, `rpe_md_merge` at the two parameter sets in use, `rpe_tlv`, and `rpe_parse_stage` at each of its 24 parameter sets. `make elab ELAB_JOBS=flat` runs the flat check. |
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
 | coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
+| coverage of the shorter table loads | The coverage figures are of tree 343bdd6. The full-size stimulus has since been given shorter table loads, which leaves every packet and expected result as it was but moves packets in time, and no coverage run has counted the bins since. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
-| CI time on 2 cores | The 2-core target is missed. A clean-clone `.ci/run` pinned with `taskset -c 0,1` (other work confined to cores 2 to 7, and another build on the same two cores for about 25 of its minutes) had 61 of its 82 test logs after 85 minutes, with the longest top-level tests, seed 2 and the mutant stage still to run. From the CPU time those steps took before, it would have needed well over 120 minutes, so the run was stopped unfinished. The largest remaining costs are the top-level tests themselves, the unit testbenches built again in the mutant copy and the equivalence proofs of the mutant stage. Figures in `doc/verification.rst`. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly, and counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so it is tested only in `unit_xmatch` and `unit_root_lookup`. |
