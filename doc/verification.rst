@@ -2809,7 +2809,8 @@ two job slots. The longest top-level tests (``parity`` alone takes about
 500 s of CPU time), seed 2 and the mutant stage were still to run. A
 complete mutant stage with proofs took 5,495 CPU seconds in a separate run
 with the same mutant tests, on the tree before the lane delay change, so the 2-core run would have needed well over 120
-minutes, and it was stopped unfinished. The 2-core target is missed.
+minutes, and it was stopped unfinished. That tree missed the 2-core
+target, which the present tree meets (Release 1.3 runs, above).
 
 .. code-block:: sh
 
@@ -3270,7 +3271,7 @@ full size and 408 s at the small size, and its 14 ``unit_md_assemble``
 rows ran for 1,254 s of wall-clock time between them. Apart from the last 50 s of each run, at
 least two processes of the stage were running in every 5 s sample.
 
-No 2-core clean-clone run was taken. The figures above, with the older ones
+No 2-core clean-clone run of that tree was finished. The figures above, with the older ones
 for lint (242 s), the 40 top-level tests (2,167 s) and seed 2 (about
 570 s), add up to 260 to 270 CPU minutes on this loaded machine, which two
 cores cannot run in 100 minutes. The last 8-core clean-clone run on a quiet

@@ -205,6 +205,7 @@ recorded in `doc/verification.rst`.
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
 | coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
 | coverage of the shorter table loads | The coverage figures are of tree 343bdd6. The full-size stimulus has since been given shorter table loads, which leaves every packet and expected result as it was but moves packets in time, and no coverage run has counted the bins since. |
+| CI on 8 cores not measured | The build machine of the present tree has six cores, so the 8-core target is shown only by the 6-core run (32 min 13 s). The last 8-core run, of the tree before the shorter steps, took 63 min 2 s. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly, and counter wrap is tested only in `unit_stats`. |
