@@ -154,8 +154,12 @@ package rpe_pkg;
     EXC_NO_TRANSITION = 5'd9,
     EXC_HEADER_LIMIT  = 5'd10,
     EXC_TLV_LENGTH    = 5'd11,
-    EXC_TLV_LIMIT     = 5'd12
+    EXC_TLV_LIMIT     = 5'd12,
+    EXC_VALIDATION    = 5'd13
   } exc_e;
+
+  // the last code, and the size of the per-code counter block
+  localparam exc_e EXC_LAST = EXC_VALIDATION;
 
   typedef enum logic [1:0] {
     COUNT_NONE      = 2'd0,
@@ -200,6 +204,62 @@ package rpe_pkg;
     L4_BAD        = 2'd2,
     L4_UNVERIFIED = 2'd3
   } l4_result_e;
+
+  // per-layer validators
+  typedef enum logic [2:0] {
+    VALID_NONE   = 3'd0,
+    VALID_IPV4   = 3'd1,
+    VALID_IPV6   = 3'd2,
+    VALID_TCP    = 3'd3,
+    VALID_UDP    = 3'd4,
+    VALID_GRE    = 3'd5,
+    VALID_VXLAN  = 3'd6,
+    VALID_GENEVE = 3'd7
+  } validator_e;
+
+  localparam int RULE_W = 4;
+
+  // failing rule of each validator, the first in this order
+  localparam logic [RULE_W-1:0] RULE_NONE = 4'd0;
+  localparam logic [RULE_W-1:0] RULE_IPV4_VERSION = 4'd1;
+  localparam logic [RULE_W-1:0] RULE_IPV4_IHL = 4'd2;
+  localparam logic [RULE_W-1:0] RULE_IPV4_TOTAL_LENGTH = 4'd3;
+  localparam logic [RULE_W-1:0] RULE_IPV4_END = 4'd4;
+  localparam logic [RULE_W-1:0] RULE_IPV6_VERSION = 4'd1;
+  localparam logic [RULE_W-1:0] RULE_IPV6_SOURCE = 4'd2;
+  localparam logic [RULE_W-1:0] RULE_IPV6_DESTINATION = 4'd3;
+  localparam logic [RULE_W-1:0] RULE_IPV6_END = 4'd4;
+  localparam logic [RULE_W-1:0] RULE_TCP_OFFSET = 4'd1;
+  localparam logic [RULE_W-1:0] RULE_TCP_END = 4'd2;
+  localparam logic [RULE_W-1:0] RULE_UDP_LENGTH = 4'd1;
+  localparam logic [RULE_W-1:0] RULE_UDP_END = 4'd2;
+  localparam logic [RULE_W-1:0] RULE_GRE_VERSION = 4'd1;
+  localparam logic [RULE_W-1:0] RULE_GRE_ROUTING = 4'd2;
+  localparam logic [RULE_W-1:0] RULE_VXLAN_FLAG = 4'd1;
+  localparam logic [RULE_W-1:0] RULE_VXLAN_RESERVED = 4'd2;
+  localparam logic [RULE_W-1:0] RULE_GENEVE_VERSION = 4'd1;
+
+  // bytes from the cursor that each validator reads, the smallest min_len a table command accepts
+  function automatic logic [7:0] validator_min_len(validator_e validator);
+    unique case (validator)
+      VALID_IPV4:   return 8'd4;
+      VALID_IPV6:   return 8'd40;
+      VALID_TCP:    return 8'd13;
+      VALID_UDP:    return 8'd6;
+      VALID_GRE:    return 8'd2;
+      VALID_VXLAN:  return 8'd8;
+      VALID_GENEVE: return 8'd1;
+      default:      return 8'd0;
+    endcase
+  endfunction
+
+  // outer ip length at the packet end, on the end segment sideband
+  typedef enum logic [1:0] {
+    IPLEN_NONE       = 2'd0,
+    IPLEN_GOOD       = 2'd1,
+    IPLEN_BAD        = 2'd2,
+    IPLEN_UNVERIFIED = 2'd3
+  } ip_length_result_e;
 
   localparam int IP4_CHECKS = 2;
   localparam int L4_CHECKS = 2;
@@ -250,6 +310,7 @@ package rpe_pkg;
   } rule_t;
 
   typedef struct packed {
+    validator_e             validator;
     logic                   hash_enable;
     logic [HASH_PROF_W-1:0] hash_prof;
     csum_kind_e             csum_kind;
@@ -465,11 +526,20 @@ package rpe_pkg;
     logic                ipv6;
     logic                fragmented;
     logic                unverifiable;
+    // ipv6 payload length 0, so no validator rule uses the ip end
+    logic                end_unknown;
     logic [CURSOR_W-1:0] cursor;
     logic [IP_END_W-1:0] ip_end;
     logic                before_base;
     logic [CSUM_W-1:0]   addr_sum;
   } ip_layer_t;
+
+  // outermost ip end of a packet not held whole, compared with the packet length at egress
+  typedef struct packed {
+    logic                valid;
+    logic [STAGE_W-1:0]  stage;
+    logic [IP_END_W-1:0] ip_end;
+  } outer_check_t;
 
   typedef struct packed {
     logic                valid;
@@ -499,7 +569,14 @@ package rpe_pkg;
     ip_layer_t                    ip;
     ip4_check_t [IP4_CHECKS-1:0]  ip4;
     l4_check_t [L4_CHECKS-1:0]    l4;
+    outer_check_t                 outer;
   } csum_state_t;
+
+  // lane part of the outer ip length check
+  typedef struct packed {
+    logic                pending;
+    logic [IP_END_W-1:0] ip_end;
+  } ip_length_part_t;
 
   // lane part of an L4 check, finished at the packet's end segment
   typedef struct packed {
@@ -539,6 +616,8 @@ package rpe_pkg;
     logic                               running;
     exc_e                               exc;
     logic [3:0]                         cond_code;
+    validator_e                         validator;
+    logic [RULE_W-1:0]                  validation_rule;
     logic                               parity_err;
     logic [NODE_W-1:0]                  stop_node;
     logic [CURSOR_W-1:0]                stop_cursor;
@@ -577,7 +656,9 @@ package rpe_pkg;
     logic [HASH_W-1:0]              hash;
     logic [HASH_PROF_W-1:0]         hash_prof;
     logic                           hash_valid;
-    logic [23:0]                    reserved;
+    logic [16:0]                    reserved;
+    logic [RULE_W-1:0]              validation_rule;
+    validator_e                     validator;
     ip4_result_e [IP4_CHECKS-1:0]   ip4;
   } status_ext_t;
 
@@ -614,6 +695,7 @@ package rpe_pkg;
     logic [MD_W-1:0]             md;
     status_t                     status;
     l4_part_t [L4_CHECKS-1:0]    l4;
+    ip_length_part_t             ip_length;
   } lane_out_t;
 
   // finished walk, for statistics and parity capture
@@ -643,6 +725,7 @@ package rpe_pkg;
     for (int i = 0; i < L4_CHECKS; i++) begin
       result.l4[i].valid = 1'b0;
     end
+    result.outer.valid = 1'b0;
     return result;
   endfunction
 
@@ -713,6 +796,7 @@ package rpe_pkg;
   localparam logic [11:0] REG_STATS_L4_BAD = 12'h498;
   localparam logic [11:0] REG_STATS_L4_UNVERIFIED = 12'h4a0;
   localparam logic [11:0] REG_STATS_RESUMED = 12'h4a8;
+  localparam logic [11:0] REG_STATS_IP_LENGTH_BAD = 12'h4b0;
   localparam logic [11:0] REG_STATS_EXC = 12'h500;
   localparam logic [11:0] REG_STATS_NODE = 12'h600;
 
@@ -725,8 +809,8 @@ package rpe_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 
-  // release 1.3, major in bits 31:16 and minor in bits 15:0
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+  // release 1.4, major in bits 31:16 and minor in bits 15:0
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
 
   function automatic logic [31:0] params_value(logic [7:0] skid_depth);
     return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), skid_depth};
