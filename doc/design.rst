@@ -56,7 +56,8 @@ modules (``rtl/*_checker.sv``).
        chain
    * - ``rpe_parse_stage``
      - ``rpe_hdr_view``, ``rpe_len_fn``, ``rpe_flag_fields``,
-       ``rpe_node_ops``, ``rpe_node_checks`` and ``rpe_rule_records``
+       ``rpe_node_ops``, ``rpe_validate``, ``rpe_node_checks`` and
+       ``rpe_rule_records``
    * - ``rpe_tlv``
      - ``rpe_hdr_view``, one ``rpe_tlv_position`` per byte position and
        ``rpe_tlv_collect``

@@ -45,6 +45,7 @@ rtl/rpe_par_capture.sv
 rtl/rpe_window_shift.sv
 rtl/rpe_pass_handover.sv
 rtl/rpe_pass_merge.sv
+rtl/rpe_validate.sv
 rtl/rpe_parse_stage.sv
 rtl/rpe_ram_1r1w.sv
 rtl/rpe_root_lookup.sv

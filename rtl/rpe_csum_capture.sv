@@ -12,8 +12,11 @@ module rpe_csum_capture
     input  logic                       fragmented,
     input  logic                       segments_left,
     input  logic                       udp_short,
+    input  logic                       payload_zero,
     input  logic                       sum_zero,
     input  logic                       ip_short,
+    input  logic                       outer,
+    input  logic        [IP_END_W-1:0] outer_end,
     output csum_state_t                state_next
 );
 
@@ -27,12 +30,14 @@ module rpe_csum_capture
 
   // new ip layer at this node, inside the slot's own window
   always_comb begin
-    layer            = '0;
-    layer.valid      = 1'b1;
-    layer.ipv6       = (kind == CSUM_IPV6);
-    layer.fragmented = (kind == CSUM_IPV4) && fragmented;
-    layer.cursor     = cursor;
-    layer.ip_end     = end_sum;
+    layer             = '0;
+    layer.valid       = 1'b1;
+    layer.ipv6        = (kind == CSUM_IPV6);
+    layer.fragmented  = (kind == CSUM_IPV4) && fragmented;
+    // a jumbogram's end is not in its header
+    layer.end_unknown = (kind == CSUM_IPV6) && payload_zero;
+    layer.cursor      = cursor;
+    layer.ip_end      = end_sum;
   end
 
   always_comb begin
@@ -93,6 +98,11 @@ module rpe_csum_capture
           state_next.l4[i] = l4_check;
           l4_taken = 1'b1;
         end
+      end
+      if (outer && !state.outer.valid) begin
+        state_next.outer.valid  = 1'b1;
+        state_next.outer.stage  = STAGE_W'(STAGE);
+        state_next.outer.ip_end = outer_end;
       end
     end
   end

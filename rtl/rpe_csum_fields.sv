@@ -11,6 +11,7 @@ module rpe_csum_fields
     output logic                               fragmented,
     output logic                               segments_left,
     output logic                               udp_short,
+    output logic                               payload_zero,
     output logic                               sum_zero,
     output logic                               ip_short
 );
@@ -39,6 +40,7 @@ module rpe_csum_fields
   assign sum_zero = (word_six == '0);
   assign segments_left = (head[3] != '0);
   assign udp_short = (payload_length < 16'(UDP_HEADER));
+  assign payload_zero = (payload_length == '0);
 
   // current layer ends before the l4 minimum header
   assign min_end = IP_END_W'(cursor) + IP_END_W'(min_len);

@@ -21,6 +21,7 @@ module rpe_node_checks
     input  logic                                                 prof_parity,
     input  logic                                                 prof_config,
     input  logic                                                 min_fail,
+    input  logic                                                 valid_fail,
     input  logic                                                 cond_fail,
     input  logic [          3:0]                                 cond_code_in,
     input  logic                                                 count_fail,
@@ -105,8 +106,8 @@ module rpe_node_checks
       (min_fail || (!length_short && end_fail));
 
   // checks resolved in cycle 2
-  assign node_ok = !prof_parity && !prof_config && !min_fail && !cond_fail && !count_fail &&
-      !encap_fail;
+  assign node_ok = !prof_parity && !prof_config && !min_fail && !valid_fail && !cond_fail &&
+      !count_fail && !encap_fail;
   assign passed = node_ok && !length_short && !end_fail;
   assign proceed = passed && !leaf && !lookup_parity && hit && !limit_reached && !action_parity;
 
@@ -126,6 +127,8 @@ module rpe_node_checks
       exc = EXC_LENGTH;
     end else if (end_fail) begin
       exc = bound_code;
+    end else if (valid_fail) begin
+      exc = EXC_VALIDATION;
     end else if (cond_fail) begin
       exc       = EXC_CONDITION;
       cond_code = cond_code_in;

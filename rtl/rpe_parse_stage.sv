@@ -38,10 +38,12 @@ module rpe_parse_stage
   logic                                prof_config_c1;
   logic                                resume_reached_c1;
   logic        [PKT_CURSOR_W-1:0]      packet_cursor_c1;
+  logic        [PKT_CURSOR_W-1:0]      packet_end_c1;
 
   slot_t                               slot_1;
   logic                                process_1;
   logic        [PKT_CURSOR_W-1:0]      packet_cursor_1;
+  logic        [PKT_CURSOR_W-1:0]      packet_end_1;
   logic        [        SPAN-1:0][7:0] view_1;
   logic        [             4:0]      mask_shift_1;
   flag_prof_t                          flag_profile_1;
@@ -87,6 +89,7 @@ module rpe_parse_stage
 
   // packet offset of the node, added here off the cycle 2 and 3 paths
   assign packet_cursor_c1 = PKT_CURSOR_W'(slot_in.base) + PKT_CURSOR_W'(slot_in.cursor);
+  assign packet_end_c1 = PKT_CURSOR_W'(slot_in.base) + PKT_CURSOR_W'(slot_in.win_len);
 
   // parity report
   table_e                        prof_table_c1;
@@ -134,6 +137,7 @@ module rpe_parse_stage
       prof_table_1    <= prof_table_c1;
       prof_index_1    <= prof_index_c1;
       packet_cursor_1 <= packet_cursor_c1;
+      packet_end_1    <= packet_end_c1;
     end
   end
 
@@ -167,6 +171,11 @@ module rpe_parse_stage
   logic                                                     csum_udp_short_c2;
   logic                                                     csum_zero_c2;
   logic                                                     csum_ip_short_c2;
+  logic                                                     csum_jumbo_c2;
+  logic                                                     validation_fail_c2;
+  logic  [      RULE_W-1:0]                                 validation_rule_c2;
+  logic                                                     outer_check_c2;
+  logic  [    IP_END_W-1:0]                                 own_ip_end_c2;
 
   slot_t                                                    slot_2;
   logic                                                     process_2;
@@ -202,7 +211,12 @@ module rpe_parse_stage
   logic                                                     csum_udp_short_2;
   logic                                                     csum_zero_2;
   logic                                                     csum_ip_short_2;
+  logic                                                     csum_jumbo_2;
   logic  [PKT_CURSOR_W-1:0]                                 packet_cursor_2;
+  logic                                                     validation_fail_2;
+  logic  [      RULE_W-1:0]                                 validation_rule_2;
+  logic                                                     outer_check_2;
+  logic  [    IP_END_W-1:0]                                 own_ip_end_2;
 
   rpe_len_fn #(
       .SPAN     (SPAN),
@@ -289,8 +303,23 @@ module rpe_parse_stage
       .fragmented   (csum_fragmented_c2),
       .segments_left(csum_segments_c2),
       .udp_short    (csum_udp_short_c2),
+      .payload_zero (csum_jumbo_c2),
       .sum_zero     (csum_zero_c2),
       .ip_short     (csum_ip_short_c2)
+  );
+
+  // layer validator, against the ip layer before this node
+  rpe_validate u_validate (
+      .head         (view_1[39:0]),
+      .validator    (slot_1.desc.validator),
+      .packet_cursor(packet_cursor_1),
+      .ip           (slot_1.csum.ip),
+      .whole        (slot_1.whole),
+      .packet_end   (packet_end_1),
+      .fail         (validation_fail_c2),
+      .rule         (validation_rule_c2),
+      .outer        (outer_check_c2),
+      .ip_end       (own_ip_end_c2)
   );
 
   // next-protocol key, big-endian, right-aligned
@@ -367,7 +396,12 @@ module rpe_parse_stage
       csum_udp_short_2  <= csum_udp_short_c2;
       csum_zero_2       <= csum_zero_c2;
       csum_ip_short_2   <= csum_ip_short_c2;
+      csum_jumbo_2      <= csum_jumbo_c2;
       packet_cursor_2   <= packet_cursor_1;
+      validation_fail_2 <= validation_fail_c2;
+      validation_rule_2 <= validation_rule_c2;
+      outer_check_2     <= outer_check_c2;
+      own_ip_end_2      <= own_ip_end_c2;
     end
   end
 
@@ -410,6 +444,7 @@ module rpe_parse_stage
       .prof_parity  (prof_parity_2),
       .prof_config  (prof_config_2),
       .min_fail     (min_fail_2),
+      .valid_fail   (validation_fail_2),
       .cond_fail    (cond_fail_2),
       .cond_code_in (cond_code_2),
       .count_fail   (count_fail_2),
@@ -465,8 +500,11 @@ module rpe_parse_stage
       .fragmented   (csum_fragmented_2),
       .segments_left(csum_segments_2),
       .udp_short    (csum_udp_short_2),
+      .payload_zero (csum_jumbo_2),
       .sum_zero     (csum_zero_2),
       .ip_short     (csum_ip_short_2),
+      .outer        (outer_check_2),
+      .outer_end    (own_ip_end_2),
       .state_next   (csum_c3)
   );
 
@@ -541,6 +579,13 @@ module rpe_parse_stage
         slot_c3.cond_code   = cond_code_c3;
         slot_c3.stop_node   = slot_2.desc.node_id;
         slot_c3.stop_cursor = slot_2.cursor;
+        if (exc_c3 == EXC_VALIDATION) begin
+          slot_c3.validator       = slot_2.desc.validator;
+          slot_c3.validation_rule = validation_rule_2;
+        end else begin
+          slot_c3.validator       = VALID_NONE;
+          slot_c3.validation_rule = '0;
+        end
         if (parity_c3) begin
           slot_c3.parity_err = 1'b1;
           slot_c3.par        = par_c3;
