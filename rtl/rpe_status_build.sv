@@ -45,6 +45,11 @@ module rpe_status_build
       status.cond_code = slot.cond_code;
     end
 
+    if (slot.exc == EXC_VALIDATION) begin
+      status.ext.validator       = slot.validator;
+      status.ext.validation_rule = slot.validation_rule;
+    end
+
     // every region registered by the walk is reported unparsed
     for (int k = 0; k < STAGES; k++) begin
       if (slot.regions[k].valid && !no_root) begin

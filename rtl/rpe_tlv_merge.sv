@@ -62,12 +62,14 @@ module rpe_tlv_merge
     status = walk_status;
 
     if (stopped) begin
-      status.exc         = stop_exc;
-      status.stop_node   = stop_node;
-      status.stop_cursor = stop_cursor;
-      status.hdr_count   = HDR_COUNT_W'(stop_stage) + HDR_COUNT_W'(1);
-      status.depth       = stop_depth;
-      status.cond_code   = '0;
+      status.exc                 = stop_exc;
+      status.stop_node           = stop_node;
+      status.stop_cursor         = stop_cursor;
+      status.hdr_count           = HDR_COUNT_W'(stop_stage) + HDR_COUNT_W'(1);
+      status.depth               = stop_depth;
+      status.cond_code           = '0;
+      status.ext.validator       = VALID_NONE;
+      status.ext.validation_rule = '0;
     end
 
     // a stop below the handover makes the first pass final
