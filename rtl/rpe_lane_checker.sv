@@ -145,7 +145,8 @@ module rpe_lane_checker
   // status word
   a_bubble_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !out.valid |-> (out.md == '0) && (out.status == '0) && (out.l4 == '0));
+      !out.valid |-> (out.md == '0) && (out.status == '0) && (out.l4 == '0) &&
+      (out.ip_length == '0));
 
   a_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,6 +159,31 @@ module rpe_lane_checker
   a_condition_code :
   assert property (@(posedge clk) disable iff (!rst_n)
       out.status.cond_code != '0 |-> out.status.exc == EXC_CONDITION);
+
+  // highest rule code of each validator
+  function automatic int rule_count(input validator_e validator);
+    unique case (validator)
+      VALID_IPV4, VALID_IPV6: return 4;
+      VALID_TCP, VALID_UDP, VALID_GRE, VALID_VXLAN: return 2;
+      VALID_GENEVE: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  int rule_limit;
+
+  assign rule_limit = rule_count(out.status.ext.validator);
+
+  a_validation_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out.status.ext.validator != VALID_NONE) || (out.status.ext.validation_rule != '0) |->
+      out.status.exc == EXC_VALIDATION);
+
+  a_validation_rule_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out.valid && (out.status.exc == EXC_VALIDATION) |->
+      (out.status.ext.validation_rule != '0) &&
+      (int'(out.status.ext.validation_rule) <= rule_limit));
 
   a_none_has_header :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -157,6 +157,7 @@ module rpe_parse_stage_checker
     any = state.ip.valid;
     for (int i = 0; i < IP4_CHECKS; i++) any |= state.ip4[i].valid;
     for (int i = 0; i < L4_CHECKS; i++) any |= state.l4[i].valid;
+    any |= state.outer.valid;
     return any;
   endfunction
 
@@ -209,8 +210,29 @@ module rpe_parse_stage_checker
              (csum_after.l4[i].kind == CSUM_ICMPV4 && !csum_after.l4[i].ip_valid));
       end
     end
+    if (csum_before.outer.valid) begin
+      csum_kept &= (csum_after.outer == csum_before.outer);
+    end else if (csum_after.outer.valid) begin
+      csum_new_ok &= (csum_after.outer.stage == STAGE_W'(STAGE)) && !csum_before.ip.valid &&
+          !shadow[2].whole && ((shadow[2].desc.validator == VALID_IPV4) ||
+          (shadow[2].desc.validator == VALID_IPV6));
+    end
     csum_layer_clean = csum_after.ip.valid || (csum_after.ip == '0);
   end
+
+  // highest rule code of each validator
+  function automatic int rule_count(input validator_e validator);
+    unique case (validator)
+      VALID_IPV4, VALID_IPV6: return 4;
+      VALID_TCP, VALID_UDP, VALID_GRE, VALID_VXLAN: return 2;
+      VALID_GENEVE: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  int rule_limit;
+
+  assign rule_limit = rule_count(slot_out.validator);
 
   // slots without a walk pass unchanged
   a_pass_through :
@@ -289,6 +311,29 @@ module rpe_parse_stage_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       out_processed && slot_out.exc == EXC_PARITY |-> slot_out.parity_err);
 
+  // validation
+  a_validation_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_out.valid && ((slot_out.validator != VALID_NONE) || (slot_out.validation_rule != '0)) |->
+      (slot_out.exc == EXC_VALIDATION) && !slot_out.running);
+
+  a_validation_rule_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_out.valid && (slot_out.exc == EXC_VALIDATION) |-> (slot_out.validation_rule != '0) &&
+      (int'(slot_out.validation_rule) <= rule_limit));
+
+  a_validation_without_validator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && (shadow[2].desc.validator == VALID_NONE) |-> out_exc != EXC_VALIDATION);
+
+  // a failing validator ends the walk at its own node and writes nothing
+  a_validation_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && (out_exc == EXC_VALIDATION) |->
+      !out_passed && !out_handover && (slot_out.exc == EXC_VALIDATION) &&
+      (slot_out.validator == shadow[2].desc.validator) && (csum_after == csum_before) &&
+      (slot_out.depth == shadow[2].depth) && (slot_out.count == shadow[2].count));
+
   a_leaf_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_processed && !slot_out.running && slot_out.exc == EXC_NONE && !out_handover |->
@@ -312,6 +357,11 @@ module rpe_parse_stage_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_live[2] && !out_handover |->
       (slot_out.resumed == sent.resumed) && (slot_out.resume_stage == sent.resume_stage));
+
+  a_ipv4_end_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_processed && out_passed && (shadow[2].desc.csum_kind == CSUM_IPV4) |->
+      !csum_after.ip.end_unknown);
 
   a_new_layer_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
