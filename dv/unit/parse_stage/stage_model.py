@@ -47,7 +47,7 @@ L4_CHECKS = 2
 COND = [("enable", 1), ("negate", 1), ("offset", 6), ("mask", 16), ("value", 16), ("code", 4)]
 RULE = [("enable", 1), ("frame", 1), ("md_off", 5), ("len_m1", 4), ("source", 3), ("arg", 16)]
 DESC = [
-    ("hash_enable", 1), ("hash_prof", 3), ("csum_kind", 4), ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
+    ("validator", 3), ("hash_enable", 1), ("hash_prof", 3), ("csum_kind", 4), ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
     ("len_enable", 1), ("len_off", 6), ("len_bytes", 3), ("len_mask", 32), ("len_swap", 1),
     ("len_mult", 4), ("len_add", 8), ("flag_enable", 1), ("flag_prof", 3), ("next_off", 6),
     ("next_bytes", 3), ("cond", ("arr", 2, COND)), ("count_op", 2), ("count_idx", 2),
@@ -70,20 +70,23 @@ RECORD = [("valid", 1), ("frame", 1), ("depth", 2), ("md_off", 5), ("len_m1", 4)
 REGION = [("valid", 1), ("prof", 2), ("offset", 8), ("length", 9), ("node_id", 6), ("cursor", 9),
           ("depth", 2)]
 PAR = [("valid", 1), ("table_id", 4), ("stage", 4), ("index", 5)]
-IP_LAYER = [("valid", 1), ("ipv6", 1), ("fragmented", 1), ("unverifiable", 1), ("cursor", 9),
-            ("ip_end", 17), ("before_base", 1), ("addr_sum", 16)]
+IP_LAYER = [("valid", 1), ("ipv6", 1), ("fragmented", 1), ("unverifiable", 1),
+            ("end_unknown", 1), ("cursor", 9), ("ip_end", 17), ("before_base", 1),
+            ("addr_sum", 16)]
 IP4_CHECK = [("valid", 1), ("stage", 4), ("start", 9), ("stop", 9)]
 HASH_CHOICE = [("valid", 1), ("prof", 3), ("depth", 2)]
 L4_CHECK = [("valid", 1), ("stage", 4), ("kind", 4), ("unverified", 1), ("no_sum", 1),
             ("to_end", 1), ("start", 9), ("range_end", 17), ("ip_valid", 1), ("ipv6", 1),
             ("ip_cursor", 9), ("ip_before_base", 1), ("ip_addr_sum", 16)]
+OUTER_CHECK = [("valid", 1), ("stage", 4), ("ip_end", 17)]
 CSUM = [("ip", IP_LAYER), ("ip4", ("arr", IP4_CHECKS, IP4_CHECK)),
-        ("l4", ("arr", L4_CHECKS, L4_CHECK))]
+        ("l4", ("arr", L4_CHECKS, L4_CHECK)), ("outer", OUTER_CHECK)]
 SLOT = [
     ("valid", 1), ("window", 8 * WINDOW_BYTES), ("win_len", 9), ("whole", 1), ("full", 1),
     ("trunc", 1), ("gap", 1), ("mac_err", 1), ("port", 4), ("epoch", 1), ("lane", 1),
     ("deep_index", 5), ("resumed", 1), ("resume_stage", 4), ("base", 9), ("running", 1),
-    ("exc", 5), ("cond_code", 4), ("parity_err", 1), ("stop_node", 6), ("stop_cursor", 9),
+    ("exc", 5), ("cond_code", 4), ("validator", 3), ("validation_rule", 4), ("parity_err", 1),
+    ("stop_node", 6), ("stop_cursor", 9),
     ("desc", DESC), ("cursor", 9), ("depth", 2), ("hdr_count", 4), ("count", ("arr", 4, 8)),
     ("header_limit", 4), ("encap_limit", 2), ("count_limit", ("arr", 4, 8)),
     ("records", ("arr", STAGES, ("arr", RULES, RECORD))), ("regions", ("arr", STAGES, REGION)),
@@ -141,7 +144,7 @@ def parity(spec, value):
     return bin(pack(spec, value)).count("1") & 1
 
 
-assert width(DESC) == 316
+assert width(DESC) == 319
 assert width(FLAG_PROF) == 310
 assert width(TLV_PROF) == 490
 
@@ -224,6 +227,7 @@ def empty(slot):
     out["csum"]["ip"]["valid"] = 0
     for check in out["csum"]["ip4"] + out["csum"]["l4"]:
         check["valid"] = 0
+    out["csum"]["outer"]["valid"] = 0
     return out
 
 
@@ -237,7 +241,7 @@ def checksum(slot, out, desc, header_len, stage):
     if kind == CSUM_IPV4:
         state["ip"] = {"valid": 1, "ipv6": 0,
                        "fragmented": int(big_endian(slot, cursor + 6, 2) & 0x3FFF != 0),
-                       "unverifiable": 0, "cursor": cursor,
+                       "unverifiable": 0, "end_unknown": 0, "cursor": cursor,
                        "ip_end": packet + big_endian(slot, cursor + 2, 2),
                        "before_base": 0, "addr_sum": 0}
         for check in state["ip4"]:
@@ -246,8 +250,10 @@ def checksum(slot, out, desc, header_len, stage):
                               "stop": cursor + header_len})
                 break
     elif kind == CSUM_IPV6:
+        payload = big_endian(slot, cursor + 4, 2)
         state["ip"] = {"valid": 1, "ipv6": 1, "fragmented": 0, "unverifiable": 0,
-                       "cursor": cursor, "ip_end": packet + 40 + big_endian(slot, cursor + 4, 2),
+                       "end_unknown": int(payload == 0), "cursor": cursor,
+                       "ip_end": packet + 40 + payload,
                        "before_base": 0, "addr_sum": 0}
     elif kind == CSUM_IPV6_FRAG:
         if ip["valid"]:
@@ -526,7 +532,8 @@ class Builder:
     def slot(self, data=b"", cursor=0, desc=None, **fields):
         rng = self.rng
         slot = randomized(SLOT, rng)
-        slot.update({"valid": 1, "running": 1, "exc": NONE, "cond_code": 0, "parity_err": 0,
+        slot.update({"valid": 1, "running": 1, "exc": NONE, "cond_code": 0, "validator": 0,
+                     "validation_rule": 0, "parity_err": 0,
                      "win_len": 256, "whole": 0, "full": 1, "cursor": cursor, "depth": 0,
                      "hdr_count": rng.randrange(0, 3), "header_limit": 0, "encap_limit": 3,
                      "count_limit": [255] * 4, "epoch": rng.getrandbits(1),
@@ -971,6 +978,7 @@ def random_nodes(b, count, second=False):
     rng = b.rng
     for n in range(count):
         desc = randomized(DESC, rng)
+        desc["validator"] = 0
         desc["min_len"] = rng.choice([0, 4, 8, 14, 20, rng.getrandbits(8)])
         desc["csum_kind"] = rng.choice(list(range(9)) * 2 + [desc["csum_kind"]])
         desc["len_enable"] = rng.getrandbits(1)
