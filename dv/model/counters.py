@@ -1,4 +1,4 @@
-from rpe_model import CSUM_BAD, CSUM_UNVERIFIED, Faults, Head, Walk, WINDOW_BYTES
+from rpe_model import CSUM_BAD, CSUM_UNVERIFIED, IPLEN_BAD, Faults, Head, Walk, WINDOW_BYTES
 
 REG_PAR_STATUS = 0x080
 REG_IRQ_ENABLE = 0x084
@@ -10,6 +10,7 @@ REG_IP4_BAD = 0x490
 REG_L4_BAD = 0x498
 REG_L4_UNVERIFIED = 0x4A0
 REG_RESUMED = 0x4A8
+REG_IP_LENGTH_BAD = 0x4B0
 REG_EXC = 0x500
 REG_NODE = 0x600
 
@@ -35,6 +36,7 @@ class Stats:
         self.l4_bad = 0
         self.l4_unverified = 0
         self.resumed = 0
+        self.ip_length_bad = 0
         self.exc = [0] * EXC_COUNTERS
         self.node = [0] * NODE_COUNTERS
 
@@ -45,6 +47,7 @@ class Stats:
         self.l4_bad = (self.l4_bad + int(any(c.result == CSUM_BAD for c in result.l4))) & COUNTER_MASK
         self.l4_unverified = (self.l4_unverified + int(any(c.result == CSUM_UNVERIFIED for c in result.l4))) & COUNTER_MASK
         self.resumed = (self.resumed + int(result.resumed)) & COUNTER_MASK
+        self.ip_length_bad = (self.ip_length_bad + int(result.ip_length_code == IPLEN_BAD)) & COUNTER_MASK
         self.exc[result.exception] = (self.exc[result.exception] + 1) & COUNTER_MASK
         for node_id in result.nodes:
             self.node[node_id] = (self.node[node_id] + 1) & COUNTER_MASK
@@ -52,7 +55,8 @@ class Stats:
     def counters(self):
         """(address, value) of every counter, in address order."""
         rows = [(REG_PKT_IN, self.pkt_in), (REG_PKT_OUT, self.pkt_out), (REG_IP4_BAD, self.ip4_bad),
-                (REG_L4_BAD, self.l4_bad), (REG_L4_UNVERIFIED, self.l4_unverified), (REG_RESUMED, self.resumed)]
+                (REG_L4_BAD, self.l4_bad), (REG_L4_UNVERIFIED, self.l4_unverified), (REG_RESUMED, self.resumed),
+                (REG_IP_LENGTH_BAD, self.ip_length_bad)]
         rows += [(REG_EXC + 8 * code, value) for code, value in enumerate(self.exc)]
         rows += [(REG_NODE + 8 * node_id, value) for node_id, value in enumerate(self.node)]
         return rows

@@ -13,6 +13,9 @@ SOURCES = ("header", "flag", "offset", "length", "node", "counter", "constant")
 COUNT_OPS = ("none", "increment", "clear", "decrement")
 # checksum kinds in descriptor code order
 CSUM_KINDS = ("none", "ipv4", "ipv6", "ipv6-fragment", "ipv6-routing", "tcp", "udp", "icmpv4", "icmpv6")
+# validators in descriptor code order, and the header bytes each one reads
+VALIDATORS = ("none", "ipv4", "ipv6", "tcp", "udp", "gre", "vxlan", "geneve")
+VALIDATOR_MIN_LEN = {"none": 0, "ipv4": 4, "ipv6": 40, "tcp": 13, "udp": 6, "gre": 2, "vxlan": 8, "geneve": 1}
 
 # hash profile limits, areas in code order
 HASH_PROFILES = 8
@@ -165,6 +168,14 @@ class Node:
     rules: list
     csum: str = "none"
     hash: object = None
+    validator: str = "none"
+
+    def breaks_limit(self):
+        """Reason a table command refuses this node's descriptor, or None."""
+        least = VALIDATOR_MIN_LEN[self.validator]
+        if self.min_len < least:
+            return f"{self.validator} validator reads {least} bytes, min-hdr-length is {self.min_len}"
+        return None
 
 
 @dataclass(frozen=True)
@@ -463,7 +474,10 @@ def _node(spec, node_id):
         rules=rules,
         csum=spec.get("csum", "none"),
         hash=hash_profile(spec.get("hash")),
+        validator=spec.get("validator", "none"),
     )
+    if node.validator not in VALIDATORS:
+        raise ValueError(f"{name}: unknown validator {node.validator}")
     if node.csum not in CSUM_KINDS:
         raise ValueError(f"{name}: unknown checksum kind {node.csum}")
     if not 0 <= node.next_bytes <= 4:
@@ -482,7 +496,8 @@ def _ports(spec):
     return 0xFFFF
 
 
-def load_graph(source, name=None):
+def load_graph(source, name=None, strict=True):
+    """Graph of a CPL JSON object or file. Without strict, nodes whose descriptor the block refuses are kept."""
     if isinstance(source, (str, Path)):
         path = Path(source)
         text = json.loads(path.read_text())
@@ -493,7 +508,11 @@ def load_graph(source, name=None):
     ids = assign_node_ids(names)
     nodes = {}
     for item in text["parse-nodes"]:
-        nodes[item["name"]] = _node(item, ids[item["name"]])
+        node = _node(item, ids[item["name"]])
+        reason = node.breaks_limit()
+        if strict and reason is not None:
+            raise ValueError(f"{node.name}: {reason}")
+        nodes[item["name"]] = node
     tables = {}
     for item in text.get("proto-tables", []):
         ents = []

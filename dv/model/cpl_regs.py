@@ -3,8 +3,8 @@ import sys
 
 sys.dont_write_bytecode = True
 
-from cpl import (SOURCES, COUNT_OPS, CSUM_KINDS, HASH_FIELDS, HASH_KEY_BYTES, HASH_PROFILES, STAGES, hash_profile,
-                 load_graph)
+from cpl import (SOURCES, COUNT_OPS, CSUM_KINDS, HASH_FIELDS, HASH_KEY_BYTES, HASH_PROFILES, STAGES, VALIDATORS,
+                 VALIDATOR_MIN_LEN, hash_profile, load_graph)
 from rpe_config import ENTRIES, SMALL
 from rpe_model import Faults
 
@@ -32,6 +32,10 @@ TABLE_SIZE = {TBL_MATCH: ENTRIES, TBL_ROOT: 8, TBL_FLAG: 8, TBL_TLV: 4, TBL_HASH
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
+
+DESC_BITS = 319
+MATCH_BITS = 395
+ROOT_BITS = 373
 
 
 class Image:
@@ -65,7 +69,8 @@ def rule_image(rule):
 
 
 def descriptor(node, flag_index, tlv_index, hash_index=None):
-    image = Image(316)
+    image = Image(DESC_BITS)
+    image.put(318, 316, VALIDATORS.index(node.validator))
     if node.hash is not None:
         image.put(315, 315, 1)
         image.put(314, 312, hash_index[node.hash])
@@ -105,23 +110,23 @@ def descriptor(node, flag_index, tlv_index, hash_index=None):
 
 
 def match_image(source_id, entry, action):
-    image = Image(392)
-    image.put(391, 386, source_id)
-    image.put(385, 380, 0x3F)
-    image.put(379, 348, entry.key & entry.mask)
-    image.put(347, 316, entry.mask)
-    image.put(315, 0, action)
+    image = Image(MATCH_BITS)
+    image.put(394, 389, source_id)
+    image.put(388, 383, 0x3F)
+    image.put(382, 351, entry.key & entry.mask)
+    image.put(350, 319, entry.mask)
+    image.put(318, 0, action)
     return image.value
 
 
 def root_image(parser, action):
-    image = Image(370)
-    image.put(369, 354, parser.ports)
-    image.put(353, 350, parser.header_limit)
-    image.put(349, 348, parser.encap_limit)
+    image = Image(ROOT_BITS)
+    image.put(372, 357, parser.ports)
+    image.put(356, 353, parser.header_limit)
+    image.put(352, 351, parser.encap_limit)
     for index, limit in enumerate(parser.count_limits):
-        image.put(8 * index + 323, 8 * index + 316, limit)
-    image.put(315, 0, action)
+        image.put(8 * index + 326, 8 * index + 319, limit)
+    image.put(318, 0, action)
     return image.value
 
 
@@ -184,6 +189,21 @@ def hash_limit_broken(image):
             return True
         total += length
     return total > 36
+
+
+def descriptor_refused(desc):
+    """True when a table write must refuse this descriptor: its validator reads past min_len."""
+    validator = VALIDATORS[desc >> 316 & 7]
+    return (desc >> 291 & 0xFF) < VALIDATOR_MIN_LEN[validator]
+
+
+def entry_refused(table, image):
+    """True when the limit checks of a WRITE refuse this staged image for table (range and membership aside)."""
+    if table in (TBL_MATCH, TBL_ROOT):
+        return descriptor_refused(image & ((1 << DESC_BITS) - 1))
+    if table == TBL_HASH:
+        return hash_limit_broken(image)
+    return False
 
 
 def table_command(command, table, stage, index):
@@ -267,6 +287,9 @@ class Loader:
             plan[(table, 0)] = rows
 
         def desc(node):
+            reason = node.breaks_limit()
+            if reason is not None:
+                raise ValueError(f"{graph.name}: {node.name}: {reason}")
             return descriptor(node, flag_index, tlv_index, hash_index)
 
         images, roles = [], []
@@ -385,6 +408,21 @@ class Loader:
             entry.bad = command == CMD_WRITE_BAD
             entry.role = ("profile", prof)
             self.roles[key] = entry.role
+        return self.ops
+
+    def write_entry_raw(self, table, stage, index, image, command=CMD_WRITE):
+        """Writes of one match or root image, with the response the block must give.
+
+        A refused write leaves the entry unchanged. An accepted one keeps the entry's role in the shadow.
+        """
+        self.ops = []
+        entry = self.entries[(table, stage, index)]
+        self.stage_image(image)
+        refused = entry_refused(table, image) or entry.member[self.active]
+        self.write_reg(REG_TBL_CMD, table_command(command, table, stage, index), RESP_SLVERR if refused else RESP_OKAY)
+        if not refused:
+            entry.image = image
+            entry.bad = command == CMD_WRITE_BAD
         return self.ops
 
     def commit(self):

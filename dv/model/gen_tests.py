@@ -38,7 +38,7 @@ REG_EPOCH = 0x010
 REG_PASS_CTRL = 0x018
 REG_PASS_STATUS = 0x01C
 ID_VALUE = 0x52504531
-VERSION_VALUE = 0x00010003
+VERSION_VALUE = 0x00010004
 PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config.STAGES << 12 | 8 << 8
                 | rpe_config.SKID_DEPTH)
 
@@ -123,14 +123,14 @@ class Stim:
                 result = rpe_model.run_packet(graph, data, port, err, model_seg, hold, epoch, faults=faults,
                                               open_end=open_end, hold_beat=hold_beat, **mode)
             self.lines.append(f"E {ident} {result.out_len} {int(result.trunc)} {result.md_hex()} {result.status_hex()} "
-                              f"{result.l4_code:x}")
+                              f"{result.l4_code:x} {result.ip_length_code:x}")
             self.counts[result.exception] = self.counts.get(result.exception, 0) + 1
             self.walk_lines(ident, epoch, result, graph, data, port, faults)
             if cuts and graph is not None:
                 for cut in range(3 * rpe_model.SEG_BYTES, len(data), rpe_model.SEG_BYTES):
                     cut_walk = counters.cut_result(graph, data, port, cut, epoch, faults, **mode)
                     self.lines.append(f"C {ident} {epoch} {cut} {cut_walk.md_hex()} {cut_walk.status_hex()} "
-                                      f"{cut_walk.l4_code:x}")
+                                      f"{cut_walk.l4_code:x} {cut_walk.ip_length_code:x}")
                     self.lines.append(walk_line(ident, epoch, cut, cut_walk))
             self.lines.append(cover_line(ident, epoch, graph, result, data, err, model_seg,
                                          hold if hold_beat == 1 else 0))
@@ -223,7 +223,8 @@ def hash_use(graph, result):
 
 def walk_line(ident, epoch, cut, result):
     nodes = ",".join(f"{node_id:x}" for node_id in result.nodes) or "-"
-    return f"N {ident} {epoch} {cut} {result.exception:x} {nodes} {int(result.ip4_bad)} {result.l4_code:x}"
+    return (f"N {ident} {epoch} {cut} {result.exception:x} {nodes} {int(result.ip4_bad)} {result.l4_code:x} "
+            f"{result.ip_length_code:x}")
 
 
 def setup(stim, loader, graph):
@@ -1101,7 +1102,7 @@ def test_stats(folder):
 
     stim.comment("register block responses")
     stim.read(counters.REG_STATS_CTRL + 4, 0, resp=2)
-    stim.read(counters.REG_L4_UNVERIFIED + 16, 0, resp=2)
+    stim.read(counters.REG_IP_LENGTH_BAD + 8, 0, resp=2)
     stim.read(counters.REG_EXC + 8 * counters.EXC_COUNTERS, 0, resp=2)
     stim.write(counters.REG_PKT_IN, 0, 2)
     stim.write(counters.REG_EXC + 8 * rpe_model.NONE, 0, 2)

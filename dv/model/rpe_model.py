@@ -1,7 +1,7 @@
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import rpe_config
-from cpl import STAGES
+from cpl import STAGES, VALIDATORS
 
 WINDOW_BYTES = 256
 SEG_BYTES = 128
@@ -25,6 +25,46 @@ NO_TRANSITION = 9
 HEADER_LIMIT = 10
 TLV_LENGTH = 11
 TLV_LIMIT = 12
+VALIDATION = 13
+
+# validator codes of the descriptor and status word
+VALID_NONE = 0
+VALID_IPV4 = 1
+VALID_IPV6 = 2
+VALID_TCP = 3
+VALID_UDP = 4
+VALID_GRE = 5
+VALID_VXLAN = 6
+VALID_GENEVE = 7
+
+# failing rule of each validator, the first in this order
+RULE_NONE = 0
+RULE_IPV4_VERSION = 1
+RULE_IPV4_IHL = 2
+RULE_IPV4_TOTAL_LENGTH = 3
+RULE_IPV4_END = 4
+RULE_IPV6_VERSION = 1
+RULE_IPV6_SOURCE = 2
+RULE_IPV6_DESTINATION = 3
+RULE_IPV6_END = 4
+RULE_TCP_OFFSET = 1
+RULE_TCP_END = 2
+RULE_UDP_LENGTH = 1
+RULE_UDP_END = 2
+RULE_GRE_VERSION = 1
+RULE_GRE_ROUTING = 2
+RULE_VXLAN_FLAG = 1
+RULE_VXLAN_RESERVED = 2
+RULE_GENEVE_VERSION = 1
+
+# outer ip length at the packet end
+IPLEN_NONE = 0
+IPLEN_GOOD = 1
+IPLEN_BAD = 2
+IPLEN_UNVERIFIED = 3
+
+IPV6_HEADER = 40
+LOOPBACK6 = bytes(15) + b"\x01"
 
 # checksum results
 CSUM_NONE = 0
@@ -50,7 +90,7 @@ EXCEPTION_NAMES = {
     NONE: "NONE", NO_ROOT: "NO_ROOT", PARITY: "PARITY", CONFIG: "CONFIG", LENGTH: "LENGTH",
     TRUNCATED: "TRUNCATED", CONDITION: "CONDITION", COUNTER_LIMIT: "COUNTER_LIMIT",
     ENCAP_LIMIT: "ENCAP_LIMIT", NO_TRANSITION: "NO_TRANSITION", HEADER_LIMIT: "HEADER_LIMIT",
-    TLV_LENGTH: "TLV_LENGTH", TLV_LIMIT: "TLV_LIMIT",
+    TLV_LENGTH: "TLV_LENGTH", TLV_LIMIT: "TLV_LIMIT", VALIDATION: "VALIDATION",
 }
 
 
@@ -138,6 +178,8 @@ class Step:
     depth: int = 0
     passed: bool = False
     second: bool = False
+    # ip end this node offers as the outer check, when it passes
+    outer: int = None
 
 
 @dataclass
@@ -157,6 +199,11 @@ class Result:
     resumed: bool = False
     resume_stage: int = 0
     resume_cursor: int = 0
+    validator: int = VALID_NONE
+    validation_rule: int = RULE_NONE
+    # outer ip end compared with the packet length at its end segment, or None
+    outer_end: int = None
+    ip_length_code: int = IPLEN_NONE
 
     @property
     def ip4_bad(self):
@@ -185,6 +232,11 @@ class IpLayer:
     fragmented: bool = False
     unverifiable: bool = False
     second: bool = False
+    end_unknown: bool = False
+
+    @property
+    def end_usable(self):
+        return not (self.fragmented or self.end_unknown)
 
 
 @dataclass
@@ -353,6 +405,8 @@ class Walk:
         self.md = bytearray(MD_BYTES)
         self.exception = NONE
         self.cond_code = 0
+        self.validator = VALID_NONE
+        self.validation_rule = RULE_NONE
         self.stop_node = 0
         self.stop_cursor = 0
         self.headers = 0
@@ -417,24 +471,125 @@ class Walk:
             node = self.graph.nodes[step.node]
             kind = node.csum
             cursor = step.cursor
-            if kind == "ipv4":
-                fragment = big_endian(window, cursor + 6, 2) & 0x3FFF
-                layer = IpLayer(False, cursor, cursor + big_endian(window, cursor + 2, 2), fragmented=bool(fragment),
-                                second=step.second)
-                if len(self.ip4) < IP4_CHECKS:
-                    total = ones_sum(window, cursor, cursor + step.length)
-                    self.ip4.append(Ip4Check(cursor, step.length, total,
-                                             CSUM_GOOD if total == 0xFFFF else CSUM_BAD))
-            elif kind == "ipv6":
-                layer = IpLayer(True, cursor, cursor + 40 + big_endian(window, cursor + 4, 2), second=step.second)
-            elif kind == "ipv6-fragment":
-                if layer is not None:
-                    layer.fragmented = True
-            elif kind == "ipv6-routing":
-                if layer is not None and big_endian(window, cursor + 3, 1) != 0:
-                    layer.unverifiable = True
+            if kind == "ipv4" and len(self.ip4) < IP4_CHECKS:
+                total = ones_sum(window, cursor, cursor + step.length)
+                self.ip4.append(Ip4Check(cursor, step.length, total, CSUM_GOOD if total == 0xFFFF else CSUM_BAD))
             elif kind in L4_KINDS and len(self.l4) < L4_CHECKS:
                 self.l4.append(self.l4_check(node, step, layer))
+            layer = self.next_layer(layer, step)
+
+    def next_layer(self, layer, step):
+        """IP layer of the checksum state after a counting node."""
+        window = self.view(step.second)
+        kind = self.graph.nodes[step.node].csum
+        cursor = step.cursor
+        if kind == "ipv4":
+            fragment = big_endian(window, cursor + 6, 2) & 0x3FFF
+            return IpLayer(False, cursor, cursor + big_endian(window, cursor + 2, 2), fragmented=bool(fragment),
+                           second=step.second)
+        if kind == "ipv6":
+            payload = big_endian(window, cursor + 4, 2)
+            return IpLayer(True, cursor, cursor + IPV6_HEADER + payload, second=step.second, end_unknown=payload == 0)
+        if layer is None:
+            return None
+        if kind == "ipv6-fragment":
+            return replace(layer, fragmented=True)
+        if kind == "ipv6-routing" and big_endian(window, cursor + 3, 1) != 0:
+            return replace(layer, unverifiable=True)
+        return layer
+
+    def current_layer(self):
+        """IP layer before the node of the last step, from the nodes that passed ahead of it."""
+        layer = None
+        for step in self.trace[:-1]:
+            if step.passed:
+                layer = self.next_layer(layer, step)
+        return layer
+
+    def ip_end_rule(self, end, layer, whole, packet_end, rule):
+        """Rule of an IP end against the enclosing layer, the packet held whole, or else the outer check."""
+        if layer is not None:
+            return (rule if layer.end_usable and end > layer.end else RULE_NONE), None
+        if whole:
+            return (rule if end > packet_end else RULE_NONE), None
+        return RULE_NONE, end
+
+    def validate(self, node, window, cursor, whole, packet_end):
+        """Failing rule of the node's validator (0 when it passes), and the ip end it offers as the outer check."""
+        kind = node.validator
+        layer = self.current_layer()
+        usable = layer is not None and layer.end_usable
+        first = big_endian(window, cursor, 1)
+
+        if kind == "ipv4":
+            ihl = first & 0xF
+            total = big_endian(window, cursor + 2, 2)
+            if first >> 4 != 4:
+                return RULE_IPV4_VERSION, None
+            if ihl < 5:
+                return RULE_IPV4_IHL, None
+            if total < 4 * ihl:
+                return RULE_IPV4_TOTAL_LENGTH, None
+            return self.ip_end_rule(cursor + total, layer, whole, packet_end, RULE_IPV4_END)
+
+        if kind == "ipv6":
+            source = read(window, cursor + 8, 16)
+            destination = read(window, cursor + 24, 16)
+            payload = big_endian(window, cursor + 4, 2)
+            if first >> 4 != 6:
+                return RULE_IPV6_VERSION, None
+            if source[0] == 0xFF or source == LOOPBACK6:
+                return RULE_IPV6_SOURCE, None
+            if destination == LOOPBACK6 or (destination[0] == 0xFF and (destination[1] & 0xF) <= 1):
+                return RULE_IPV6_DESTINATION, None
+            # a jumbogram has no end to check
+            if payload == 0:
+                return RULE_NONE, None
+            return self.ip_end_rule(cursor + IPV6_HEADER + payload, layer, whole, packet_end, RULE_IPV6_END)
+
+        if kind == "tcp":
+            offset = big_endian(window, cursor + 12, 1) >> 4
+            if offset < 5:
+                return RULE_TCP_OFFSET, None
+            if usable and cursor + 4 * offset > layer.end:
+                return RULE_TCP_END, None
+            return RULE_NONE, None
+
+        if kind == "udp":
+            length = big_endian(window, cursor + 4, 2)
+            # the ip payload length stands in for a zero udp length over ipv6
+            if layer is not None and layer.ipv6 and length == 0:
+                return RULE_NONE, None
+            if length < UDP_HEADER:
+                return RULE_UDP_LENGTH, None
+            if usable and cursor + length > layer.end:
+                return RULE_UDP_END, None
+            return RULE_NONE, None
+
+        if kind == "gre":
+            if big_endian(window, cursor + 1, 1) & 0x7:
+                return RULE_GRE_VERSION, None
+            if first & 0x40:
+                return RULE_GRE_ROUTING, None
+            return RULE_NONE, None
+
+        if kind == "vxlan":
+            if not first & 0x08:
+                return RULE_VXLAN_FLAG, None
+            if first & ~0x08 or big_endian(window, cursor + 1, 3) or big_endian(window, cursor + 7, 1):
+                return RULE_VXLAN_RESERVED, None
+            return RULE_NONE, None
+
+        if kind == "geneve":
+            return (RULE_GENEVE_VERSION if first >> 6 else RULE_NONE), None
+        return RULE_NONE, None
+
+    def outer_check(self):
+        """Outer ip end of the first counting node that offers one, or None."""
+        for step in self.trace:
+            if step.passed and step.outer is not None:
+                return step.outer
+        return None
 
     def l4_check(self, node, step, layer):
         head = self.head
@@ -502,6 +657,8 @@ class Walk:
         self.regions = {slot: region for slot, region in self.regions.items() if slot <= engine.stage}
         self.exception = engine.exception
         self.cond_code = 0
+        self.validator = VALID_NONE
+        self.validation_rule = RULE_NONE
         self.stop_node = step.node_id
         self.stop_cursor = step.cursor
         self.headers = engine.stage + 1
@@ -600,6 +757,16 @@ class Walk:
 
             if cursor + length > bound:
                 return self.bound_failed(stage, node, cursor, second, bound_code)
+
+            # validator
+            if node.validator != "none":
+                whole = self.second_whole if second else self.head.whole
+                rule, step.outer = self.validate(node, window, cursor, whole, bound)
+                if rule != RULE_NONE:
+                    self.exception = VALIDATION
+                    self.validator = VALIDATORS.index(node.validator)
+                    self.validation_rule = rule
+                    return None
 
             # conditions
             for cond in node.conditions:
@@ -735,17 +902,29 @@ class Walk:
             word |= (offset & 0xFF | size << 8 | (offset >> 8 & 1) << 17) << (80 + 20 * slot)
         for index, check in enumerate(self.ip4):
             word |= check.result << (320 + 2 * index)
+        word |= self.validator << 324 | self.validation_rule << 327
         if self.hash is not None:
             word |= 1 << 348 | self.hash.index << 349 | self.hash.value << 352
         return word
 
+    def ip_length_code(self, outer):
+        """End-segment result of the outer check against the packet length."""
+        if outer is None:
+            return IPLEN_NONE
+        if self.head.cut:
+            return IPLEN_UNVERIFIED
+        return IPLEN_BAD if outer > self.head.out_len else IPLEN_GOOD
+
     def result(self, epoch):
         md = bytes(self.md) if self.exception != NO_ROOT else bytes(MD_BYTES)
         stage, cursor = self.resume if self.resume is not None else (0, 0)
+        outer = self.outer_check() if self.graph is not None else None
         return Result(md=md, status=self.status(epoch), out_len=self.head.out_len, trunc=self.head.cut,
                       exception=self.exception, trace=self.trace, nodes=[step.node_id for step in self.trace],
                       par=self.par, tlv=self.engines, ip4=self.ip4, l4=self.l4, hash=self.hash,
-                      resumed=self.resume is not None, resume_stage=stage, resume_cursor=cursor)
+                      resumed=self.resume is not None, resume_stage=stage, resume_cursor=cursor,
+                      validator=self.validator, validation_rule=self.validation_rule, outer_end=outer,
+                      ip_length_code=self.ip_length_code(outer))
 
 
 def run_packet(graph, data, port=0, err=0, seg=0, hold=0, epoch=1, faults=None, open_end=False, hold_beat=1,

@@ -138,10 +138,12 @@ def statistics():
     assert stats.exc[rpe_model.NONE] == 1 and stats.exc[rpe_model.LENGTH] == 1 and stats.exc[rpe_model.NO_ROOT] == 1
     assert stats.node[1:4] == [2, 1, 1] and sum(stats.node) == 4
     reads = stats.reads()
-    assert len(reads) == 2 * (6 + 16 + 64)
+    assert len(reads) == 2 * (7 + 16 + 64)
     assert reads[0] == "R 480 3 ffffffff 0" and reads[1] == "R 484 0 ffffffff 0"
     assert reads[10] == "R 4a8 0 ffffffff 0" and reads[11] == "R 4ac 0 ffffffff 0"
-    assert reads[12 + 2 * rpe_model.LENGTH] == "R 520 1 ffffffff 0"
+    assert reads[12] == "R 4b0 0 ffffffff 0" and reads[13] == "R 4b4 0 ffffffff 0"
+    assert reads[14 + 2 * rpe_model.LENGTH] == "R 520 1 ffffffff 0"
+    assert reads[14 + 2 * rpe_model.VALIDATION] == "R 568 0 ffffffff 0"
     assert reads[-2] == "R 7f8 0 ffffffff 0" and reads[-1] == "R 7fc 0 ffffffff 0"
     stats.node[5] = (1 << 48) - 1
     stats.add(rpe_model.run_packet(graph, tcp_frame()))
@@ -913,13 +915,14 @@ def hash_images():
     assert action >> 316 == 0 and cpl_regs.descriptor(graph.nodes["ether"], {}, {}, index) >> 312 == 0
     entry = graph.entries(graph.nodes["ether"])[0]
     match = cpl_regs.match_image(1, entry, action)
-    assert (bits(match, 391, 386), bits(match, 385, 380), bits(match, 379, 348), bits(match, 347, 316)) == (
+    assert (bits(match, 394, 389), bits(match, 388, 383), bits(match, 382, 351), bits(match, 350, 319)) == (
         1, 0x3F, 0x800, 0xFFFFFFFF)
-    assert bits(match, 315, 0) == action and match >> 392 == 0
+    assert bits(match, 318, 0) == action and match >> 395 == 0
     parser = cpl.Parser("p", "ether", 0x8001, 5, 1, [1, 2, 3, 4])
     root = cpl_regs.root_image(parser, action)
-    assert (bits(root, 369, 354), bits(root, 353, 350), bits(root, 349, 348)) == (0x8001, 5, 1)
-    assert [bits(root, 8 * j + 323, 8 * j + 316) for j in range(4)] == [1, 2, 3, 4] and bits(root, 315, 0) == action
+    assert (bits(root, 372, 357), bits(root, 356, 353), bits(root, 352, 351)) == (0x8001, 5, 1)
+    assert [bits(root, 8 * j + 326, 8 * j + 319) for j in range(4)] == [1, 2, 3, 4] and bits(root, 318, 0) == action
+    assert root >> 373 == 0 and digest.IMAGE_WORDS[0] == 13 and digest.IMAGE_WORDS[1] == 12
 
     # hash profile, key byte 0 on top, field f at 13f + 12 : 13f
     image = cpl_regs.hash_image(ipv4.hash)
