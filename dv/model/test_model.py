@@ -12,6 +12,7 @@ logging.getLogger("scapy").setLevel(logging.ERROR)
 from scapy.all import (Ether, GRE, HBHOptUnknown, ICMP, ICMPv6EchoRequest, IP, IPv6,  # noqa: E402
                        IPv6ExtHdrDestOpt, IPv6ExtHdrFragment, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw,
                        TCP, UDP)
+from scapy.contrib.geneve import GENEVE  # noqa: E402
 from scapy.layers.vxlan import VXLAN  # noqa: E402
 
 import counters
@@ -1480,6 +1481,493 @@ def pass_latency():
     assert (cpl_regs.REG_PASS_CTRL, cpl_regs.REG_PASS_STATUS, counters.REG_RESUMED) == (0x018, 0x01C, 0x4A8)
 
 
+IHL = {"field-off": 0, "field-len": 1, "mask": "0x0f", "multiplier": 4}
+DATA_OFFSET = {"field-off": 12, "field-len": 1, "mask": "0xf0", "multiplier": 4}
+V = rpe_model
+
+
+def stack_graph():
+    """Ethernet, IP, fragment, TCP, UDP and tunnel nodes, every validator on."""
+    offset = {"ents": [{"type": "offset", "md-off": 0}]}
+    nodes = [
+        {"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "ether"}},
+        {"name": "ipv4", "min-hdr-length": 20, "hdr-length": IHL, "csum": "ipv4", "validator": "ipv4",
+         "next-proto": {"field-off": 9, "field-len": 1, "table": "ip"}, "metadata": offset},
+        {"name": "ipv6", "min-hdr-length": 40, "csum": "ipv6", "validator": "ipv6",
+         "next-proto": {"field-off": 6, "field-len": 1, "table": "ip"}, "metadata": offset},
+        {"name": "fragment", "min-hdr-length": 8, "csum": "ipv6-fragment",
+         "next-proto": {"field-off": 0, "field-len": 1, "table": "ip"}},
+        {"name": "tcp", "min-hdr-length": 20, "hdr-length": DATA_OFFSET, "csum": "tcp", "validator": "tcp",
+         "metadata": {"ents": [{"hdr-src-off": 0, "length": 4, "md-off": 4}]}},
+        {"name": "udp", "min-hdr-length": 8, "csum": "udp", "validator": "udp",
+         "next-proto": {"field-off": 2, "field-len": 2, "table": "udp"},
+         "metadata": {"ents": [{"hdr-src-off": 0, "length": 4, "md-off": 4}]}},
+        {"name": "gre", "min-hdr-length": 4, "validator": "gre",
+         "next-proto": {"field-off": 2, "field-len": 2, "table": "ether"}},
+        {"name": "vxlan", "min-hdr-length": 8, "validator": "vxlan", "encap": True,
+         "metadata": {"ents": [{"hdr-src-off": 4, "length": 3, "md-off": 8}]}},
+        {"name": "geneve", "min-hdr-length": 8, "validator": "geneve"},
+        {"name": "bare", "min-hdr-length": 20, "validator": "ipv4",
+         "next-proto": {"field-off": 9, "field-len": 1, "table": "ip"}},
+        {"name": "data", "min-hdr-length": 0},
+    ]
+    tables = [{"name": "ether", "ents": [{"key": "0x0800", "node": "ipv4"}, {"key": "0x86dd", "node": "ipv6"},
+                                         {"key": "0x88b5", "node": "bare"}]},
+              {"name": "ip", "ents": [{"key": 6, "node": "tcp"}, {"key": 17, "node": "udp"},
+                                      {"key": 47, "node": "gre"}, {"key": 4, "node": "ipv4"},
+                                      {"key": 41, "node": "ipv6"}, {"key": 44, "node": "fragment"}]},
+              {"name": "udp", "ents": [{"key": 4789, "node": "vxlan"}, {"key": 6081, "node": "geneve"},
+                                       {"default": True, "node": "data"}]}]
+    return cpl.load_graph({"parsers": [{"name": "stack", "root-node": "ether"}], "parse-nodes": nodes,
+                           "proto-tables": tables}, name="stack")
+
+
+def probe_graph(validator, min_len=None, conditions=()):
+    """Ethernet type 0x88b5, then one leaf with the validator and no length function."""
+    least = cpl.VALIDATOR_MIN_LEN[validator]
+    probe = {"name": "probe", "min-hdr-length": least if min_len is None else min_len, "validator": validator,
+             "conditions": list(conditions), "metadata": {"ents": [{"type": "node", "md-off": 0}]}}
+    nodes = [{"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "t"}},
+             probe]
+    return cpl.load_graph({"parsers": [{"name": "p", "root-node": "ether"}], "parse-nodes": nodes,
+                           "proto-tables": [{"name": "t", "ents": [{"key": "0x88b5", "node": "probe"}]}]},
+                          name=f"probe_{validator}")
+
+
+def probe(validator, header, total=None, **kw):
+    """Walk of header behind an Ethernet header, padded to total bytes."""
+    data = bytes(Ether(type=0x88B5)) + bytes(header)
+    data += bytes(max((total or 0) - len(data), 0))
+    return rpe_model.run_packet(probe_graph(validator, **kw), data)
+
+
+def verdict(result):
+    return result.exception, result.validator, result.validation_rule
+
+
+def failed(validator, rule):
+    return V.VALIDATION, cpl.VALIDATORS.index(validator), rule
+
+
+PASSED = (V.NONE, 0, 0)
+
+
+def validator_layouts():
+    assert (V.VALIDATION, V.VALID_IPV4, V.VALID_GENEVE, V.IPLEN_UNVERIFIED) == (13, 1, 7, 3)
+    assert [cpl.VALIDATOR_MIN_LEN[name] for name in cpl.VALIDATORS] == [0, 4, 40, 13, 6, 2, 8, 1]
+    assert V.EXCEPTION_NAMES[13] == "VALIDATION"
+
+    # descriptor top field, then the images
+    graph = stack_graph()
+    for name, code in (("ether", 0), ("ipv4", 1), ("ipv6", 2), ("tcp", 3), ("udp", 4), ("gre", 5), ("vxlan", 6),
+                       ("geneve", 7)):
+        desc = cpl_regs.descriptor(graph.nodes[name], {}, {}, {})
+        assert desc >> 316 == code and bits(desc, 307, 302) == graph.nodes[name].node_id
+        assert not cpl_regs.descriptor_refused(desc)
+        match = cpl_regs.match_image(2, cpl.TableEntry(6, 0xFF, name, False), desc)
+        assert (bits(match, 394, 389), bits(match, 382, 351), bits(match, 318, 316)) == (2, 6, code)
+        assert bits(cpl_regs.root_image(cpl.Parser("p", name, 1, 0, 2, [0] * 4), desc), 318, 316) == code
+
+    # a validator that reads past min_len is refused, at the minimum it is not
+    for name in cpl.VALIDATORS[1:]:
+        least = cpl.VALIDATOR_MIN_LEN[name]
+        try:
+            probe_graph(name, min_len=least - 1)
+            raise AssertionError(f"{name} below its minimum loaded")
+        except ValueError:
+            pass
+        spec = {"parsers": [{"name": "p", "root-node": "probe"}],
+                "parse-nodes": [{"name": "probe", "min-hdr-length": least - 1, "validator": name}]}
+        short = cpl.load_graph(spec, strict=False)
+        desc = cpl_regs.descriptor(short.nodes["probe"], {}, {}, {})
+        assert cpl_regs.descriptor_refused(desc)
+        assert not cpl_regs.descriptor_refused(desc + (1 << 291))
+        root = cpl_regs.root_image(short.parsers[0], desc)
+        assert cpl_regs.entry_refused(cpl_regs.TBL_ROOT, root)
+        assert cpl_regs.entry_refused(cpl_regs.TBL_MATCH, cpl_regs.match_image(1, cpl.TableEntry(0, 0, "probe", True),
+                                                                               desc))
+        try:
+            Loader().load(short)
+            raise AssertionError(f"{name} below its minimum was written")
+        except ValueError:
+            pass
+    try:
+        cpl.load_graph({"parsers": [{"name": "p", "root-node": "n"}],
+                        "parse-nodes": [{"name": "n", "min-hdr-length": 40, "validator": "ip"}]})
+        raise AssertionError("unknown validator loaded")
+    except ValueError:
+        pass
+
+    # raw writes: refused with SLVERR and no change, accepted otherwise
+    loader = Loader()
+    good = cpl_regs.root_image(graph.parsers[0], cpl_regs.descriptor(graph.nodes["ipv6"], {}, {}, {}))
+    bad = good - (1 << 291)
+    ops = loader.write_entry_raw(cpl_regs.TBL_ROOT, 0, 2, bad)
+    assert ops[-1] == f"W 020 {cpl_regs.table_command(2, 1, 0, 2):x} 2" and loader.entries[(1, 0, 2)].image == 0
+    ops = loader.write_entry_raw(cpl_regs.TBL_ROOT, 0, 2, good)
+    assert ops[-1] == f"W 020 {cpl_regs.table_command(2, 1, 0, 2):x} 0" and loader.entries[(1, 0, 2)].image == good
+    assert len(ops) == 2 and ops[0].startswith("W 064 ")
+
+    # status word: validator at 326:324 and rule at 330:327, only with the validation code
+    result = probe("gre", bytes.fromhex("0001"), 64)
+    assert verdict(result) == failed("gre", V.RULE_GRE_VERSION)
+    assert result.status >> 324 & 0x7F == 5 | 1 << 3 and result.status >> 331 & 0x1FFFF == 0
+    result = probe("gre", bytes.fromhex("4000"), 64)
+    assert result.status >> 324 & 0x7F == 5 | 2 << 3
+    result = probe("gre", bytes.fromhex("b000"), 64)
+    assert verdict(result) == PASSED and result.status >> 324 & 0x7F == 0
+
+    # counters
+    stats = counters.Stats()
+    stats.add(result)
+    stats.add(probe("geneve", b"\x40", 64))
+    long_bad = stack_packet(IP(src="10.0.0.1", dst="10.0.0.2", len=1400) / UDP(sport=1, dport=2), 1000)
+    stats.add(rpe_model.run_packet(graph, long_bad))
+    assert stats.exc[V.VALIDATION] == 1 and stats.ip_length_bad == 1
+    assert ("R 568 1 ffffffff 0" in stats.reads() and "R 4b0 1 ffffffff 0" in stats.reads())
+
+
+def stack_packet(layers, total=None, ether_type=None):
+    ether = Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
+    if ether_type is not None:
+        ether.type = ether_type
+    data = bytes(ether / layers)
+    if total is not None:
+        data = data[:total] + bytes(max(total - len(data), 0))
+    return data
+
+
+def validator_rules():
+    # ipv4, from the first byte; total length 20 reaches the packet end exactly
+    header = bytes(IP(src="10.0.0.1", dst="10.0.0.2", proto=253))
+    for first, total, want in ((0x45, 20, PASSED), (0x55, 20, failed("ipv4", 1)), (0x35, 4, failed("ipv4", 1)),
+                               (0x44, 20, failed("ipv4", 2)), (0x40, 20, failed("ipv4", 2)),
+                               (0x45, 19, failed("ipv4", 3)), (0x46, 23, failed("ipv4", 3)),
+                               (0x46, 24, PASSED), (0x45, 24, PASSED), (0x45, 25, failed("ipv4", 4)),
+                               (0x4F, 60, failed("ipv4", 4)), (0x45, 0, failed("ipv4", 3))):
+        data = bytes([first]) + header[1:2] + total.to_bytes(2, "big") + header[4:]
+        result = probe("ipv4", data, 38, min_len=20)
+        assert verdict(result) == want, (first, total, verdict(result))
+        assert result.ip_length_code == V.IPLEN_NONE
+
+    # ipv6 version, source and destination
+    def ipv6(**fields):
+        layer = IPv6(**{"src": "2001:db8::1", "dst": "2001:db8::2", "nh": 59, "plen": 0, **fields})
+        return bytes(layer)
+
+    cases = [({}, PASSED), ({"version": 4}, failed("ipv6", 1)), ({"src": "ff02::1"}, failed("ipv6", 2)),
+             ({"src": "::1"}, failed("ipv6", 2)), ({"src": "::"}, PASSED), ({"src": "::2"}, PASSED),
+             ({"src": "fe80::1"}, PASSED), ({"dst": "::1"}, failed("ipv6", 3)),
+             ({"dst": "ff01::1"}, failed("ipv6", 3)), ({"dst": "ff00::1"}, failed("ipv6", 3)),
+             ({"dst": "ff11::1"}, failed("ipv6", 3)), ({"dst": "ff02::1"}, PASSED), ({"dst": "ff0e::1"}, PASSED),
+             ({"dst": "ff12::1"}, PASSED), ({"dst": "fe01::1"}, PASSED),
+             ({"src": "::1", "dst": "::1"}, failed("ipv6", 2)), ({"version": 0, "dst": "::1"}, failed("ipv6", 1)),
+             ({"plen": 1}, failed("ipv6", 4)), ({"dst": "::1", "plen": 1}, failed("ipv6", 3))]
+    for fields, want in cases:
+        assert verdict(probe("ipv6", ipv6(**fields))) == want, (fields, want)
+    # the ip end against the packet end: equal passes, one past fails, a trailer passes
+    assert verdict(probe("ipv6", ipv6(plen=10), 64)) == PASSED
+    assert verdict(probe("ipv6", ipv6(plen=9), 64)) == PASSED
+    assert verdict(probe("ipv6", ipv6(plen=11), 64)) == failed("ipv6", 4)
+    assert verdict(probe("ipv6", ipv6(plen=0xFFFF), 64)) == failed("ipv6", 4)
+
+    # tcp data offset, without a length function
+    for offset, want in ((5, PASSED), (4, failed("tcp", 1)), (0, failed("tcp", 1)), (15, PASSED)):
+        assert verdict(probe("tcp", bytes(TCP(dataofs=offset)), 64)) == want
+
+    # udp length alone, with no ip layer
+    for length, want in ((8, PASSED), (7, failed("udp", 1)), (0, failed("udp", 1)), (0xFFFF, PASSED)):
+        assert verdict(probe("udp", bytes(UDP(len=length)), 64)) == want
+
+    # gre version and routing
+    for word, want in ((0x0000, PASSED), (0xB000, PASSED), (0x3000, PASSED), (0x0001, failed("gre", 1)),
+                       (0x0007, failed("gre", 1)), (0x0080, PASSED), (0x0008, PASSED), (0x4000, failed("gre", 2)),
+                       (0x4001, failed("gre", 1))):
+        assert verdict(probe("gre", word.to_bytes(2, "big") + b"\x08\x00", 64)) == want, hex(word)
+    assert verdict(probe("gre", bytes(GRE(routing_present=1)), 64)) == failed("gre", 2)
+    assert verdict(probe("gre", bytes(GRE(version=1)), 64)) == failed("gre", 1)
+
+    # vxlan flags and reserved bytes; the vni bytes are free
+    assert verdict(probe("vxlan", bytes(VXLAN(flags=0x08, vni=0xFFFFFF)), 64)) == PASSED
+    assert verdict(probe("vxlan", bytes(VXLAN(flags=0x0C, vni=1)), 64)) == failed("vxlan", 2)
+    assert verdict(probe("vxlan", bytes(VXLAN(flags=0x00, vni=1)), 64)) == failed("vxlan", 1)
+    for index, value in ((0, 0x88), (0, 0x09), (1, 0x01), (2, 0x80), (3, 0x01), (7, 0x01)):
+        header = bytearray(bytes(VXLAN(flags=0x08, vni=1)))
+        header[index] |= value
+        assert verdict(probe("vxlan", bytes(header), 64)) == failed("vxlan", 2), (index, value)
+    for index in (4, 5, 6):
+        header = bytearray(bytes(VXLAN(flags=0x08)))
+        header[index] = 0xFF
+        assert verdict(probe("vxlan", bytes(header), 64)) == PASSED
+    assert verdict(probe("vxlan", bytes(8), 64)) == failed("vxlan", 1)
+
+    # geneve version
+    assert verdict(probe("geneve", bytes(GENEVE(version=0, oam=1, critical=1)), 64)) == PASSED
+    for version in (1, 2, 3):
+        assert verdict(probe("geneve", bytes(GENEVE(version=version)), 64)) == failed("geneve", 1)
+
+    # no validator never fails
+    assert verdict(probe("none", b"\xff" * 40, 64)) == PASSED
+
+
+def layer_verdict(layers, total=None, **kw):
+    result = rpe_model.run_packet(stack_graph(), stack_packet(layers, total), **kw)
+    return verdict(result)
+
+
+def validator_ip_ends():
+    graph = stack_graph()
+    src, dst = "10.0.0.1", "10.0.0.2"
+
+    # tcp and udp ends against the ip end
+    for extra, want in ((0, PASSED), (-1, failed("tcp", 2))):
+        pkt = IP(src=src, dst=dst, len=40 + extra) / TCP()
+        assert layer_verdict(pkt, 64) == want
+        pkt = IP(src=src, dst=dst, len=52 + extra) / TCP(dataofs=8, options=[("NOP", None)] * 12)
+        assert layer_verdict(pkt, 80) == want
+    for extra, want in ((0, PASSED), (1, failed("udp", 2)), (-1, PASSED)):
+        pkt = IP(src=src, dst=dst, len=38) / UDP(len=18 + extra)
+        assert layer_verdict(pkt, 64) == want
+    assert layer_verdict(IP(src=src, dst=dst) / UDP(len=0), 64) == failed("udp", 1)
+    assert layer_verdict(IP(src=src, dst=dst) / UDP(len=7), 64) == failed("udp", 1)
+    assert layer_verdict(IP(src=src, dst=dst) / TCP(dataofs=4), 64) == (V.LENGTH, 0, 0)
+
+    # ipv6: a zero udp length stands for the payload length, a jumbogram has no end
+    six = {"src": "2001:db8::1", "dst": "2001:db8::2"}
+    assert layer_verdict(IPv6(**six) / UDP(len=0), 80) == PASSED
+    assert layer_verdict(IPv6(**six, plen=8) / UDP(len=9), 80) == failed("udp", 2)
+    assert layer_verdict(IPv6(**six, plen=8) / UDP(len=8), 80) == PASSED
+    assert layer_verdict(IPv6(**six, plen=0) / UDP(len=4000), 80) == PASSED
+    assert layer_verdict(IPv6(**six, plen=0) / UDP(len=4), 80) == failed("udp", 1)
+    assert layer_verdict(IPv6(**six, plen=0) / TCP(dataofs=15), 200) == PASSED
+    assert layer_verdict(IPv6(**six, plen=20) / TCP(dataofs=6), 200) == failed("tcp", 2)
+    jumbo = rpe_model.run_packet(graph, stack_packet(IPv6(**six, plen=0) / UDP(len=4000), 1000))
+    assert verdict(jumbo) == PASSED and jumbo.ip_length_code == V.IPLEN_NONE and jumbo.outer_end is None
+    walk = rpe_model.Walk(graph, rpe_model.capture(stack_packet(IPv6(**six, plen=0) / UDP(), 80)), 0)
+    walk.run()
+    layer = walk.next_layer(None, walk.trace[1])
+    assert layer.end_unknown and not layer.end_usable and layer.ipv6
+
+    # fragments: rules on the ip end do not apply, the others do
+    first = IP(src=src, dst=dst, flags="MF", len=1500) / UDP(sport=1, dport=2, len=3980)
+    assert layer_verdict(first, 1514) == PASSED
+    assert layer_verdict(IP(src=src, dst=dst, len=1500) / UDP(sport=1, dport=2, len=3980), 1514) == failed("udp", 2)
+    later = IP(src=src, dst=dst, frag=185, proto=17, len=1500) / Raw(bytes(UDP(sport=1, dport=2, len=3980)))
+    assert layer_verdict(later, 1514) == PASSED
+    later = IP(src=src, dst=dst, frag=185, proto=17, len=1500) / Raw(bytes(4) + bytes.fromhex("0005"))
+    assert layer_verdict(later, 1514) == failed("udp", 1)
+    assert layer_verdict(IP(src=src, dst=dst, flags="MF", len=40) / TCP(dataofs=10), 120) == PASSED
+    assert layer_verdict(IP(src=src, dst=dst, len=40) / TCP(dataofs=10), 120) == failed("tcp", 2)
+    frag6 = IPv6(**six, plen=16) / IPv6ExtHdrFragment(m=1) / UDP(len=3980)
+    assert layer_verdict(frag6, 1514) == PASSED
+    frag6 = IPv6(**six, plen=16) / IPv6ExtHdrFragment(m=1) / UDP(len=7)
+    assert layer_verdict(frag6, 100) == failed("udp", 1)
+    assert layer_verdict(IPv6(**six, plen=16) / IPv6ExtHdrFragment() / TCP(), 100) == PASSED
+
+    # an inner ip layer against the layer that encloses it
+    for inner, want in ((40, PASSED), (41, failed("ipv4", 4)), (30, PASSED)):
+        pkt = IP(src=src, dst=dst, len=60) / IP(src=dst, dst=src, len=inner) / UDP()
+        assert layer_verdict(pkt, 200) == want
+        assert layer_verdict(pkt, 2000) == want
+    inner6 = IPv6(**six, plen=20) / IPv6(**six, plen=0) / UDP(len=4000)
+    assert layer_verdict(inner6, 200) == PASSED
+    for plen, want in ((20, PASSED), (21, failed("ipv6", 4))):
+        pkt = IP(src=src, dst=dst, len=80) / IPv6(**six, plen=plen) / UDP()
+        assert layer_verdict(pkt, 2000) == want
+    # a fragmented outer layer leaves the inner end unchecked, a zero-length one is checked
+    pkt = IP(src=src, dst=dst, flags="MF", len=60) / IP(src=dst, dst=src, len=1000) / UDP()
+    assert layer_verdict(pkt, 200) == PASSED
+    pkt = IP(src=src, dst=dst, len=20) / IP(src=dst, dst=src, len=1000) / UDP()
+    assert layer_verdict(pkt, 200) == failed("ipv4", 4)
+    pkt = IP(src=src, dst=dst, len=200) / GRE(proto=0x86DD) / IPv6(**six, plen=137) / UDP()
+    assert layer_verdict(pkt, 214) == failed("ipv6", 4)
+    pkt = IP(src=src, dst=dst, len=200) / GRE(proto=0x86DD) / IPv6(**six, plen=136) / UDP()
+    assert layer_verdict(pkt, 214) == PASSED
+
+
+def ip_length(layers, total, **kw):
+    result = rpe_model.run_packet(stack_graph(), stack_packet(layers, total), **kw)
+    return result.exception, result.ip_length_code, result.outer_end
+
+
+def outer_ip_length():
+    src, dst = "10.0.0.1", "10.0.0.2"
+    six = {"src": "2001:db8::1", "dst": "2001:db8::2"}
+    bad, good, unverified = V.IPLEN_BAD, V.IPLEN_GOOD, V.IPLEN_UNVERIFIED
+
+    # a frame held whole checks its outer layer at the node
+    for total, size, want in ((186, 200, PASSED), (187, 200, failed("ipv4", 4)), (100, 200, PASSED),
+                              (986, 200, failed("ipv4", 4)), (242, 256, PASSED), (243, 256, failed("ipv4", 4))):
+        result = rpe_model.run_packet(stack_graph(), stack_packet(IP(src=src, dst=dst, len=total) / UDP(), size))
+        assert verdict(result) == want and result.ip_length_code == V.IPLEN_NONE
+    for plen, want in ((146, PASSED), (147, failed("ipv6", 4))):
+        assert layer_verdict(IPv6(**six, plen=plen) / UDP(), 200) == want
+
+    # past the window the outer end goes to the packet end: above, equal and below
+    pkt = IP(src=src, dst=dst, len=1400) / UDP(sport=1, dport=2, len=1380)
+    assert ip_length(pkt, 1000) == (V.NONE, bad, 1414)
+    assert ip_length(pkt, 1414) == (V.NONE, good, 1414)
+    assert ip_length(pkt, 1413) == (V.NONE, bad, 1414)
+    assert ip_length(pkt, 1500) == (V.NONE, good, 1414)
+    assert ip_length(pkt, 257) == (V.NONE, bad, 1414)
+    pkt6 = IPv6(**six, plen=1000) / UDP(sport=1, dport=2, len=1000)
+    assert ip_length(pkt6, 1054) == (V.NONE, good, 1054)
+    assert ip_length(pkt6, 1053) == (V.NONE, bad, 1054)
+    assert ip_length(pkt6, 600) == (V.NONE, bad, 1054)
+    assert ip_length(IPv6(**six, plen=0) / UDP(len=0), 600) == (V.NONE, V.IPLEN_NONE, None)
+    # a mac error leaves it, a cut by the block makes it unverified
+    assert ip_length(pkt, 1000, err=1) == (V.NONE, bad, 1414)
+    assert ip_length(pkt, 1414, err=1) == (V.NONE, good, 1414)
+    assert ip_length(pkt, 1414, hold=rpe_model.HOLD_WAIT) == (V.NONE, unverified, 1414)
+    assert ip_length(pkt, 1414, seg=1, hold=rpe_model.HOLD_WAIT) == (V.NONE, unverified, 1414)
+    assert ip_length(pkt, 1414, hold=rpe_model.HOLD_WAIT - 1) == (V.NONE, good, 1414)
+    assert ip_length(pkt, 512, open_end=True)[1] == unverified
+    for mode in (False, True):
+        cut = counters.cut_result(stack_graph(), stack_packet(pkt, 1414), 0, 384, 1, second_pass=mode)
+        assert cut.ip_length_code == unverified and cut.trunc
+        cut = counters.cut_result(stack_graph(), stack_packet(pkt, 1414), 0, 128, 1, second_pass=mode)
+        assert cut.ip_length_code == unverified
+    # a header held whole inside a 128-byte gap window is still not a packet held whole
+    short = IP(src=src, dst=dst, len=2000) / UDP(sport=1, dport=2)
+    assert ip_length(short, 200, seg=1, hold=rpe_model.HOLD_WAIT) == (V.NONE, unverified, 2014)
+
+    # the outer check stands beside a walk that fails later, and inner layers add none
+    inner = IP(src=src, dst=dst, len=1400) / IP(src=dst, dst=src, len=1381) / UDP(sport=1, dport=2)
+    assert ip_length(inner, 1414) == (V.VALIDATION, good, 1414)
+    assert ip_length(inner, 1000) == (V.VALIDATION, bad, 1414)
+    inner = IP(src=src, dst=dst, len=1400) / IP(src=dst, dst=src, len=1380) / UDP(sport=1, dport=2)
+    assert ip_length(inner, 1000) == (V.NONE, bad, 1414)
+    assert ip_length(IP(src=src, dst=dst, version=5, len=100) / UDP(), 1000) == (V.VALIDATION, V.IPLEN_NONE, None)
+
+    # the first counting node with no ip layer before it sets the check, a later one leaves it
+    bare = IP(src=src, dst=dst, len=1400) / IP(src=dst, dst=src, len=2000) / UDP(sport=1, dport=2)
+    result = rpe_model.run_packet(stack_graph(), stack_packet(bare, 1428, 0x88B5))
+    assert result.exception == V.NONE and result.ip_length_code == good and result.outer_end == 1414
+    assert [step.node for step in result.trace] == ["ether", "bare", "ipv4", "udp", "data"]
+    assert [step.outer for step in result.trace] == [None, 1414, 2034, None, None]
+    result = rpe_model.run_packet(stack_graph(), stack_packet(bare, 1413, 0x88B5))
+    assert result.exception == V.NONE and result.ip_length_code == bad and result.outer_end == 1414
+
+
+def tlv_stop_graph():
+    """A TLV region at stage 1 whose key leads to the ipv4 node."""
+    graph = stack_graph()
+    spec = copy.deepcopy(graph.source)
+    spec["parse-nodes"].append({"name": "opts", "min-hdr-length": 8, "tlvs": {"offset": 0},
+                                "next-proto": {"field-off": 6, "field-len": 2, "table": "ether"}})
+    spec["proto-tables"][0]["ents"].append({"key": "0x88b6", "node": "opts"})
+    return cpl.load_graph(spec, name="tlv_stop")
+
+
+def validator_ranking():
+    src, dst = "10.0.0.1", "10.0.0.2"
+
+    # bound failures rank first, the length function too
+    header = bytes(IP(src=src, dst=dst, version=5))
+    assert verdict(probe("ipv4", header[:16], min_len=20)) == (V.LENGTH, 0, 0)
+    assert verdict(probe("ipv4", header[:16] + bytes(4), min_len=20)) == failed("ipv4", 1)
+    assert layer_verdict(IP(src=src, dst=dst, ihl=4, version=5), 64) == (V.LENGTH, 0, 0)
+
+    # conditions rank after the validator
+    cond = {"field-off": 0, "mask": "0xf000", "value": "0x4000", "code": 9}
+    header = bytes(IP(src=src, dst=dst, proto=253))
+    for first, want in ((0x45, PASSED), (0x55, failed("ipv4", 1)), (0x44, failed("ipv4", 2))):
+        result = probe("ipv4", bytes([first]) + header[1:], 64, min_len=20, conditions=[cond])
+        assert verdict(result) == want and result.status >> 18 & 0xF == 0
+    result = probe("ipv4", bytes([0x45]) + header[1:], 64, min_len=20, conditions=[dict(cond, negate=True)])
+    assert verdict(result) == (V.CONDITION, 0, 0) and result.status >> 18 & 0xF == 9
+    result = probe("ipv4", bytes([0x44]) + header[1:], 64, min_len=20, conditions=[dict(cond, negate=True)])
+    assert verdict(result) == failed("ipv4", 2) and result.status >> 18 & 0xF == 0
+    # a node that fails after its validator passed sets no outer check
+    long = bytes([0x45, 0, 0x10, 0]) + header[4:]
+    result = probe("ipv4", long, 300, min_len=20, conditions=[dict(cond, negate=True)])
+    assert verdict(result) == (V.CONDITION, 0, 0) and result.ip_length_code == V.IPLEN_NONE
+    result = probe("ipv4", long, 300, min_len=20, conditions=[cond])
+    assert verdict(result) == PASSED and (result.ip_length_code, result.outer_end) == (V.IPLEN_BAD, 14 + 0x1000)
+
+    # the failing node writes nothing: no record, check, depth or header count
+    graph = stack_graph()
+    vx = stack_packet(IP(src=src, dst=dst) / UDP(sport=1, dport=4789) / VXLAN(flags=0x0C, vni=0xABCDEF), 100)
+    result = rpe_model.run_packet(graph, vx)
+    assert verdict(result) == failed("vxlan", 2)
+    assert result.md[0:8] == le16(14) + bytes(2) + bytes.fromhex("000112b5") and result.md[8:] == bytes(120)
+    assert result.status >> 5 & 0x3F == graph.nodes["vxlan"].node_id and result.status >> 28 & 0x1FF == 42
+    assert result.status >> 11 & 0xF == 3 and result.status >> 15 & 3 == 0 and result.nodes[-1] == 8
+    good = rpe_model.run_packet(graph, stack_packet(IP(src=src, dst=dst) / UDP(sport=1, dport=4789)
+                                                    / VXLAN(flags=0x08, vni=0xABCDEF), 100))
+    assert verdict(good) == PASSED and good.md[8:11] == bytes.fromhex("abcdef") and good.status >> 15 & 3 == 1
+    wrong = rpe_model.run_packet(graph, stack_packet(IP(src=src, dst=dst, version=6) / UDP(), 64))
+    assert verdict(wrong) == failed("ipv4", 1) and wrong.ip4 == [] and wrong.md == bytes(128)
+    assert wrong.status >> 320 & 0xF == 0 and wrong.l4 == []
+
+    # a TLV exception stands instead of the validation, and clears its fields
+    stop = tlv_stop_graph()
+    pkt = bytes.fromhex("0108" "00000000" "0800") + bytes(IP(src=src, dst=dst, version=5) / UDP())
+    result = rpe_model.run_packet(stop, stack_packet(Raw(pkt), 100, 0x88B6))
+    assert verdict(result) == failed("ipv4", 1)
+    pkt = bytes.fromhex("0109" "00000000" "0800") + pkt[8:]
+    result = rpe_model.run_packet(stop, stack_packet(Raw(pkt), 100, 0x88B6))
+    assert verdict(result) == (V.TLV_LENGTH, 0, 0) and result.status >> 324 & 0x7F == 0
+    # and an outer check above the failing TLV stage does not count
+    pkt = bytes.fromhex("0108" "00000000" "0800") + bytes(IP(src=src, dst=dst, len=1400) / UDP())
+    assert rpe_model.run_packet(stop, bytes(Ether(type=0x88B6)) + pkt + bytes(300)).ip_length_code == V.IPLEN_BAD
+    pkt = bytes.fromhex("0109") + pkt[2:]
+    result = rpe_model.run_packet(stop, bytes(Ether(type=0x88B6)) + pkt + bytes(300))
+    assert result.exception == V.TLV_LENGTH and result.ip_length_code == V.IPLEN_NONE
+
+
+def validator_second_pass():
+    """An IPv4 node crossing byte 256 is handed over, and its validator runs on the second window."""
+    spec = copy.deepcopy(stack_graph().source)
+    spec["parse-nodes"].append({"name": "pad", "min-hdr-length": 2, "hdr-length": PAD_LENGTH,
+                                "next-proto": {"field-off": 0, "field-len": 1, "table": "pad"}})
+    spec["proto-tables"][0]["ents"].append({"key": "0x88b7", "node": "pad"})
+    spec["proto-tables"].append({"name": "pad", "ents": [{"key": 1, "node": "pad"}, {"key": 5, "node": "ipv4"}]})
+    graph = cpl.load_graph(spec, name="pad_stack")
+    src, dst = "10.0.0.1", "10.0.0.2"
+
+    def packet(total_length, size, start=250, version=4):
+        data = bytes(Ether(type=0x88B7)) + bytes([5, start - 14 - 2]) + bytes(start - 16)
+        data += bytes(IP(src=src, dst=dst, version=version, len=total_length) / UDP(sport=1, dport=2))
+        return data + bytes(size - len(data))
+
+    # held whole in the second window: the end of the packet is the end of that window
+    for total, want in ((150, PASSED), (151, failed("ipv4", 4)), (100, PASSED)):
+        on, off = both(graph, packet(total, 400))
+        assert verdict(on) == want and on.resumed and on.resume_cursor == 250 and on.ip_length_code == 0
+        assert verdict(off) == (V.TRUNCATED, 0, 0) and off.ip_length_code == 0
+    on, off = both(graph, packet(150, 400, version=6))
+    assert verdict(off) == (V.TRUNCATED, 0, 0)
+    assert verdict(on) == failed("ipv4", 1) and on.resumed and on.status >> 324 & 0x7F == 1 | 1 << 3
+    assert on.trace[-1].second and on.status >> 28 & 0x1FF == 250
+    on = rpe_model.run_packet(graph, packet(256, 506), second_pass=True)
+    assert verdict(on) == PASSED and on.ip_length_code == 0
+    on = rpe_model.run_packet(graph, packet(257, 506), second_pass=True)
+    assert verdict(on) == failed("ipv4", 4)
+
+    # longer than the second window: the check goes to the packet end
+    for total, size, code in ((350, 600, V.IPLEN_GOOD), (351, 600, V.IPLEN_BAD), (300, 600, V.IPLEN_GOOD),
+                              (257, 507, V.IPLEN_GOOD), (258, 507, V.IPLEN_BAD)):
+        on = rpe_model.run_packet(graph, packet(total, size), second_pass=True)
+        assert verdict(on) == PASSED and (on.ip_length_code, on.outer_end) == (code, 250 + total)
+    cut = counters.cut_result(graph, packet(350, 600), 0, 384, 1, second_pass=True)
+    assert verdict(cut) == PASSED and cut.ip_length_code == V.IPLEN_UNVERIFIED
+
+    # a first-pass outer check runs on through the second pass
+    pkt = IP(src=src, dst=dst, len=600) / GRE(proto=0x88B7) / Raw(bytes([1, 200]) + bytes(200) + bytes([5, 10])
+                                                                 + bytes(10)) / IP(src=src, dst=dst, len=100) / UDP()
+    data = stack_packet(pkt, 614)
+    on = rpe_model.run_packet(graph, data, second_pass=True)
+    assert on.resumed and verdict(on) == PASSED and (on.ip_length_code, on.outer_end) == (V.IPLEN_GOOD, 614)
+    assert [step.second for step in on.trace][-2:] == [True, True]
+    on = rpe_model.run_packet(graph, data[:613], second_pass=True)
+    assert verdict(on) == PASSED and on.ip_length_code == V.IPLEN_BAD
+    inner = bytearray(data)
+    inner[14 + 20 + 4 + 202 + 12 + 2:14 + 20 + 4 + 202 + 12 + 4] = (600 - 20 - 4 - 214 + 1).to_bytes(2, "big")
+    on = rpe_model.run_packet(graph, bytes(inner), second_pass=True)
+    assert verdict(on) == failed("ipv4", 4) and on.ip_length_code == V.IPLEN_GOOD
+
+
 def main():
     try:
         five_tuple()
@@ -1510,6 +1998,12 @@ def main():
         pass_ipv6_chain()
         pass_checksums()
         pass_latency()
+        validator_layouts()
+        validator_rules()
+        validator_ip_ends()
+        outer_ip_length()
+        validator_ranking()
+        validator_second_pass()
     except AssertionError as error:
         print(f"TEST model_selftest FAIL {error!r}")
         return 1
