@@ -1,0 +1,3 @@
+rtl/rpe_pkg.sv
+rtl/rpe_validate.sv
+dv/unit/validate/tb_validate.sv
