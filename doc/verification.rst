@@ -1248,6 +1248,18 @@ and end with the statistics check.
        stalls with the inputs held or random, and resets of one to three
        cycles in mid-stream. Every cycle's output is compared, stalls
        included, and every packet not dropped by a reset must come out
+   * - ``unit_validate``
+     - ``rpe_validate`` against the validator rules written as a function
+       in the testbench, whose result each directed case must also match
+       as stated by hand. Every version, IHL, TCP data offset, GRE version,
+       VXLAN and Geneve first byte and UDP length up to 9, each reserved
+       VXLAN bit, IPv6 loopback and multicast addresses with every flags
+       and scope nibble, and each end rule at and one past its bound
+       against a usable, fragmented, end-unknown or absent IP layer, held
+       whole or not, at cursors 0 to 512. Then 300,000 random vectors
+       near the bounds. The run fails unless every rule of every
+       validator fails at least 20 times and every validator passes as
+       often
    * - ``model_selftest``, ``dissect_check``
      - the model against hand-computed values, including the two worked
        checksum examples of the specification and the order of the L4
