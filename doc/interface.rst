@@ -104,6 +104,12 @@ Ports
      - bits 4s+1:4s and 4s+3:4s+2: L4 checks 0 and 1 of the packet ending
        in segment s (0 none, 1 good, 2 bad, 3 unverified), zero without an
        end, see `Checksum validation`_
+   * - ``m_axis_tiplen``
+     - out
+     - 4
+     - bits 2s+1:2s: outer IP length result of the packet ending in
+       segment s (0 none, 1 good, 2 bad, 3 unverified), zero without an
+       end, see `Outer IP length`_
    * - ``s_axil_*``
      - 
      - 
@@ -329,7 +335,15 @@ Status word
    * - 323:322
      - IPv4 check 1
      - header check 1, coded as check 0
-   * - 347:324
+   * - 326:324
+     - validator
+     - validator of the failing node, 0 unless the exception is
+       ``VALIDATION``, see `Per-layer validators`_
+   * - 330:327
+     - validation rule
+     - first failing rule of that validator, 0 unless the exception is
+       ``VALIDATION``
+   * - 347:331
      - reserved
      - zero
    * - 348
@@ -350,7 +364,7 @@ Parse semantics
 
 A walk processes one node per stage, at most twelve. The root node is taken
 from the root table. Each node is described by a node descriptor (see
-`Node descriptor (316 bits)`_), and the descriptor of every next node is
+`Node descriptor (319 bits)`_), and the descriptor of every next node is
 the action of the transition entry that matched. All multi-byte header
 fields used for keys, conditions and flag words are read in network byte
 order. The length function loads its field in the little-endian host order
@@ -377,9 +391,11 @@ packet is held whole and ``TRUNCATED`` otherwise.
 5. Flag fields, when ``flag_enable`` is set: the header length is the base
    length plus the sizes of the present flags.
 6. Header bound: c + header length.
-7. Conditions 0 then 1: ``CONDITION``, with the failing condition's code.
-8. Counter operation and its limit: ``COUNTER_LIMIT``.
-9. Encapsulation limit: ``ENCAP_LIMIT``.
+7. Validator, when ``validator`` is not 0: ``VALIDATION``, with the
+   validator and its first failing rule (see `Per-layer validators`_).
+8. Conditions 0 then 1: ``CONDITION``, with the failing condition's code.
+9. Counter operation and its limit: ``COUNTER_LIMIT``.
+10. Encapsulation limit: ``ENCAP_LIMIT``.
 
 A node that passes increments the header count, makes its records and
 registers its TLV region. A leaf then ends the walk with ``NONE``.
@@ -555,7 +571,8 @@ Bytes past the end of the 32-byte area are not written.
 A failing region ends the walk at the node that registered it, the node at
 stage k. The status word then holds the failing code, that node's id and
 cursor as stop node and stop cursor, header count k + 1, the region's depth
-as the depth, and a clear condition code. The records of
+as the depth, and a clear condition code, validator and validation
+rule. The records of
 the nodes at stages 0 to k stay, and so do the records of the TLVs before
 the failing one and, when the second region fails, all records of the
 first. Every record of a later stage, every TLV record of a later region
@@ -616,6 +633,9 @@ Exception codes
    * - ``TLV_LIMIT``
      - 12
      - too many TLVs in a region
+   * - ``VALIDATION``
+     - 13
+     - a node's validator found its header malformed
 
 A parity error in a member root entry of the packet's epoch gives
 ``PARITY`` even when no root entry holds the packet's port. A packet without
@@ -982,6 +1002,253 @@ bound codes (``TRUNCATED``, never ``LENGTH``), in rule 3 of its L4 checks
 and in ``m_axis_ttrunc``. ``RESUMED`` counts the packets that
 leave with the resumed flag.
 
+Per-layer validators
+====================
+
+A node descriptor can name one fixed-function validator, which checks the
+node's header as the kernel's receive function for that layer does before
+it accepts the packet. A header that breaks a rule ends the walk at its
+node with ``VALIDATION`` (step 7 of `Node processing`_), and the status
+word gives the validator and the first rule that failed. As at every other
+exception of a node, the failing node makes no record, registers no TLV
+region, names no hash profile, makes no checksum layer or check, changes
+no counter and does not add to the header count. Its id and cursor are the
+stop node and stop cursor. A validator runs at every node the walk
+processes, in both passes, and validator 0 never fails. The validators add
+no cycle to the latency.
+
+Validator codes
+---------------
+
+Every byte that a validator reads lies at a fixed offset from the node's
+cursor, and every field is big-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 34 40
+
+   * - code
+     - validator
+     - header bytes read
+     - smallest ``min_len`` accepted
+   * - 0
+     - none
+     - none
+     - 0
+   * - 1
+     - IPv4
+     - 0 to 3
+     - 4
+   * - 2
+     - IPv6
+     - 0 to 39
+     - 40
+   * - 3
+     - TCP
+     - 12
+     - 13
+   * - 4
+     - UDP
+     - 4 and 5
+     - 6
+   * - 5
+     - GRE
+     - 0 and 1
+     - 2
+   * - 6
+     - VXLAN
+     - 0 to 7
+     - 8
+   * - 7
+     - Geneve
+     - 0
+     - 1
+
+A ``WRITE`` or ``WRITE_BAD`` of a match or root entry whose descriptor has
+a smaller ``min_len`` than its validator's minimum is refused (see `Table
+commands`_). Every byte a validator reads has therefore passed the minimum
+bound of step 3.
+
+Validator rules
+---------------
+
+Let a be the node's cursor as a packet offset, in either pass. The rules
+that compare lengths use the current IP layer of `Checksum validation`_ as
+the walk left it before this node, with its IP end e. That layer is made
+only by nodes of checksum kind IPv4 and IPv6, so an IP node whose end must
+bound later layers needs the checksum kind as well as the validator. The
+layer is usable when it exists, is not fragmented and its end is known.
+Its end is unknown when an IPv6 node with payload length 0 (a jumbogram)
+made it. The unverifiable mark of an IPv6 routing node does not change
+this. A rule that uses e does not apply while the layer is not usable,
+because the kernel reassembles fragments before TCP and UDP see them.
+
+The packet end is the end of the window the node reads. It is the window
+length n in the first pass, and the resume cursor plus n2 in the second.
+The packet is held whole or not as `Head window`_ and `Second window`_
+define it for that window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 80
+
+   * - validator
+     - rule
+     - the header fails when
+   * - IPv4
+     - 1
+     - the version (byte 0 bits 7:4) is not 4
+   * - 
+     - 2
+     - IHL (byte 0 bits 3:0) is below 5
+   * - 
+     - 3
+     - the total length t (bytes 2 and 3) is below 4 × IHL
+   * - 
+     - 4
+     - the IP end E = a + t passes the enclosing end (below)
+   * - IPv6
+     - 1
+     - the version (byte 0 bits 7:4) is not 6
+   * - 
+     - 2
+     - the source address (bytes 8 to 23) is multicast (byte 8 is 0xff)
+       or the loopback address ::1
+   * - 
+     - 3
+     - the destination address (bytes 24 to 39) is ::1, or is multicast
+       (byte 24 is 0xff) with scope 0 or 1 (byte 25 bits 3:0)
+   * - 
+     - 4
+     - the payload length p (bytes 4 and 5) is not 0 and the IP end
+       E = a + 40 + p passes the enclosing end
+   * - TCP
+     - 1
+     - the data offset d (byte 12 bits 7:4) is below 5
+   * - 
+     - 2
+     - the current IP layer is usable and a + 4 × d > e
+   * - UDP
+     - 1
+     - the length u (bytes 4 and 5) is below 8
+   * - 
+     - 2
+     - the current IP layer is usable and a + u > e
+   * - GRE
+     - 1
+     - the version (byte 1 bits 2:0) is not 0
+   * - 
+     - 2
+     - the routing bit (byte 0 bit 6) is set
+   * - VXLAN
+     - 1
+     - the I flag (byte 0 bit 3) is clear
+   * - 
+     - 2
+     - another bit of byte 0, or any bit of bytes 1 to 3 or of byte 7, is
+       set
+   * - Geneve
+     - 1
+     - the version (byte 0 bits 7:6) is not 0
+
+The rule code in the status word is the lowest-numbered rule that fails.
+When the current IP layer exists and is IPv6 and u is 0, no UDP rule
+applies, because the datagram then takes its length from the IP layer
+(RFC 2675).
+
+The enclosing end of rule 4 depends on the current IP layer:
+
+* When a current IP layer exists, rule 4 fails when that layer is usable
+  and E > e. A layer that is not usable gives no check.
+* When there is none, the node is the outermost IP layer. In a packet held
+  whole, rule 4 fails when E is greater than the packet end. In a packet
+  that is not held whole the rule passes at the node, and E may become the
+  walk's outer IP length check.
+
+An IP end below the enclosing end passes, because the kernel trims the
+bytes after it as a trailer. An IPv6 payload length of 0 is compared with
+no end and makes no outer check.
+
+Validation ranks after the bound checks. A node whose minimum or header
+bound hands the walk over to the second pass (see `Resume`_) is therefore
+handed over before its validator matters, and the validator runs when the
+node runs again in the second pass.
+
+Outer IP length
+---------------
+
+The first node of a walk that has validator IPv4 or IPv6, counts in the
+sense of `Layers`_, meets no current IP layer, lies in a packet that is not
+held whole in the window it reads and, for IPv6, has a payload length other
+than 0, sets the walk's outer check to its E. Later nodes leave the check
+as it is. A node at a stage above that of a node whose TLV region ended
+the walk does not count, so it sets no check. An exception at a later node leaves the check in place, and
+a check made in the first pass runs on into the second.
+
+The check is decided at the packet's end segment, with n the packet's
+length on the transmit port, and the result leaves on ``m_axis_tiplen``
+with that segment. The first row that applies gives it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - code
+     - result
+     - condition
+   * - 0
+     - none
+     - the walk made no outer check
+   * - 3
+     - unverified
+     - the packet was truncated by the block (``m_axis_ttrunc`` on its end)
+   * - 2
+     - bad
+     - E > n
+   * - 1
+     - good
+     - E <= n
+
+A MAC error does not change the result. ``IP_LENGTH_BAD`` counts the
+packets whose result is bad.
+
+Validator examples
+------------------
+
+UDP first fragment. A 4,000-byte IPv4 datagram with UDP length 3,980 is
+sent over a 1,500-byte MTU. Its first fragment is a 1,514-byte frame with
+IPv4 at c = 14 (total length 1,500, MF set) and UDP at a = 34. The IPv4
+node, with checksum kind and validator IPv4, meets no IP layer in a packet
+that is not held whole, so it passes and sets the outer check to
+E = 1,514. It makes a fragmented IP layer with e = 1,514. At the UDP node
+u = 3,980 passes rule 1, and rule 2 does not apply although a + u = 4,014
+is past e, so the walk goes on with the ports in the metadata. The L4
+check is unverified because the layer is fragmented, and the outer IP
+length result is good, because n = 1,514 equals E.
+
+Total length above the frame. A 1,000-byte frame holds Ethernet, IPv4 at
+c = 14 with total length 1,400, and a TCP leaf with data offset 5. The
+IPv4 node sets the outer check to E = 1,414, TCP rule 2 compares
+34 + 20 with e = 1,414 and passes, and the walk ends with ``NONE``. At the
+end segment n = 1,000 is below E, so ``m_axis_tiplen`` shows bad (2) and
+``IP_LENGTH_BAD`` counts the packet. The L4 check is unverified because the
+packet ends before r. The same headers in a 200-byte frame with total
+length 400 are held whole, so the IPv4 node fails rule 4 itself. The walk
+ends there with ``VALIDATION``, validator 1 in bits 326:324 and rule 4 in
+bits 330:327, stop cursor 14 and header count 1. Neither IPv4 nor TCP makes
+a record or a check, and the outer IP length result is none.
+
+Inner layer longer than the outer one. A 114-byte frame holds Ethernet,
+IPv4 at c = 14 with total length 100, GRE at 34, and an inner IPv4 at 38
+with total length 120, both IPv4 nodes with checksum kind and validator
+IPv4. The outer node meets no IP layer in a packet held whole, and its
+E = 114 equals the packet end, so it passes without an outer check. At the
+inner node the current IP layer is the outer one, usable with e = 114, and
+E = 38 + 120 = 158 passes it. The walk ends at the inner IPv4 with
+``VALIDATION`` and rule 4, stop cursor 38 and header count 3. The outer
+node's IPv4 header check is reported as usual, and the outer IP length
+result is none.
+
 Tables
 ======
 
@@ -1017,7 +1284,7 @@ Entries are read and written as bit images through the staging registers.
 Bit 0 of an image is bit 0 of ``TBL_DATA0``. Unused high bits are written as
 zero and read as zero.
 
-Node descriptor (316 bits)
+Node descriptor (319 bits)
 --------------------------
 
 .. list-table::
@@ -1027,6 +1294,9 @@ Node descriptor (316 bits)
    * - field
      - bits
      - meaning
+   * - ``validator``
+     - 318:316
+     - validator code, see `Per-layer validators`_
    * - ``hash_enable``
      - 315
      - the node names a hash profile, see `Steering hash`_
@@ -1115,6 +1385,11 @@ A condition (44 bits, from its top bit down): ``enable`` (1), ``negate``
 A rule (30 bits, from its top bit down): ``enable`` (1), ``frame`` (1),
 ``md_off`` (5), ``len_m1`` (4), ``source`` (3), ``arg`` (16).
 
+The match and root images both hold their descriptor from bit 0, so in
+either image ``validator`` is ``TBL_DATA9`` bits 30:28 and ``min_len`` is
+``TBL_DATA9`` bits 10:3. A match image fills 13 staging words and a root
+image 12.
+
 Other images
 ------------
 
@@ -1125,35 +1400,35 @@ Other images
    * - table, width
      - bits
      - field
-   * - match, 392
-     - 391:386
+   * - match, 395
+     - 394:389
      - ``node_value``
    * - 
-     - 385:380
+     - 388:383
      - ``node_mask``
    * - 
-     - 379:348
+     - 382:351
      - ``key_value``
    * - 
-     - 347:316
+     - 350:319
      - ``key_mask``
    * - 
-     - 315:0
+     - 318:0
      - action, a node descriptor
-   * - root, 370
-     - 369:354
+   * - root, 373
+     - 372:357
      - ``port_set``, bit p for port p
    * - 
-     - 353:350
+     - 356:353
      - ``header_limit``
    * - 
-     - 349:348
+     - 352:351
      - ``encap_limit``
    * - 
-     - 8j+323 : 8j+316
+     - 8j+326 : 8j+319
      - ``count_limit`` of counter j
    * - 
-     - 315:0
+     - 318:0
      - root node descriptor
    * - flag profile, 310
      - 309:304
@@ -1227,7 +1502,7 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x008
      - ``VERSION``
      - RO
-     - 31:16 major release, 15:0 minor release, 0x00010003 (release 1.3)
+     - 31:16 major release, 15:0 minor release, 0x00010004 (release 1.4)
    * - 0x010
      - ``EPOCH``
      - RO
@@ -1328,10 +1603,15 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``RESUMED``
      - RO
      - packets that left with the resumed flag, low and high word
+   * - 0x4b0, 0x4b4
+     - ``IP_LENGTH_BAD``
+     - RO
+     - packets whose outer IP length result is bad, low and high word
    * - 0x500 + 8c, +4
      - ``EXC[c]``
      - RO
-     - packets that ended with exception code c (c = 0 to 15)
+     - packets that ended with exception code c (c = 0 to 15),
+       ``VALIDATION`` at 0x568
    * - 0x600 + 8n, +4
      - ``NODE[n]``
      - RO
@@ -1391,17 +1671,22 @@ profile image in the staging registers breaks a profile limit when the
 lengths of its enabled fields add up to more than 36 bytes, or when an
 enabled field has an area code above 4 or ends past its area
 (``offset`` + ``len_m1`` + 1 > 32). Fields that are not enabled are not
-checked. A
+checked. A match or root image breaks the validator minimum when the
+``min_len`` of its descriptor is below the minimum of its ``validator``
+(see `Validator codes`_). A
 command responds with ``SLVERR`` and changes nothing when its code, table,
 stage or index is out of range, when it is ``WRITE`` or ``WRITE_BAD`` of a
 hash profile that breaks a profile limit, when it is ``WRITE`` or
+``WRITE_BAD`` of a match or root entry whose image breaks the validator
+minimum, when it is ``WRITE`` or
 ``WRITE_BAD`` on an entry that is a member of the active epoch, when it is any command but
 ``READ`` while the drain is busy, or when it is any command at all while the
 digest is busy. The parity bit is the XOR of every bit of the entry's image.
 
 A command is timed from its cycle c, the cycle in which both the address
 and the data of its ``TBL_CMD`` write have been received. The range, hash
-profile limit, drain and digest conditions are decided in cycle c, and a command refused by them
+profile limit, validator minimum, drain and digest conditions are decided
+in cycle c, and a command refused by them
 responds from cycle c+1 like any other register write. Every other command
 runs as the table below shows and responds from cycle c+3.
 
@@ -1412,8 +1697,8 @@ runs as the table below shows and responds from cycle c+3.
    * - cycle
      - command not refused in cycle c
    * - c
-     - the code, table, stage and index, the hash profile limits, the drain
-       and the digest are checked
+     - the code, table, stage and index, the hash profile limits, the
+       validator minimum, the drain and the digest are checked
    * - c+1
      - the entry is read, and the port accepts no read
    * - c+2
@@ -1592,7 +1877,7 @@ the hold register unchanged.
        ``m_axis_tready`` and ``m_axis_tsop`` high)
    * - ``EXC[c]``
      - packets whose status word carries exception code c, counted once
-       per packet in its report cycle. Codes 13 to 15 are never produced
+       per packet in its report cycle. Codes 14 and 15 are never produced
        and read as 0.
    * - ``NODE[n]``
      - visits of node id n by either lane
@@ -1608,6 +1893,9 @@ the hold register unchanged.
    * - ``RESUMED``
      - packets whose status word carries the resumed flag, counted once
        per packet in its report cycle
+   * - ``IP_LENGTH_BAD``
+     - end segments accepted on the transmit port whose outer IP length
+       result (``m_axis_tiplen``) is bad
 
 A walk visits every node it processed up to and including its stop node.
 The stop node counts even when it failed its checks. After a TLV exception
