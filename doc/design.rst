@@ -56,7 +56,8 @@ modules (``rtl/*_checker.sv``).
        chain
    * - ``rpe_parse_stage``
      - ``rpe_hdr_view``, ``rpe_len_fn``, ``rpe_flag_fields``,
-       ``rpe_node_ops``, ``rpe_node_checks`` and ``rpe_rule_records``
+       ``rpe_node_ops``, ``rpe_csum_fields``, ``rpe_validate``,
+       ``rpe_node_checks``, ``rpe_csum_capture`` and ``rpe_rule_records``
    * - ``rpe_tlv``
      - ``rpe_hdr_view``, one ``rpe_tlv_position`` per byte position and
        ``rpe_tlv_collect``
@@ -165,7 +166,7 @@ A parse stage takes a ``slot_t`` in cycle t and hands it on in cycle t + 3.
 Cycle 1 builds the 64-byte header view at the cursor and the shift count of
 the length mask, and checks the profiles that the descriptor names. Cycle 2
 runs the length function, flag presence and prefix sums, key, compare,
-conditions and counter operation. Cycle 3 makes the bound checks, exception
+conditions, validator and counter operation. Cycle 3 makes the bound checks, exception
 resolution, action read, cursor advance and the node's records.
 A slot whose walk has ended passes through unchanged. Stage k writes only
 ``records[k]``, ``regions[k]`` and ``hash_trail[k]``.
@@ -879,6 +880,120 @@ cycle, and ``L4_BAD`` and ``L4_UNVERIFIED`` from the end segments accepted
 on the transmit port, up to two of each per cycle, through the same capture
 and increment registers as ``PKT_OUT``.
 
+Per-layer validators
+====================
+
+Every ``rpe_parse_stage`` holds one ``rpe_validate``, so a head lane has
+twelve and the second-pass lane twelve more. The unit works in stage
+cycle 2 beside the conditions, from the 64-byte header view built in
+cycle 1, and adds no cycle. Its inputs are the descriptor's ``validator``,
+the view bytes it names (big-endian fields at fixed offsets from the
+cursor), the node's packet offset a (cursor plus ``base``, formed in
+cycle 1), the slot's current IP layer (``csum.ip``: ``valid``, ``ipv6``,
+``fragmented``, ``end_unknown`` and ``ip_end``), and the packet end and
+held-whole flag of the window the slot reads. Its outputs are a fail bit
+and the 4-bit rule code of the first failing rule, registered at the end
+of cycle 2.
+
+In cycle 3, ``rpe_node_checks`` ranks the registered fail bit after the
+header bound and before the conditions. A failing node ends the walk with
+``VALIDATION`` and writes ``validator`` and ``validation_rule`` into the
+slot, and the node's own effects are dropped through the same
+``proceed`` term as for every other exception. Both fields are zero for
+every other outcome. ``rpe_status_build`` places them in bits 326:324 and
+330:327 of the status word, and ``rpe_tlv_merge`` clears them together
+with the condition code when a TLV exception takes the walk's outcome.
+Because the bound checks rank first, a node that is handed over to the
+second pass never reports its validator in the first pass. The slot enters
+the second pass as it entered that node, and the validator runs there.
+
+A validator reads only bytes below the node's ``min_len``, which the
+table command guarantees, so every byte it reads has passed the minimum
+bound and no validator needs a bound of its own. Each rule is a compare on
+bytes at a fixed view offset, except the length rules. These add one field
+(IPv4 total length, 40 plus the IPv6 payload length, four times the TCP
+data offset or the UDP length) to a, and compare the 17-bit sum with the
+IP end of the current layer or with the packet end. The add is off the
+length-function path, like the IP end add of ``rpe_csum_fields``.
+
+Checksum state
+--------------
+
+The slot's checksum state (``csum_state_t``) gains two parts, both
+written in cycle 3 by ``rpe_csum_capture`` for a node that passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - written
+   * - ``ip.end_unknown``
+     - set when a node of checksum kind IPv6 makes a layer whose payload
+       length is 0, and clear in every other new layer. No checksum rule
+       reads it.
+   * - ``outer``
+     - ``valid``, ``stage`` and ``ip_end``, set by a passing node with an
+       IPv4 or IPv6 validator when the slot has no current IP layer, the
+       packet is not held whole in the window the node reads, the IPv6
+       payload length is not 0 and ``outer.valid`` is still clear.
+       ``stage`` is the node's stage.
+
+``csum_empty`` clears ``outer.valid`` with the other valid bits of the
+checksum state. The state is kept as the node entered it when the node
+fails or is handed over, so an outer check is made only by a node that
+passed. Whether that node counts is known only after the TLV engines, so
+``stage`` goes with the check as it does with the checksum checks.
+
+Outer IP length
+---------------
+
+The outer check takes this path from the stage that sets it to the
+transmit port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - work
+   * - ``rpe_lane_tail``
+     - In cycle t0 + 8 the check is cleared when its stage lies past the TLV
+       stop point (``group_keep_q``), as the checksum checks are. What is
+       left becomes ``lane_out.ip_length`` (``pending`` and ``ip_end``),
+       registered beside the L4 parts and leaving on ``lane_out_if`` in
+       cycle t0 + 12.
+   * - ``rpe_pass_handover``, second-pass lane
+     - The checksum state runs on across the handover, so a check set in
+       the first pass reaches the second-pass tail in the slot, and a
+       second-pass node can set it when the first pass did not.
+   * - ``rpe_pass_merge``
+     - The second-pass lane's part, which covers the whole walk, is taken,
+       unless a first-pass TLV stop leaves the head lane's partial result
+       final. The head lane's own part then stands.
+   * - ``rpe_lane_delay``
+     - ``ip_length`` is carried as part of the lane output, with no change
+       of timing.
+   * - ``rpe_csum_check``
+     - The part is taken with the lane parts of the start segment in the
+       ahead step and held while the packet is open. In the finish step of
+       the end segment it gives none without a pending check, unverified
+       when the end carries the truncated flag, bad when ``ip_end`` is
+       above the packet length and good otherwise. The result enters the
+       output buffer with the beat and leaves on ``m_axis_tiplen``. A
+       segment without an end carries zero.
+
+The packet length is the one that the L4 length rule uses, from the
+segment count and the end count. The segment count saturates at 2,047,
+which puts a saturated length above every 17-bit IP end, so the compare
+needs no wider count. The MAC error bit is not read.
+
+``rpe_stats`` counts ``IP_LENGTH_BAD`` from the end segments accepted on
+the transmit port whose result is bad, up to two per cycle, through the
+same capture and increment registers as ``L4_BAD``. The exception counter
+block runs to ``EXC_LAST``, so ``VALIDATION`` has its own counter at code
+13.
+
 Table control
 =============
 
@@ -895,6 +1010,13 @@ through a four-input 7-bit sum compared with 36, so the check is a short
 cone in front of the response and command registers. A refused command
 never reaches the read cycle, so nothing is stored and the digest keeps
 its valid bit.
+
+The validator minimum is checked in the same cycle and refused the same
+way. For ``WRITE`` and ``WRITE_BAD`` of table 0 or 1, the ``validator``
+field of the staged descriptor (``TBL_DATA9`` bits 30:28) selects one of
+the eight minimums of ``validator_min_len``, which is compared with
+``min_len`` (bits 10:3 of the same word). Both images hold the descriptor
+from bit 0, so one compare serves both tables.
 
 ``rpe_hash_check`` is the one parity check of the hash profiles. It takes
 the value that every profile will hold after the next edge (``hash_next``
