@@ -976,8 +976,8 @@ transmit port.
        of timing.
    * - ``rpe_csum_check``
      - The part is taken with the lane parts of the start segment in the
-       ahead step and held while the packet is open. In the finish step of
-       the end segment it gives none without a pending check, unverified
+       ahead step and held while the packet is open. The finish step of
+       the end segment gives none without a pending check, unverified
        when the end carries the truncated flag, bad when ``ip_end`` is
        above the packet length and good otherwise. The result enters the
        output buffer with the beat and leaves on ``m_axis_tiplen``. A
