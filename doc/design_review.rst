@@ -7,8 +7,9 @@ it, and reviewed again later from the requirements and the plan alone. The
 plan for TLV parsing, parity capture, the digest and the statistics was
 reviewed the same way, and its cases follow as rows 17 to 23. Rows 24
 to 26 come from the review of the checksum validation plan, rows 27 and
-28 from the review of the steering hash plan, and rows 29 to 31 from the
-review of the second pass plan. The
+28 from the review of the steering hash plan, rows 29 to 31 from the
+review of the second pass plan, and rows 32 and 33 from the same review's
+cases for the per-layer validators. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. A run that covers only part of a case
@@ -339,3 +340,30 @@ says which part.
      - ``pass_bounds`` (a header ending at byte 256 followed by one the
        second pass parses, and one ending at 257), ``unit_pass_handover``
        (every cursor from 0 to 256)
+   * - 32
+     - The first fragment of a 4,000-byte IPv4 datagram sent over a 1,500-byte
+       MTU has its IP end at byte 1,514 and a UDP length of 3,980, so the UDP
+       header claims more bytes than its IP layer holds. The UDP validator
+       ended the walk and the ports were lost, although the kernel
+       reassembles the datagram before UDP sees it and accepts it.
+     - high
+     - The TCP and UDP rules that compare with the IP end apply only when
+       the current IP layer is usable: present, not fragmented and with a
+       known end.
+     - ``valid_fragments`` (first and later IPv4 fragments and an IPv6
+       fragment header, with TCP and UDP validators, against the model)
+   * - 33
+     - A 1,000-byte frame carries IPv4 with total length 1,400. The frame is
+       longer than the window, so the packet is not held whole and the
+       check against the packet end never applied, where the kernel drops
+       the packet. An inner IP layer was also checked against the end of
+       the frame instead of the end of the layer around it.
+     - high
+     - An inner IP end is compared at its node with the IP end of the
+       enclosing layer. The outermost IP end of a packet not held whole
+       goes to ``rpe_egress``, is compared there with the packet length at
+       the end segment, leaves on ``m_axis_tiplen`` and is counted in
+       ``IP_LENGTH_BAD``.
+     - ``valid_ip_length`` (outer IPv4 and IPv6 lengths above, equal to
+       and below the frame, in packets held whole and longer than the
+       window, and an inner layer longer than its outer one)
