@@ -71,27 +71,29 @@ packet commands is therefore issued while those packets are in flight.
        ``n@b`` for n idle cycles after its beat b, where ``n@0`` inserts
        them after every beat of the packet. ``bytes`` are the packet
        bytes, byte 0 first.
-   * - ``E <id> <length> <trunc> <md> <status> <l4>``
+   * - ``E <id> <length> <trunc> <md> <status> <l4> <iplen>``
      - Expected output of packet ``id``: its length in bytes on the
        transmit port (decimal), whether its end carries ``m_axis_ttrunc``
        (0 or 1), the metadata block as 256 hex digits and the status word
        as 96 hex digits, each byte 0 (bits 7:0) first, and its L4 check
        results as one hex digit (check 0 in bits 1:0, as on
-       ``m_axis_tl4``). A packet can have
+       ``m_axis_tl4``), and its outer IP length result as one hex digit
+       (0 to 3, as on ``m_axis_tiplen``). A packet can have
        one ``E`` line per epoch, differing in the status epoch bit and in
        content, and the testbench uses the line of the epoch it predicts
        (see `Latency and epochs`_). A packet without an ``E`` line is
        expected to be dropped.
-   * - ``N <id> <epoch> <cut> <exception> <nodes> <ip4> <l4>``
+   * - ``N <id> <epoch> <cut> <exception> <nodes> <ip4> <l4> <iplen>``
      - The walk behind the ``E`` line of packet ``id`` for that epoch, as
        the statistics counters see it. ``exception`` is the exception code
        and ``nodes`` the ids of the nodes processed up to the stop node,
        comma-separated, or ``-`` for none. ``cut`` is 0 for the packet as
        sent, and 128 or 256 (decimal) for the same packet cut by the skid
        FIFO after that many bytes. ``ip4`` is 1 when an IPv4 header check
-       of the walk is bad, and ``l4`` the L4 results of the packet with
-       that cut, coded as in the ``E`` line.
-   * - ``C <id> <epoch> <cut> <md> <status> <l4>``
+       of the walk is bad, and ``l4`` and ``iplen`` the L4 results and the
+       outer IP length result of the packet with that cut, coded as in the
+       ``E`` line.
+   * - ``C <id> <epoch> <cut> <md> <status> <l4> <iplen>``
      - Whole expected output of packet ``id`` in that epoch when the skid
        FIFO cuts it after ``cut`` bytes (decimal, 384 or more), coded as
        the ``E`` line. It is given for second pass traffic, where the cut
@@ -188,7 +190,7 @@ cycle in which ``m_axis_tvalid`` is already high (``bp_mode 1``). It
 checks that a refused beat stays valid and unchanged, that every valid
 beat holds a segment of a packet, that segments without a start carry zero
 metadata, status and port, that segments without an end carry a zero count,
-MAC error and ``m_axis_tl4``, that an end count is 1 to 128, and that
+MAC error, ``m_axis_tl4`` and ``m_axis_tiplen``, that an end count is 1 to 128, and that
 ``m_axis_ttrunc`` only appears on an end.
 
 Packets are reassembled from start to end and matched in arrival order
@@ -196,11 +198,12 @@ with the packets sent that have an ``E`` line. For each packet the
 monitor compares the port, the start segment, the length, the data, the
 bytes past the end, ``m_axis_ttrunc`` (its count must then be 128), the
 MAC error on the end, the metadata block and status word of the ``E``
-line for the predicted epoch, and ``m_axis_tl4`` of the end segment with
-the L4 results of that line. A packet cut by a skid FIFO overflow inside
-its window takes the L4 results of the ``N`` line of its cut length, and
-one cut after its window keeps the results of none and unverified and
-shows unverified for every other check.
+line for the predicted epoch, and ``m_axis_tl4`` and ``m_axis_tiplen`` of
+the end segment with the L4 and outer IP length results of that line. A
+packet cut by a skid FIFO overflow inside its window takes these results
+from the ``N`` line of its cut length, and one cut after its window keeps
+the results of none and unverified and shows unverified for every other
+check and for an outer IP length result other than none.
 
 Latency and epochs
 ------------------
@@ -254,15 +257,16 @@ packet that leaves adds one to ``PKT_IN`` and ``PKT_OUT``, and the walk of
 its ``N`` line for the epoch it was matched with adds one to ``EXC`` of its
 exception, to ``NODE`` of every node id in it, and to ``IP4_BAD`` when an
 IPv4 header check is bad. Its expected L4 results add one to ``L4_BAD``
-when a check is bad and to ``L4_UNVERIFIED`` when a check is unverified.
-A packet cut inside its window by a skid FIFO overflow takes the walk of
+when a check is bad and to ``L4_UNVERIFIED`` when a check is unverified,
+and its expected outer IP length result adds one to ``IP_LENGTH_BAD``
+when it is bad. A packet cut inside its window by a skid FIFO overflow takes the walk of
 its cut length, and so does a packet with a ``C`` line for its cut. A
 packet whose expected status word carries the resumed flag adds one to
 ``RESUMED``, which is read in every test that writes ``PASS_CTRL``. Reset
 clears the totals, and so does a write of 1 to ``STATS_CTRL``, which the
 stimulus only issues on an idle link. At the end of every test, after the
 checks above, the testbench reads ``PKT_IN``, ``PKT_OUT``, ``IP4_BAD``,
-``L4_BAD``, ``L4_UNVERIFIED``, ``EXC[0]`` to ``EXC[15]`` and ``NODE[0]`` to
+``L4_BAD``, ``L4_UNVERIFIED``, ``IP_LENGTH_BAD``, ``EXC[0]`` to ``EXC[15]`` and ``NODE[0]`` to
 ``NODE[63]``, each low word and then its high word, and compares the
 48-bit values with the totals.
 
@@ -1248,6 +1252,16 @@ and end with the statistics check.
        stalls with the inputs held or random, and resets of one to three
        cycles in mid-stream. Every cycle's output is compared, stalls
        included, and every packet not dropped by a reset must come out
+   * - ``unit_validate``
+     - ``rpe_validate`` alone against a reference written in the testbench
+       from the rule tables of the specification: every rule of every
+       validator failing alone and first among later failing rules, each
+       length rule at and one past its bound against every kind of current
+       IP layer (none, usable, fragmented, end unknown, IPv4 and IPv6), the
+       outermost IP layer held whole and not held whole with the outer
+       check it sets, IPv6 payload length 0, UDP length 0 over IPv6 and
+       IPv4, headers under validator 0 that would fail every other
+       validator, and random vectors near every bound
    * - ``model_selftest``, ``dissect_check``
      - the model against hand-computed values, including the two worked
        checksum examples of the specification and the order of the L4
@@ -1600,6 +1614,54 @@ and end with the statistics check.
        IPv4 options and Geneve options of up to 252 bytes, cut at random
        lengths, in either segment, with MAC errors and holds of 15 and 16
        cycles. The generator asserts at least 300 resumed walks
+   * - ``valid_rules``
+     - every rule of the seven validators failing at its node, next to a header that passes at the same bound, in both
+       segments. It checks the exception, the validator and rule fields,
+       the stop node and cursor, the header count, and that the failing
+       node makes no record, region, hash choice or check. The IPv6 cases
+       take a multicast and a loopback source, a loopback destination and
+       multicast destinations of every scope, and the VXLAN cases set each
+       reserved bit alone
+   * - ``valid_fragments``
+     - first, middle and last IPv4 fragments and IPv6 fragment headers
+       with TCP and UDP validators, whose lengths pass the IP end of the
+       fragment and must not end the walk, TCP and UDP behind an IPv6
+       jumbogram (payload length 0), and UDP length 0 over IPv6 and over
+       IPv4, against the model
+   * - ``valid_ip_length``
+     - outer IPv4 and IPv6 lengths one above, equal to and one below the
+       frame, in packets held whole and in packets of 257 to 9,216 bytes
+       ending in either segment, an inner IP layer longer than, as long as
+       and shorter than its outer one, an IPv6 jumbogram, an outer node
+       past a TLV stop, truncation by the block (unverified) and MAC
+       errors (no change), checking ``m_axis_tiplen`` and
+       ``IP_LENGTH_BAD``
+   * - ``valid_ranking``
+     - a node that fails its validator together with each check that
+       ranks beside it: minimum and header bounds, the length function
+       minimum, profile parity and configuration errors, which win, and
+       conditions, the counter and encapsulation limits, a leaf, a miss and
+       the header limit, which lose. Also a TLV exception at an earlier node
+       that replaces ``VALIDATION`` and clears its fields, and ``EXC[13]``
+   * - ``pass_validators``
+     - the second pass on: validator nodes handed over at their bound and
+       checked in the second pass against the end of the second window,
+       outer checks set in the first and in the second pass, an inner IP
+       layer of the second pass against an outer one of the first, a
+       first-pass TLV stop that discards the second pass, and
+       ``VALIDATION`` at a second-pass node
+   * - ``valid_refusal``
+     - ``WRITE`` and ``WRITE_BAD`` of match and root entries whose
+       ``min_len`` lies one below, at and above each validator's minimum,
+       checking ``SLVERR`` from cycle c+1, the stored image by ``READ``,
+       the digest's valid bit and ``VERSION`` (0x00010004)
+   * - ``random_valid``
+     - like ``random`` with validators on random nodes, the fields that the
+       rules read spoiled at random, IP and L4 lengths drawn around the
+       enclosing ends, fragments and cuts, with backpressure
+
+The seven validator tests and ``unit_validate`` are new in release 1.4
+and have not yet been run.
 
 The published hash values in ``hash_rss``, ``unit_toeplitz`` and
 ``model_selftest`` were typed in from public code that quotes *Verifying
@@ -1704,7 +1766,7 @@ listed were not traced.
      - ``overflow``
    * - latency of 52 unstalled cycles
      - every top-level test
-   * - node checks 1 to 9 in order
+   * - node checks 1 to 6 and 8 to 10 in order
      - ``unit_parse_stage``, ``features`` (node ``prec``: a bound before a
        condition, a condition before the counter, the counter before the
        encapsulation limit)
