@@ -104,7 +104,18 @@ parses as the kernel would.
   (55 at the small configuration), whether it resumes or not. The status
   word gives the resume stage and cursor, and `RESUMED` counts the packets
   that resumed.
-- `ID` and `VERSION` registers, with `VERSION` reading 1.3 (0x00010003).
+- Per-layer validators, which check a header as the kernel's receive
+  function for its layer does: a validator in every node descriptor (IPv4,
+  IPv6, TCP, UDP, GRE, VXLAN or Geneve) runs beside the conditions in stage
+  cycle 2, in both passes, and adds no cycle. A failing header ends the
+  walk at its node with `VALIDATION`, and the status word gives the
+  validator and the first failing rule. Length rules compare with the end
+  of the enclosing IP layer and skip fragmented layers. The outermost IP
+  end of a packet not held whole in its window is compared with the packet
+  length at egress, reported on `m_axis_tiplen` with the end segment and
+  counted in `IP_LENGTH_BAD`. A table write whose minimum length does not
+  cover the bytes its validator reads is refused.
+- `ID` and `VERSION` registers, with `VERSION` reading 1.4 (0x00010004).
 
 The specification is `doc/interface.rst`, the unit structure and timing
 `doc/design.rst`, the test plan `doc/verification.rst` and the review
