@@ -17,6 +17,7 @@ module rpe_tb_coverage
   localparam int NO_VALUE = -1;
   localparam int EXC_LENGTH = 4;
   localparam int EXC_TRUNCATED = 5;
+  localparam int EXC_VALIDATION = 13;
 
   // packet features from the model, by packet id and epoch
   class tb_features;
@@ -57,6 +58,9 @@ module rpe_tb_coverage
   int l4_second;
   int ip4_first;
   int ip4_second;
+  int iplen;
+  int validator;
+  int validation;
   bit hash_valid;
   int hash_profile;
   int hash_area;
@@ -83,7 +87,7 @@ module rpe_tb_coverage
 
   covergroup cg_packet;
     cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
-    cp_exception: coverpoint exception {bins code[] = {[0 : 12]};}
+    cp_exception: coverpoint exception {bins code[] = {[0 : 13]};}
     cp_depth: coverpoint depth {bins depth[] = {[0 : 3]};}
     cp_epoch: coverpoint epoch {bins epoch[] = {[0 : 1]};}
     cp_stalled: coverpoint stalled {bins free = {0}; bins stalled = {1};}
@@ -131,7 +135,40 @@ module rpe_tb_coverage
     cp_l4_second: coverpoint l4_second {bins result[] = {[0 : 3]};}
     cp_ip4_first: coverpoint ip4_first {bins result[] = {[0 : 2]};}
     cp_ip4_second: coverpoint ip4_second {bins result[] = {[0 : 2]};}
+    cp_iplen: coverpoint iplen {
+      bins none = {0};
+      bins good = {1};
+      bins bad = {2};
+      bins unverified = {3};
+    }
     x_l4_segment: cross cp_l4_first, cp_segment;
+    x_iplen_segment: cross cp_iplen, cp_segment;
+  endgroup
+
+  // walks ended by a validator, as validator code times 16 plus the failing rule
+  covergroup cg_validation;
+    cp_validator: coverpoint validator {bins validator[] = {[1 : 7]};}
+    cp_rule: coverpoint validation {
+      bins ipv4_version = {8'h11};
+      bins ipv4_ihl = {8'h12};
+      bins ipv4_total_length = {8'h13};
+      bins ipv4_end = {8'h14};
+      bins ipv6_version = {8'h21};
+      bins ipv6_source = {8'h22};
+      bins ipv6_destination = {8'h23};
+      bins ipv6_end = {8'h24};
+      bins tcp_offset = {8'h31};
+      bins tcp_end = {8'h32};
+      bins udp_length = {8'h41};
+      bins udp_end = {8'h42};
+      bins gre_version = {8'h51};
+      bins gre_routing = {8'h52};
+      bins vxlan_flag = {8'h61};
+      bins vxlan_reserved = {8'h62};
+      bins geneve_version = {8'h71};
+    }
+    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    x_validator_lane: cross cp_validator, cp_lane;
   endgroup
 
   covergroup cg_hash;
@@ -216,6 +253,7 @@ module rpe_tb_coverage
   cg_tlv tlv_cover = new;
   cg_commit commit_cover = new;
   cg_checksum checksum_cover = new;
+  cg_validation validation_cover = new;
   cg_hash hash_cover = new;
   cg_hash_profile hash_profile_cover = new;
   cg_hash_area hash_area_cover = new;
@@ -334,6 +372,11 @@ module rpe_tb_coverage
     if (cycle - admit_cycle >= HISTORY) stalled = 1;
     else stalled = stalls != stall_history[admit_cycle%HISTORY];
     packet_cover.sample();
+    if (exception == EXC_VALIDATION) begin
+      validator = int'(status[ST_VALIDATOR+:3]);
+      validation = 16 * validator + int'(status[ST_RULE+:4]);
+      validation_cover.sample();
+    end
     sample_hash(id, status);
     sample_pass(status, admit_cycle);
 
@@ -360,10 +403,12 @@ module rpe_tb_coverage
   endfunction
 
   // a packet whose end segment the monitor has taken, with its start's status word
-  function automatic void sample_checksum(int s, int l4, logic [STATUS_BITS-1:0] status);
+  function automatic void sample_checksum(int s, int l4, int iplen_seen,
+                                         logic [STATUS_BITS-1:0] status);
     segment = s;
     l4_first = l4 & 3;
     l4_second = (l4 >> 2) & 3;
+    iplen = iplen_seen;
     ip4_first = int'(status[321:320]);
     ip4_second = int'(status[323:322]);
     checksum_cover.sample();

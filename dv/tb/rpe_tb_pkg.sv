@@ -36,6 +36,7 @@ package rpe_tb_pkg;
   localparam logic [11:0] REG_STATS_L4_BAD = 12'h498;
   localparam logic [11:0] REG_STATS_L4_UNVERIFIED = 12'h4a0;
   localparam logic [11:0] REG_STATS_RESUMED = 12'h4a8;
+  localparam logic [11:0] REG_STATS_IP_LENGTH_BAD = 12'h4b0;
   localparam logic [11:0] REG_STATS_EXC = 12'h500;
   localparam logic [11:0] REG_STATS_NODE = 12'h600;
 
@@ -51,6 +52,8 @@ package rpe_tb_pkg;
   localparam int ST_FULL = 25;
   localparam int ST_WIN_LEN = 37;
   localparam int ST_RESUMED = 46;
+  localparam int ST_VALIDATOR = 324;
+  localparam int ST_RULE = 327;
   localparam int ST_HASH_VALID = 348;
   localparam int ST_HASH_PROF = 349;
   localparam int HASH_AREAS = 5;
@@ -73,6 +76,15 @@ package rpe_tb_pkg;
       out |= ((result == 0) ? 0 : L4_UNVERIFIED) << (2 * k);
     end
     return out;
+  endfunction
+
+  // outer ip length result on m_axis_tiplen, two bits per segment
+  localparam int IPLEN_BAD = 2;
+  localparam int IPLEN_UNVERIFIED = 3;
+
+  // a pending check meets a truncated end
+  function automatic int iplen_truncated(int code);
+    return (code == 0) ? 0 : IPLEN_UNVERIFIED;
   endfunction
 
   class tb_random;
@@ -111,6 +123,7 @@ package rpe_tb_pkg;
     int nodes[$];
     bit ip4_bad;
     int l4;
+    int iplen;
   endclass
 
   class tb_expect;
@@ -119,6 +132,7 @@ package rpe_tb_pkg;
     logic [MD_BITS-1:0] md;
     logic [STATUS_BITS-1:0] status;
     int l4;
+    int iplen;
     // by cut length, 0 for the packet as sent
     tb_walk walk[int];
     // whole expectation of a packet cut past the window, by cut length
@@ -209,6 +223,7 @@ package rpe_tb_pkg;
   longint stat_l4_bad = 0;
   longint stat_l4_unverified = 0;
   longint stat_resumed = 0;
+  longint stat_ip_length_bad = 0;
   longint stat_exc[EXC_COUNTERS];
   longint stat_node[NODE_COUNTERS];
 
@@ -219,6 +234,7 @@ package rpe_tb_pkg;
     stat_l4_bad = 0;
     stat_l4_unverified = 0;
     stat_resumed = 0;
+    stat_ip_length_bad = 0;
     foreach (stat_exc[i]) stat_exc[i] = 0;
     foreach (stat_node[i]) stat_node[i] = 0;
   endfunction
@@ -229,19 +245,21 @@ package rpe_tb_pkg;
     longint out_cycle;
     longint end_cycle;
     int l4;
+    int iplen;
     tb_walk walk;
   endclass
 
   bit stat_log_enable = 0;
   tb_stat_record stat_log[$];
 
-  function automatic void stats_add(tb_walk walk, int l4, bit resumed = 0);
+  function automatic void stats_add(tb_walk walk, int l4, int iplen, bit resumed = 0);
     if (resumed) stat_resumed++;
     stat_exc[walk.exc]++;
     foreach (walk.nodes[i]) stat_node[walk.nodes[i]]++;
     if (walk.ip4_bad) stat_ip4_bad++;
     if (l4_any(l4, L4_BAD)) stat_l4_bad++;
     if (l4_any(l4, L4_UNVERIFIED)) stat_l4_unverified++;
+    if (iplen == IPLEN_BAD) stat_ip_length_bad++;
   endfunction
 
   // results

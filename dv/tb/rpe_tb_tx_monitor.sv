@@ -16,12 +16,13 @@ module rpe_tb_tx_monitor
     input  logic [2047:0] m_axis_tmeta,
     input  logic [ 767:0] m_axis_tstatus,
     input  logic [   7:0] m_axis_tl4,
+    input  logic [   3:0] m_axis_tiplen,
 
     input logic       advance,
     input logic [1:0] admit
 );
 
-  localparam int BEAT_FIELDS = 2048 + 2 + 2 + 16 + 2 + 8 + 2 + 2048 + 768 + 8;
+  localparam int BEAT_FIELDS = 2048 + 2 + 2 + 16 + 2 + 8 + 2 + 2048 + 768 + 8 + 4;
 
   class tb_admission;
     longint cycle;
@@ -61,7 +62,8 @@ module rpe_tb_tx_monitor
     m_axis_ttrunc,
     m_axis_tmeta,
     m_axis_tstatus,
-    m_axis_tl4
+    m_axis_tl4,
+    m_axis_tiplen
   };
 
   function automatic bit busy();
@@ -199,6 +201,8 @@ module rpe_tb_tx_monitor
     int count = int'(m_axis_tcount[8*s+:8]);
     int l4_seen = int'(m_axis_tl4[4*s+:4]);
     int l4_expected;
+    int iplen_seen = int'(m_axis_tiplen[2*s+:2]);
+    int iplen_expected;
     bit cut;
     int expected_len;
     int end_used;
@@ -252,23 +256,36 @@ module rpe_tb_tx_monitor
       if (cut_variant != null) resumed = cut_variant.status[ST_RESUMED];
       else if (walk_cut == 0) resumed = variant.status[ST_RESUMED];
       if (variant.walk.exists(walk_cut)) begin
-        // a cut past the window keeps the walk, and its truncated end decides the l4 results,
+        // a cut past the window keeps the walk, and its truncated end decides the end results,
         // unless the second pass read past the window
-        if (!cut) l4_expected = variant.l4;
-        else if (cut_variant != null) l4_expected = cut_variant.l4;
-        else if (walk_cut != 0) l4_expected = variant.walk[walk_cut].l4;
-        else l4_expected = l4_truncated(variant.l4);
+        if (!cut) begin
+          l4_expected = variant.l4;
+          iplen_expected = variant.iplen;
+        end else if (cut_variant != null) begin
+          l4_expected = cut_variant.l4;
+          iplen_expected = cut_variant.iplen;
+        end else if (walk_cut != 0) begin
+          l4_expected = variant.walk[walk_cut].l4;
+          iplen_expected = variant.walk[walk_cut].iplen;
+        end else begin
+          l4_expected = l4_truncated(variant.l4);
+          iplen_expected = iplen_truncated(variant.iplen);
+        end
         if (l4_seen != l4_expected)
           fail($sformatf("packet %0d m_axis_tl4 %h on its end, expected %h", packet.id, l4_seen,
                          l4_expected));
-        stats_add(variant.walk[walk_cut], l4_expected, resumed);
-        tb_top.u_coverage.sample_checksum(s, l4_seen, open_status);
+        if (iplen_seen != iplen_expected)
+          fail($sformatf("packet %0d m_axis_tiplen %0d on its end, expected %0d", packet.id,
+                         iplen_seen, iplen_expected));
+        stats_add(variant.walk[walk_cut], l4_expected, iplen_expected, resumed);
+        tb_top.u_coverage.sample_checksum(s, l4_seen, iplen_seen, open_status);
         if (stat_log_enable) begin
           tb_stat_record record = new();
           record.admit_cycle = open_admit_cycle;
           record.out_cycle = open_out_cycle;
           record.end_cycle = cycle;
           record.l4 = l4_expected;
+          record.iplen = iplen_expected;
           record.walk = variant.walk[walk_cut];
           stat_log.push_back(record);
         end
@@ -311,6 +328,9 @@ module rpe_tb_tx_monitor
         fail($sformatf("ttrunc on segment %0d without an end", s));
       if (!m_axis_teop[s] && m_axis_tl4[4*s+:4] != 0)
         fail($sformatf("m_axis_tl4 %h on segment %0d without an end", m_axis_tl4[4*s+:4], s));
+      if (!m_axis_teop[s] && m_axis_tiplen[2*s+:2] != 0)
+        fail($sformatf("m_axis_tiplen %0d on segment %0d without an end", m_axis_tiplen[2*s+:2],
+                       s));
       if (!m_axis_teop[s] && (m_axis_tcount[8*s+:8] != 0 || m_axis_terr[s]))
         fail($sformatf("count %0d or MAC error %0d on segment %0d without an end",
                        m_axis_tcount[8*s+:8], m_axis_terr[s], s));

@@ -29,6 +29,7 @@ module tb_top;
   logic [2047:0] m_axis_tmeta;
   logic [ 767:0] m_axis_tstatus;
   logic [   7:0] m_axis_tl4;
+  logic [   3:0] m_axis_tiplen;
 
   logic        s_axil_awvalid;
   logic        s_axil_awready;
@@ -76,6 +77,7 @@ module tb_top;
       .m_axis_tmeta  (m_axis_tmeta),
       .m_axis_tstatus(m_axis_tstatus),
       .m_axis_tl4    (m_axis_tl4),
+      .m_axis_tiplen (m_axis_tiplen),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr (s_axil_awaddr),
@@ -124,6 +126,7 @@ module tb_top;
       .m_axis_tmeta  (m_axis_tmeta),
       .m_axis_tstatus(m_axis_tstatus),
       .m_axis_tl4    (m_axis_tl4),
+      .m_axis_tiplen (m_axis_tiplen),
       .advance       (dut.advance),
       .admit         (dut.admit)
   );
@@ -281,8 +284,9 @@ module tb_top;
     foreach (lines[i]) begin
       split(lines[i], fields);
       if (fields.size() == 0 || fields[0] != "E") continue;
-      if (fields.size() != 7 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
-          (fields[3] != "0" && fields[3] != "1") || !is_hex(fields[6]) || fields[6].len() != 1) begin
+      if (fields.size() != 8 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+          (fields[3] != "0" && fields[3] != "1") || !is_hex(fields[6]) || fields[6].len() != 1 ||
+          !is_iplen(fields[7])) begin
         fail($sformatf("parse error, %s line %0d", stim_path, line_numbers[i]));
         return 0;
       end else begin
@@ -302,6 +306,7 @@ module tb_top;
         end
         item.status = value[STATUS_BITS-1:0];
         item.l4 = fields[6].atohex();
+        item.iplen = fields[7].atoi();
         expects[id][item.status[ST_EPOCH]] = item;
       end
     end
@@ -324,14 +329,20 @@ module tb_top;
     return 1;
   endfunction
 
-  // C <id> <epoch> <cut> <metadata> <status> <l4>
+  // ip length result, one digit 0 to 3
+  function automatic bit is_iplen(string text);
+    return text.len() == 1 && text[0] >= "0" && text[0] <= "3";
+  endfunction
+
+  // C <id> <epoch> <cut> <metadata> <status> <l4> <ip length>
   function automatic bit parse_cut(string fields[$]);
     tb_expect item = new();
     logic [MD_BITS-1:0] value;
     int id;
     int epoch;
-    if (fields.size() != 7 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
-        !is_decimal(fields[3]) || !is_hex(fields[6]) || fields[6].len() != 1)
+    if (fields.size() != 8 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+        !is_decimal(fields[3]) || !is_hex(fields[6]) || fields[6].len() != 1 ||
+        !is_iplen(fields[7]))
       return 0;
     id = fields[1].atoi();
     epoch = fields[2].atoi();
@@ -341,22 +352,23 @@ module tb_top;
     if (!hex_vector(fields[5], STATUS_BITS, value)) return 0;
     item.status = value[STATUS_BITS-1:0];
     item.l4 = fields[6].atohex();
+    item.iplen = fields[7].atoi();
     item.out_len = fields[3].atoi();
     item.trunc = 1;
     expects[id][epoch].cut[item.out_len] = item;
     return 1;
   endfunction
 
-  // N <id> <epoch> <cut> <exception> <node,node,...|-> <ip4 bad> <l4>
+  // N <id> <epoch> <cut> <exception> <node,node,...|-> <ip4 bad> <l4> <ip length>
   function automatic bit parse_walk(string fields[$]);
     tb_walk walk = new();
     int id;
     int epoch;
     string text;
     int start = 0;
-    if (fields.size() != 8 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
+    if (fields.size() != 9 || !is_decimal(fields[1]) || !is_decimal(fields[2]) ||
         !is_decimal(fields[3]) || !is_hex(fields[4]) || (fields[6] != "0" && fields[6] != "1") ||
-        !is_hex(fields[7]) || fields[7].len() != 1)
+        !is_hex(fields[7]) || fields[7].len() != 1 || !is_iplen(fields[8]))
       return 0;
     id = fields[1].atoi();
     epoch = fields[2].atoi();
@@ -364,6 +376,7 @@ module tb_top;
     walk.exc = fields[4].atohex();
     walk.ip4_bad = fields[6] == "1";
     walk.l4 = fields[7].atohex();
+    walk.iplen = fields[8].atoi();
     if (walk.exc >= EXC_COUNTERS) return 0;
     text = fields[5];
     if (text != "-") begin
@@ -433,14 +446,16 @@ module tb_top;
     int mismatches = 0;
     longint exc_total = 0;
     foreach (stat_exc[c]) exc_total += stat_exc[c];
-    $display("statistics expected: in %0d out %0d exceptions %0d, ip4 bad %0d l4 bad %0d unverified %0d resumed %0d",
-             stat_pkt_in, stat_pkt_out, exc_total, stat_ip4_bad, stat_l4_bad, stat_l4_unverified,
-             stat_resumed);
+    $display({"statistics expected: in %0d out %0d exceptions %0d, ip4 bad %0d l4 bad %0d ",
+              "unverified %0d resumed %0d ip length bad %0d"}, stat_pkt_in, stat_pkt_out,
+             exc_total, stat_ip4_bad, stat_l4_bad, stat_l4_unverified, stat_resumed,
+             stat_ip_length_bad);
     check_counter("PKT_IN", REG_STATS_PKT_IN, stat_pkt_in, mismatches);
     check_counter("PKT_OUT", REG_STATS_PKT_OUT, stat_pkt_out, mismatches);
     check_counter("IP4_BAD", REG_STATS_IP4_BAD, stat_ip4_bad, mismatches);
     check_counter("L4_BAD", REG_STATS_L4_BAD, stat_l4_bad, mismatches);
     check_counter("L4_UNVERIFIED", REG_STATS_L4_UNVERIFIED, stat_l4_unverified, mismatches);
+    check_counter("IP_LENGTH_BAD", REG_STATS_IP_LENGTH_BAD, stat_ip_length_bad, mismatches);
     if (pass_used) check_counter("RESUMED", REG_STATS_RESUMED, stat_resumed, mismatches);
     foreach (stat_exc[c])
       check_counter($sformatf("EXC[%0d]", c), REG_STATS_EXC + 12'(8 * c), stat_exc[c],
@@ -1229,6 +1244,7 @@ module tb_top;
     longint ip4_most = 0;
     longint l4_bad = 0;
     longint l4_unverified = 0;
+    longint ip_length_bad = 0;
     longint exc_least[EXC_COUNTERS];
     longint exc_most[EXC_COUNTERS];
     longint node_least[NODE_COUNTERS];
@@ -1265,6 +1281,7 @@ module tb_top;
       ip4_most = 0;
       l4_bad = 0;
       l4_unverified = 0;
+      ip_length_bad = 0;
       foreach (exc_least[i]) begin
         exc_least[i] = 0;
         exc_most[i] = 0;
@@ -1279,6 +1296,7 @@ module tb_top;
         if (record.out_cycle > c) pkt_out++;
         if (record.end_cycle > c && l4_any(record.l4, L4_BAD)) l4_bad++;
         if (record.end_cycle > c && l4_any(record.l4, L4_UNVERIFIED)) l4_unverified++;
+        if (record.end_cycle > c && record.iplen == IPLEN_BAD) ip_length_bad++;
         if (record.out_cycle <= c) continue;
         if (record.admit_cycle > c) begin
           exc_least[record.walk.exc]++;
@@ -1297,6 +1315,7 @@ module tb_top;
       check_counter_range("IP4_BAD", REG_STATS_IP4_BAD, ip4_least, ip4_most, mismatches);
       check_counter("L4_BAD", REG_STATS_L4_BAD, l4_bad, mismatches);
       check_counter("L4_UNVERIFIED", REG_STATS_L4_UNVERIFIED, l4_unverified, mismatches);
+      check_counter("IP_LENGTH_BAD", REG_STATS_IP_LENGTH_BAD, ip_length_bad, mismatches);
       foreach (exc_least[i])
         check_counter_range($sformatf("EXC[%0d]", i), REG_STATS_EXC + 12'(8 * i), exc_least[i],
                             exc_most[i], mismatches);
