@@ -25,13 +25,20 @@ EMPTY_DIGEST = "e3b0c44298fc1c149afbf4c8996fb92427ae41e4649b934ca495991b7852b855
 
 TABLES = [
     # code, stages, entries, image bits
-    (0, 12, 32, 392),
-    (1, 1, 8, 370),
+    (0, 12, 32, 395),
+    (1, 1, 8, 373),
     (2, 1, 8, 310),
     (3, 1, 4, 490),
     (4, 1, 8, 372),
 ]
+MATCH = 0
+ROOT = 1
 HASH = 4
+
+# descriptor fields at the bottom of match and root images, and the bytes each validator reads
+VALIDATOR_LSB = 316
+MIN_LEN_LSB = 291
+VALIDATOR_MIN_LEN = [0, 4, 40, 13, 6, 2, 8, 1]
 
 # hash profile fields: four of 13 bits from bit 0, each enable, area, offset, len_m1 from the top
 HASH_FIELDS = 4
@@ -56,6 +63,16 @@ def breaks_limit(image):
         if area > AREA_LIMIT or offset + length > AREA_BYTES:
             return True
     return total > HASH_INPUT_LIMIT
+
+
+def reads_past_min_len(image):
+    validator = (image >> VALIDATOR_LSB) & 7
+    return (image >> MIN_LEN_LSB) & 0xFF < VALIDATOR_MIN_LEN[validator]
+
+
+def with_descriptor(image, validator, min_len):
+    image &= ~((7 << VALIDATOR_LSB) | (0xFF << MIN_LEN_LSB))
+    return image | (validator << VALIDATOR_LSB) | (min_len << MIN_LEN_LSB)
 
 
 def legal_fields(rng):
@@ -116,6 +133,7 @@ class Image:
         key = (table, stage, index)
         assert not (self.member.get(key, 0) >> self.active) & 1
         assert table != HASH or not breaks_limit(self.staging)
+        assert table not in (MATCH, ROOT) or not reads_past_min_len(self.staging)
         bits = TABLES[table][3]
         self.image[key] = self.staging & ((1 << bits) - 1)
 
@@ -164,9 +182,17 @@ def image_steps(rng):
         for word in range(2):
             steps.append(f"T {word} {(model.staging >> (32 * word)) & 0xFFFFFFFF:08x}")
 
+    # word 9 holds both the validator and min_len
+    def stage_descriptor(validator, min_len):
+        model.staging = with_descriptor(model.staging, validator, min_len)
+        steps.append(f"T 9 {(model.staging >> 288) & 0xFFFFFFFF:08x}")
+
     def write(key):
         if key[0] == HASH and breaks_limit(model.staging):
             stage_fields(legal_fields(rng))
+        if key[0] in (MATCH, ROOT) and reads_past_min_len(model.staging):
+            validator = (model.staging >> VALIDATOR_LSB) & 7
+            stage_descriptor(validator, VALIDATOR_MIN_LEN[validator])
         model.write(*key)
         steps.append(f"W {key[0]} {key[1]} {key[2]}")
 
@@ -174,6 +200,12 @@ def image_steps(rng):
     def refused_write(key, fields):
         stage_fields(fields)
         assert breaks_limit(model.staging)
+        steps.append(f"X {key[0]} {key[1]} {key[2]}")
+
+    # so is a descriptor whose validator reads past its min_len
+    def refused_descriptor(key, validator, min_len):
+        stage_descriptor(validator, min_len)
+        assert reads_past_min_len(model.staging)
         steps.append(f"X {key[0]} {key[1]} {key[2]}")
 
     def set_idle(key, value):
@@ -212,6 +244,19 @@ def image_steps(rng):
     stage_word(9)
     write((4, 0, 5))
     set_idle((4, 0, 7), 0)
+    digest(0)
+
+    # each validator with min_len one byte short of its reads, then at its bound
+    for validator in range(1, 8):
+        key = [(0, 0, 0), (1, 0, 7), (0, 3, 4)][validator % 3]
+        refused_descriptor(key, validator, VALIDATOR_MIN_LEN[validator] - 1)
+    digest(0)
+    for validator in range(1, 8):
+        stage_descriptor(validator, VALIDATOR_MIN_LEN[validator])
+        write((0, 3, validator))
+        set_idle((0, 3, validator), 1)
+    stage_descriptor(2, 40)
+    write((1, 0, 2))
     digest(0)
 
     # the other epoch after a commit: old members are active, a shared entry and new ones are idle
