@@ -3,8 +3,9 @@
 
 The node semantics follow the "Parse semantics" section of doc/interface.rst,
 the checksum layer and checks its "Checksum validation" section, the hash
-profile choice its "Steering hash" and "Parity" sections, and the handover and
-the stages of the second window its "Second pass" section.
+profile choice its "Steering hash" and "Parity" sections, the handover and
+the stages of the second window its "Second pass" section, and the validators
+and the outer IP length check its "Per-layer validators" section.
 Structure layouts follow the packed types of rtl/rpe_pkg.sv, most significant
 field first.
 """
@@ -32,6 +33,14 @@ STAGE_E = STAGE_B
 # exception codes
 NONE, NO_ROOT, PARITY, CONFIG, LENGTH, TRUNCATED, CONDITION = range(7)
 COUNTER_LIMIT, ENCAP_LIMIT, NO_TRANSITION, HEADER_LIMIT = range(7, 11)
+VALIDATION = 13
+
+# validators, and the bytes from the cursor that each one reads
+VALID_NONE, VALID_IPV4, VALID_IPV6, VALID_TCP = range(4)
+VALID_UDP, VALID_GRE, VALID_VXLAN, VALID_GENEVE = range(4, 8)
+VALIDATOR_MIN_LEN = [0, 4, 40, 13, 6, 2, 8, 1]
+# the ip end rule is the fourth of both ip validators
+RULE_IP_END = 4
 
 # counter operations and rule sources
 COUNT_NONE, COUNT_INCREMENT, COUNT_CLEAR, COUNT_DECREMENT = range(4)
@@ -47,6 +56,7 @@ L4_CHECKS = 2
 COND = [("enable", 1), ("negate", 1), ("offset", 6), ("mask", 16), ("value", 16), ("code", 4)]
 RULE = [("enable", 1), ("frame", 1), ("md_off", 5), ("len_m1", 4), ("source", 3), ("arg", 16)]
 DESC = [
+    ("validator", 3),
     ("hash_enable", 1), ("hash_prof", 3), ("csum_kind", 4), ("node_id", 6), ("leaf", 1), ("overlay", 1), ("encap", 1), ("min_len", 8),
     ("len_enable", 1), ("len_off", 6), ("len_bytes", 3), ("len_mask", 32), ("len_swap", 1),
     ("len_mult", 4), ("len_add", 8), ("flag_enable", 1), ("flag_prof", 3), ("next_off", 6),
@@ -70,20 +80,22 @@ RECORD = [("valid", 1), ("frame", 1), ("depth", 2), ("md_off", 5), ("len_m1", 4)
 REGION = [("valid", 1), ("prof", 2), ("offset", 8), ("length", 9), ("node_id", 6), ("cursor", 9),
           ("depth", 2)]
 PAR = [("valid", 1), ("table_id", 4), ("stage", 4), ("index", 5)]
-IP_LAYER = [("valid", 1), ("ipv6", 1), ("fragmented", 1), ("unverifiable", 1), ("cursor", 9),
-            ("ip_end", 17), ("before_base", 1), ("addr_sum", 16)]
+IP_LAYER = [("valid", 1), ("ipv6", 1), ("fragmented", 1), ("unverifiable", 1), ("end_unknown", 1),
+            ("cursor", 9), ("ip_end", 17), ("before_base", 1), ("addr_sum", 16)]
 IP4_CHECK = [("valid", 1), ("stage", 4), ("start", 9), ("stop", 9)]
 HASH_CHOICE = [("valid", 1), ("prof", 3), ("depth", 2)]
 L4_CHECK = [("valid", 1), ("stage", 4), ("kind", 4), ("unverified", 1), ("no_sum", 1),
             ("to_end", 1), ("start", 9), ("range_end", 17), ("ip_valid", 1), ("ipv6", 1),
             ("ip_cursor", 9), ("ip_before_base", 1), ("ip_addr_sum", 16)]
+OUTER = [("valid", 1), ("stage", 4), ("ip_end", 17)]
 CSUM = [("ip", IP_LAYER), ("ip4", ("arr", IP4_CHECKS, IP4_CHECK)),
-        ("l4", ("arr", L4_CHECKS, L4_CHECK))]
+        ("l4", ("arr", L4_CHECKS, L4_CHECK)), ("outer", OUTER)]
 SLOT = [
     ("valid", 1), ("window", 8 * WINDOW_BYTES), ("win_len", 9), ("whole", 1), ("full", 1),
     ("trunc", 1), ("gap", 1), ("mac_err", 1), ("port", 4), ("epoch", 1), ("lane", 1),
     ("deep_index", 5), ("resumed", 1), ("resume_stage", 4), ("base", 9), ("running", 1),
-    ("exc", 5), ("cond_code", 4), ("parity_err", 1), ("stop_node", 6), ("stop_cursor", 9),
+    ("exc", 5), ("cond_code", 4), ("validator", 3), ("validation_rule", 4), ("parity_err", 1),
+    ("stop_node", 6), ("stop_cursor", 9),
     ("desc", DESC), ("cursor", 9), ("depth", 2), ("hdr_count", 4), ("count", ("arr", 4, 8)),
     ("header_limit", 4), ("encap_limit", 2), ("count_limit", ("arr", 4, 8)),
     ("records", ("arr", STAGES, ("arr", RULES, RECORD))), ("regions", ("arr", STAGES, REGION)),
@@ -141,7 +153,7 @@ def parity(spec, value):
     return bin(pack(spec, value)).count("1") & 1
 
 
-assert width(DESC) == 316
+assert width(DESC) == 319
 assert width(FLAG_PROF) == 310
 assert width(TLV_PROF) == 490
 
@@ -224,6 +236,7 @@ def empty(slot):
     out["csum"]["ip"]["valid"] = 0
     for check in out["csum"]["ip4"] + out["csum"]["l4"]:
         check["valid"] = 0
+    out["csum"]["outer"]["valid"] = 0
     return out
 
 
@@ -237,7 +250,7 @@ def checksum(slot, out, desc, header_len, stage):
     if kind == CSUM_IPV4:
         state["ip"] = {"valid": 1, "ipv6": 0,
                        "fragmented": int(big_endian(slot, cursor + 6, 2) & 0x3FFF != 0),
-                       "unverifiable": 0, "cursor": cursor,
+                       "unverifiable": 0, "end_unknown": 0, "cursor": cursor,
                        "ip_end": packet + big_endian(slot, cursor + 2, 2),
                        "before_base": 0, "addr_sum": 0}
         for check in state["ip4"]:
@@ -246,9 +259,10 @@ def checksum(slot, out, desc, header_len, stage):
                               "stop": cursor + header_len})
                 break
     elif kind == CSUM_IPV6:
+        payload = big_endian(slot, cursor + 4, 2)
         state["ip"] = {"valid": 1, "ipv6": 1, "fragmented": 0, "unverifiable": 0,
-                       "cursor": cursor, "ip_end": packet + 40 + big_endian(slot, cursor + 4, 2),
-                       "before_base": 0, "addr_sum": 0}
+                       "end_unknown": int(payload == 0), "cursor": cursor,
+                       "ip_end": packet + 40 + payload, "before_base": 0, "addr_sum": 0}
     elif kind == CSUM_IPV6_FRAG:
         if ip["valid"]:
             state["ip"]["fragmented"] = 1
@@ -278,6 +292,80 @@ def checksum(slot, out, desc, header_len, stage):
                 break
 
 
+def validate(slot, desc):
+    """Failing rule of the node's validator, 0 when it passes, and the IP end it offers as the
+    outer check, or None."""
+    kind = desc["validator"]
+    cursor = slot["cursor"]
+    packet = slot["base"] + cursor
+    ip = slot["csum"]["ip"]
+    usable = ip["valid"] and not ip["fragmented"] and not ip["end_unknown"]
+    first = window_byte(slot, cursor)
+
+    def ip_end_rule(end):
+        if ip["valid"]:
+            return (RULE_IP_END if usable and end > ip["ip_end"] else 0), None
+        if slot["whole"]:
+            return (RULE_IP_END if end > slot["base"] + slot["win_len"] else 0), None
+        return 0, end
+
+    if kind == VALID_IPV4:
+        ihl = first & 0xF
+        total = big_endian(slot, cursor + 2, 2)
+        if first >> 4 != 4:
+            return 1, None
+        if ihl < 5:
+            return 2, None
+        if total < 4 * ihl:
+            return 3, None
+        return ip_end_rule(packet + total)
+    if kind == VALID_IPV6:
+        source = big_endian(slot, cursor + 8, 16)
+        destination = big_endian(slot, cursor + 24, 16)
+        payload = big_endian(slot, cursor + 4, 2)
+        if first >> 4 != 6:
+            return 1, None
+        if source >> 120 == 0xFF or source == 1:
+            return 2, None
+        if destination == 1 or (destination >> 120 == 0xFF and (destination >> 112) & 0xF <= 1):
+            return 3, None
+        # a jumbogram has no end to check
+        if payload == 0:
+            return 0, None
+        return ip_end_rule(packet + 40 + payload)
+    if kind == VALID_TCP:
+        offset = window_byte(slot, cursor + 12) >> 4
+        if offset < 5:
+            return 1, None
+        if usable and packet + 4 * offset > ip["ip_end"]:
+            return 2, None
+        return 0, None
+    if kind == VALID_UDP:
+        length = big_endian(slot, cursor + 4, 2)
+        if ip["valid"] and ip["ipv6"] and length == 0:
+            return 0, None
+        if length < 8:
+            return 1, None
+        if usable and packet + length > ip["ip_end"]:
+            return 2, None
+        return 0, None
+    if kind == VALID_GRE:
+        if window_byte(slot, cursor + 1) & 0x7:
+            return 1, None
+        if first & 0x40:
+            return 2, None
+        return 0, None
+    if kind == VALID_VXLAN:
+        if not first & 0x08:
+            return 1, None
+        if first & 0xF7 or big_endian(slot, cursor + 1, 3) or window_byte(slot, cursor + 7):
+            return 2, None
+        return 0, None
+    if kind == VALID_GENEVE:
+        return (1 if first >> 6 else 0), None
+    return 0, None
+
+
 def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage, second=False,
             mode=0):
     if not slot["valid"]:
@@ -298,7 +386,7 @@ def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage, seco
     out["node_valid"] |= 1 << stage
     out["node_trail"][stage] = desc["node_id"]
 
-    def stop(code, cond_code=0, par=None):
+    def stop(code, cond_code=0, par=None, rule=0):
         # a truncation in a head lane walk in mode on hands the walk over instead, and the slot
         # leaves as it came
         if code == TRUNCATED and not second and mode and slot["full"] and not slot["gap"] \
@@ -311,6 +399,8 @@ def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage, seco
         out["running"] = 0
         out["exc"] = code
         out["cond_code"] = cond_code
+        out["validator"] = desc["validator"] if code == VALIDATION else 0
+        out["validation_rule"] = rule
         out["stop_node"] = desc["node_id"]
         out["stop_cursor"] = cursor
         if code == PARITY:
@@ -363,6 +453,11 @@ def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage, seco
     if cursor + header_len > limit:
         return stop(bound_code)
 
+    # validator
+    rule, outer_end = validate(slot, desc)
+    if rule:
+        return stop(VALIDATION, rule=rule)
+
     # conditions
     for cond in desc["cond"]:
         if not cond["enable"]:
@@ -396,6 +491,8 @@ def process(slot, flag_profiles, tlv_profiles, hash_profiles, table, stage, seco
     out["depth"] = depth
     out["count"] = count
     checksum(slot, out, desc, header_len, stage)
+    if outer_end is not None and not out["csum"]["outer"]["valid"]:
+        out["csum"]["outer"] = {"valid": 1, "stage": stage, "ip_end": outer_end}
     if desc["hash_enable"]:
         out["hash_trail"][stage] = {"valid": 1, "prof": desc["hash_prof"], "depth": depth}
 
@@ -526,7 +623,8 @@ class Builder:
     def slot(self, data=b"", cursor=0, desc=None, **fields):
         rng = self.rng
         slot = randomized(SLOT, rng)
-        slot.update({"valid": 1, "running": 1, "exc": NONE, "cond_code": 0, "parity_err": 0,
+        slot.update({"valid": 1, "running": 1, "exc": NONE, "cond_code": 0, "validator": 0,
+                     "validation_rule": 0, "parity_err": 0,
                      "win_len": 256, "whole": 0, "full": 1, "cursor": cursor, "depth": 0,
                      "hdr_count": rng.randrange(0, 3), "header_limit": 0, "encap_limit": 3,
                      "count_limit": [255] * 4, "epoch": rng.getrandbits(1),
@@ -972,6 +1070,10 @@ def random_nodes(b, count, second=False):
     for n in range(count):
         desc = randomized(DESC, rng)
         desc["min_len"] = rng.choice([0, 4, 8, 14, 20, rng.getrandbits(8)])
+        # a table command never writes a validator that reads past min_len
+        if rng.random() < 0.6:
+            desc["validator"] = VALID_NONE
+        desc["min_len"] = max(desc["min_len"], VALIDATOR_MIN_LEN[desc["validator"]])
         desc["csum_kind"] = rng.choice(list(range(9)) * 2 + [desc["csum_kind"]])
         desc["len_enable"] = rng.getrandbits(1)
         desc["len_mask"] = rng.choice([0xF, 0xF0, 0xFF, 0x3F, 0xFFFF, rng.getrandbits(32)])
@@ -1292,6 +1394,215 @@ def second_pass(b):
                          base=rng.randrange(1, 257), **fields), mode=1)
 
 
+def validators(b):
+    rng = b.rng
+
+    def node(validator, min_len=None, **fields):
+        desc = b.desc(node_id=validator + 56, leaf=1, validator=validator,
+                      min_len=VALIDATOR_MIN_LEN[validator] if min_len is None else min_len)
+        desc["rule"][0] = b.rule(SRC_OFFSET)
+        desc.update(fields)
+        return desc
+
+    def layer(ipv6=0, ip_end=300, fragmented=0, end_unknown=0):
+        return {"valid": 1, "ipv6": ipv6, "cursor": 14, "ip_end": ip_end, "fragmented": fragmented,
+                "end_unknown": end_unknown, "unverifiable": rng.getrandbits(1)}
+
+    def ipv4_header(first=0x45, total=40):
+        return [first, 0, total >> 8, total & 0xFF, 0, 1, 0, 0, 64, 17, 0, 0, 10, 0, 0, 1, 10, 0,
+                0, 2]
+
+    def ipv6_header(first=0x60, payload=20, source=None, destination=None):
+        prefix = [0x20, 0x01, 0x0D, 0xB8] + [0] * 11
+        source = source if source is not None else prefix + [1]
+        destination = destination if destination is not None else prefix + [2]
+        return [first, 0, 0, 0, payload >> 8, payload & 0xFF, 6, 64] + source + destination
+
+    def outer(valid=0):
+        state = b.csum_state(ip=False)
+        state["outer"] = {"valid": valid, "stage": rng.randrange(STAGES),
+                          "ip_end": rng.getrandbits(17)}
+        return state
+
+    # ipv4 fields in rule order
+    for name, first, total in (("version 6", 0x65, 40), ("version 4 ihl 4", 0x44, 40),
+                               ("ihl 4 and version 5", 0x54, 40), ("total below ihl", 0x46, 23),
+                               ("total at ihl", 0x46, 24), ("total 20", 0x45, 20),
+                               ("ihl 15 total 59", 0x4F, 59), ("ihl 15 total 60", 0x4F, 60)):
+        for prior in (False, layer()):
+            b.add(f"validate ipv4 {name}",
+                  b.slot(header_at(14, ipv4_header(first, total)), 14, node(VALID_IPV4),
+                         csum=b.csum_state(ip=prior)))
+
+    # ipv4 end against the enclosing layer, the whole packet, or the outer check
+    for cursor, base in ((14, 0), (34, 0), (10, 180)):
+        for end_delta in (-1, 0, 1):
+            for name, prior in (("usable", {}), ("fragmented", {"fragmented": 1}),
+                                ("end unknown", {"end_unknown": 1})):
+                total = 60
+                state = b.csum_state(ip=layer(ip_end=base + cursor + total - end_delta, **prior))
+                b.add(f"validate ipv4 end {end_delta} past {name} layer at {cursor}",
+                      b.slot(header_at(cursor, ipv4_header(total=total)), cursor, node(VALID_IPV4),
+                             csum=state, base=base))
+            total = 100
+            win_len = cursor + total - end_delta
+            b.add(f"validate ipv4 end {end_delta} past whole packet at {cursor}",
+                  b.slot(header_at(cursor, ipv4_header(total=total)), cursor, node(VALID_IPV4),
+                         csum=outer(), base=base, win_len=win_len, whole=1, full=0))
+        for valid in (0, 1):
+            for fields in ({"win_len": 256, "whole": 0, "full": 1},
+                           {"win_len": 120, "whole": 0, "full": 0, "trunc": 1}):
+                b.add(f"validate ipv4 outer check, earlier {valid}, at {cursor}",
+                      b.slot(header_at(cursor, ipv4_header(total=1400)), cursor,
+                             node(VALID_IPV4, csum_kind=CSUM_IPV4, min_len=20), csum=outer(valid),
+                             base=base, **fields))
+
+    # ipv6 addresses in rule order
+    loopback = [0] * 15 + [1]
+    addresses = [
+        ("version 4", {"first": 0x45}),
+        ("version 6 class", {"first": 0x6F}),
+        ("source multicast", {"source": [0xFF, 0x02] + [0] * 14}),
+        ("source loopback", {"source": loopback}),
+        ("source almost loopback", {"source": [0] * 15 + [3]}),
+        ("source unspecified", {"source": [0] * 16}),
+        ("destination loopback", {"destination": loopback}),
+        ("destination scope 0", {"destination": [0xFF, 0x00] + [0] * 13 + [1]}),
+        ("destination scope 1", {"destination": [0xFF, 0x01] + [0] * 13 + [1]}),
+        ("destination scope 1 flags", {"destination": [0xFF, 0x31] + [0] * 13 + [1]}),
+        ("destination scope 2", {"destination": [0xFF, 0x02] + [0] * 13 + [1]}),
+        ("destination scope 14", {"destination": [0xFF, 0x0E] + [0] * 13 + [1]}),
+        ("source and destination", {"source": loopback, "destination": loopback}),
+        ("version and source", {"first": 0x40, "source": loopback}),
+    ]
+    for name, fields in addresses:
+        b.add(f"validate ipv6 {name}", b.slot(header_at(14, ipv6_header(**fields)), 14,
+                                              node(VALID_IPV6), csum=b.csum_state()))
+
+    # ipv6 end, and the jumbogram that sets no check
+    for payload in (0, 19, 20, 21):
+        cursor = 54
+        end = cursor + 40 + 20
+        for prior in (layer(ip_end=end), layer(ip_end=end, end_unknown=1)):
+            b.add(f"validate ipv6 payload {payload} in layer",
+                  b.slot(header_at(cursor, ipv6_header(payload=payload)), cursor,
+                         node(VALID_IPV6, csum_kind=CSUM_IPV6), csum=b.csum_state(ip=prior)))
+        b.add(f"validate ipv6 payload {payload} whole",
+              b.slot(header_at(14, ipv6_header(payload=payload)), 14, node(VALID_IPV6),
+                     csum=outer(), win_len=74, whole=1, full=0))
+        for valid in (0, 1):
+            b.add(f"validate ipv6 payload {payload} outer check, earlier {valid}",
+                  b.slot(header_at(14, ipv6_header(payload=payload)), 14,
+                         node(VALID_IPV6, csum_kind=CSUM_IPV6), csum=outer(valid)))
+
+    # tcp data offset and end
+    for offset in (0, 4, 5, 6, 15):
+        cursor = 34
+        for name, prior in (("none", False), ("short", layer(ip_end=cursor + 4 * offset - 1)),
+                            ("exact", layer(ip_end=cursor + 4 * offset)),
+                            ("fragmented", layer(ip_end=cursor + 1, fragmented=1)),
+                            ("end unknown", layer(ipv6=1, ip_end=cursor, end_unknown=1))):
+            header = [0] * 12 + [offset << 4 | 0x5, 0x18] + [0] * 6
+            b.add(f"validate tcp offset {offset} layer {name}",
+                  b.slot(header_at(cursor, header), cursor, node(VALID_TCP, min_len=20),
+                         csum=b.csum_state(ip=prior)))
+
+    # udp length and end, and the zero length over ipv6
+    for length in (0, 7, 8, 9, 0x400):
+        cursor = 34
+        for name, prior in (("none", False), ("ipv4", layer(ip_end=cursor + 8)),
+                            ("ipv6", layer(ipv6=1, ip_end=cursor + 8)),
+                            ("ipv6 far", layer(ipv6=1, ip_end=cursor + 0x400)),
+                            ("fragmented", layer(ip_end=cursor, fragmented=1))):
+            header = [0x13, 0x88, 0x12, 0xB5, length >> 8, length & 0xFF, 0, 0]
+            b.add(f"validate udp length {length} layer {name}",
+                  b.slot(header_at(cursor, header), cursor, node(VALID_UDP, min_len=8),
+                         csum=b.csum_state(ip=prior)))
+
+    # gre, vxlan and geneve flags
+    for word in (0x0000, 0x0001, 0x0007, 0x4000, 0x4001, 0xB000, 0x8000, 0x2000, 0x1000, 0x0800,
+                 0x0078):
+        b.add(f"validate gre {word:04x}", b.slot(header_at(34, [word >> 8, word & 0xFF, 8, 0]), 34,
+                                                 node(VALID_GRE, min_len=4)))
+    for header in ([0x08, 0, 0, 0, 0, 0, 1, 0], [0x08, 0, 0, 0, 0xFF, 0xFF, 0xFF, 0],
+                   [0x00, 0, 0, 0, 0, 0, 1, 0], [0x0C, 0, 0, 0, 0, 0, 1, 0],
+                   [0x88, 0, 0, 0, 0, 0, 1, 0], [0x08, 0, 0, 1, 0, 0, 1, 0],
+                   [0x08, 0x80, 0, 0, 0, 0, 1, 0], [0x08, 0, 0, 0, 0, 0, 1, 1],
+                   [0x00, 0, 0, 0, 0, 0, 1, 1]):
+        b.add(f"validate vxlan {bytes(header).hex()}",
+              b.slot(header_at(42, header), 42, node(VALID_VXLAN)))
+    for first in (0x00, 0x3F, 0x40, 0x80, 0xC0):
+        b.add(f"validate geneve {first:02x}", b.slot(header_at(42, [first, 0, 0x65, 0x58]), 42,
+                                                     node(VALID_GENEVE, min_len=8)))
+
+    # rank against the bounds, profiles and conditions
+    bad = ipv4_header(first=0x35)
+    b.add("validate ipv4 past window bound",
+          b.slot(header_at(240, bad), 240, node(VALID_IPV4, min_len=20)))
+    b.add("validate ipv4 past whole bound",
+          b.slot(header_at(14, bad), 14, node(VALID_IPV4, min_len=20), win_len=30, whole=1,
+                 full=0))
+    short = node(VALID_IPV4, min_len=20, len_enable=1, len_off=0, len_bytes=1, len_mask=0x0F,
+                 len_mult=4)
+    b.add("validate ipv4 after short length function",
+          b.slot(header_at(14, [0x33] + bad[1:]), 14, short))
+    for mode in (0, 1):
+        b.add(f"validate ipv4 at handover mode {mode}",
+              b.slot(header_at(246, bad), 246, node(VALID_IPV4, min_len=20)), mode=mode)
+    flags, tlvs = b.profiles()
+    bad_flags = list(flags)
+    bad_flags[2] = b.store(FLAG_PROF, flags[2]["entry"], bad=True)
+    b.add("validate after flag parity",
+          b.slot(header_at(14, bad), 14, node(VALID_IPV4, min_len=20, flag_enable=1, flag_prof=2)),
+          flags=bad_flags, tlvs=tlvs)
+    b.add("validate after hash config",
+          b.slot(header_at(14, bad), 14, node(VALID_IPV4, min_len=20, hash_enable=1, hash_prof=6)),
+          hashes=b.hashes(member={6: 0}))
+    for first in (0x35, 0x45):
+        cond = node(VALID_IPV4, min_len=20, count_op=COUNT_INCREMENT, count_idx=0)
+        cond["cond"][0] = {"enable": 1, "negate": 1, "offset": 0, "mask": 0, "value": 0, "code": 4}
+        b.add(f"validate before condition {first:02x}",
+              b.slot(header_at(14, ipv4_header(first)), 14, cond, csum=b.csum_state(ip=layer())))
+        count = node(VALID_IPV4, min_len=20, count_op=COUNT_INCREMENT, count_idx=3)
+        b.add(f"validate before counter {first:02x}",
+              b.slot(header_at(14, ipv4_header(first)), 14, count, csum=b.csum_state(ip=layer()),
+                     count=[0, 0, 0, 7], count_limit=[255, 255, 255, 7]))
+        encap = node(VALID_IPV4, min_len=20, encap=1)
+        b.add(f"validate before encap limit {first:02x}",
+              b.slot(header_at(14, ipv4_header(first)), 14, encap, csum=b.csum_state(ip=layer()),
+                     depth=2))
+
+    # a failing node writes nothing, and a passing one walks on
+    for first in (0x44, 0x45):
+        walker = node(VALID_IPV4, min_len=20, leaf=0, next_off=9, next_bytes=1, csum_kind=CSUM_IPV4,
+                      hash_enable=1, hash_prof=3, tlv_enable=1, tlv_prof=1, tlv_off=4,
+                      count_op=COUNT_CLEAR, count_idx=1, encap=1)
+        walker["rule"][1] = b.rule(SRC_HEADER, arg=12, md_off=4, len_m1=7)
+        table = b.table([{"node_value": walker["node_id"], "key_value": 17,
+                          "action": node(VALID_UDP, min_len=8)}])
+        b.add(f"validate walk {first:02x}",
+              b.slot(header_at(14, ipv4_header(first, total=40)), 14, walker, csum=outer(),
+                     count=[1, 2, 3, 4]), table)
+
+    # second window, the packet offset from the base
+    for base in (100, 256):
+        for end_delta in (-1, 0, 1):
+            b.add(f"validate second pass ipv4 end {end_delta} base {base}",
+                  b.slot(header_at(20, ipv4_header(total=60)), 20, node(VALID_IPV4), resumed=1,
+                         resume_stage=2, base=base,
+                         csum=b.csum_state(ip=layer(ip_end=base + 20 + 60 - end_delta))), mode=1)
+            b.add(f"validate second pass udp end {end_delta} base {base}",
+                  b.slot(header_at(20, [0, 53, 0, 53, 0, 40, 0, 0]), 20, node(VALID_UDP), resumed=1,
+                         resume_stage=1, base=base,
+                         csum=b.csum_state(ip=layer(ip_end=base + 20 + 40 - end_delta))), mode=1)
+        b.add(f"validate second pass ipv6 whole base {base}",
+              b.slot(header_at(20, ipv6_header(payload=30)), 20, node(VALID_IPV6), resumed=1,
+                     resume_stage=3, base=base, win_len=89, whole=1, full=0, csum=outer()), mode=1)
+        b.add(f"validate second pass ipv6 outer check base {base}",
+              b.slot(header_at(20, ipv6_header(payload=3000)), 20, node(VALID_IPV6), resumed=1,
+                     resume_stage=0, base=base, csum=outer()), mode=1)
+
+
 def hex_line(spec, value):
     digits = (width(spec) + 3) // 4
     return format(pack(spec, value), f"0{digits}x")
@@ -1320,6 +1631,7 @@ def main():
     checksums(b)
     handover(b)
     second_pass(b)
+    validators(b)
     random_nodes(b, args.random)
     random_nodes(b, args.random // 3, second=True)
 

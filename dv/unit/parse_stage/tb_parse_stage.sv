@@ -231,6 +231,8 @@ module tb_parse_stage;
     $display("mismatch %s vector %0d at cycle %0d", label, id, cycles);
     $display("  running %0d/%0d exc %0d/%0d cond %0d/%0d parity %0d/%0d", got.running, want.running,
              got.exc, want.exc, got.cond_code, want.cond_code, got.parity_err, want.parity_err);
+    $display("  validator %0d/%0d rule %0d/%0d", got.validator, want.validator,
+             got.validation_rule, want.validation_rule);
     $display("  cursor %0d/%0d hdr_count %0d/%0d depth %0d/%0d stop %0d,%0d/%0d,%0d", got.cursor,
              want.cursor, got.hdr_count, want.hdr_count, got.depth, want.depth, got.stop_node,
              got.stop_cursor, want.stop_node, want.stop_cursor);
@@ -265,6 +267,9 @@ module tb_parse_stage;
       if (got.csum.l4[i] != want.csum.l4[i]) begin
         $display("  l4 check %0d %h/%h", i, got.csum.l4[i], want.csum.l4[i]);
       end
+    end
+    if (got.csum.outer != want.csum.outer) begin
+      $display("  outer check %h/%h", got.csum.outer, want.csum.outer);
     end
   endfunction
 
