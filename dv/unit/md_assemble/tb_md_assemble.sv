@@ -39,7 +39,9 @@ module tb_md_assemble;
   typedef struct {
     logic                          valid;
     logic [7:0]                    md[MD_BYTES];
-    logic [319:0]                  status;
+    logic [STATUS_W-1:0]           status;
+    logic                          ip_pending;
+    logic [IP_END_W-1:0]           ip_end;
     logic [STAGES-1:0]             node_valid;
     logic [STAGES-1:0][NODE_W-1:0] node_trail;
     par_report_t                   par;
@@ -83,6 +85,11 @@ module tb_md_assemble;
     return p.present[e] && (int'(p.region[e].length) <= TLV_REGION_BYTES);
   endfunction
 
+  // the outer ip length check counts when its node lies at or before the final stop point
+  function automatic logic outer_counts(input slot_t s, input int fail, input int stop);
+    return s.csum.outer.valid && (fail < 0 || int'(s.csum.outer.stage) <= stop);
+  endfunction
+
   function automatic void write_record(inout logic [7:0] md[MD_BYTES], input slot_t s,
                                        input record_t rec);
     int base;
@@ -108,6 +115,8 @@ module tb_md_assemble;
     e.valid = s.valid;
     e.id = id;
     e.status = '0;
+    e.ip_pending = 1'b0;
+    e.ip_end = '0;
     e.node_valid = '0;
     e.node_trail = '0;
     e.par = '0;
@@ -143,6 +152,10 @@ module tb_md_assemble;
     e.status[4:0] = s.exc;
     e.status[17]  = s.epoch;
     if (s.exc == EXC_CONDITION) e.status[21:18] = s.cond_code;
+    if (s.exc == EXC_VALIDATION) begin
+      e.status[326:324] = s.validator;
+      e.status[330:327] = s.validation_rule;
+    end
     e.status[22] = s.trunc;
     e.status[23] = s.mac_err;
     e.status[24] = s.gap;
@@ -168,9 +181,12 @@ module tb_md_assemble;
       e.status[14:11] = 4'(stop + 1);
       e.status[16:15] = p.region[fail].depth;
       e.status[21:18] = '0;
+      e.status[330:324] = '0;
       e.status[36:28] = p.region[fail].cursor;
     end
     e.status[27] = |e.status[75:64];
+    e.ip_pending = outer_counts(s, fail, stop);
+    e.ip_end = s.csum.outer.ip_end;
 
     // a handed-over walk shows its stage and cursor unless a region below the stage failed
     if (s.resumed && !(fail >= 0 && stop < int'(s.resume_stage))) begin
@@ -231,11 +247,13 @@ module tb_md_assemble;
     s.epoch = 1'($urandom());
     s.parity_err = 1'($urandom());
     s.cond_code = 4'($urandom());
+    s.validator = validator_e'($urandom());
+    s.validation_rule = RULE_W'($urandom());
     s.stop_node = NODE_W'($urandom());
     s.stop_cursor = CURSOR_W'($urandom());
     s.hdr_count = HDR_COUNT_W'($urandom_range(0, 12));
     s.depth = DEPTH_W'($urandom_range(0, 2));
-    s.exc = exc_e'($urandom_range(0, 12));
+    s.exc = exc_e'($urandom_range(0, 13));
     stop = (s.exc == EXC_NO_ROOT) ? 0 : $urandom_range(0, STAGES);
     depth = 0;
     for (int k = 0; k < STAGES; k++) begin
@@ -275,6 +293,9 @@ module tb_md_assemble;
       s.node_trail[k] = NODE_W'($urandom());
     end
     s.node_valid = STAGES'((1 << stop) - 1);
+    s.csum.outer = outer_check_t'($urandom());
+    s.csum.outer.valid = (stop > 0) && ($urandom_range(0, 2) != 0);
+    s.csum.outer.stage = STAGE_W'($urandom_range(0, (stop > 0) ? stop - 1 : 0));
     s.par = par_report_t'($urandom());
     s.cursor = CURSOR_W'($urandom_range(0, 256));
     if (s.exc != EXC_NO_ROOT && $urandom_range(0, 3) == 0) begin
@@ -343,6 +364,8 @@ module tb_md_assemble;
     for (int i = 0; i < PIPE_LATENCY; i++) begin
       shadow[i].valid = 1'b0;
       shadow[i].status = '0;
+      shadow[i].ip_pending = 1'b0;
+      shadow[i].ip_end = '0;
       shadow[i].node_valid = '0;
       shadow[i].node_trail = '0;
       shadow[i].par = '0;
@@ -372,6 +395,13 @@ module tb_md_assemble;
     if (out.status !== e.status) begin
       errors++;
       $display("cycle %0d packet %0d: status %h, expected %h", cycle, e.id, out.status, e.status);
+      return;
+    end
+    if (e.valid && (out.ip_length.pending !== e.ip_pending ||
+                    (e.ip_pending && out.ip_length.ip_end !== e.ip_end))) begin
+      errors++;
+      $display("cycle %0d packet %0d: ip length %h, expected pending %0b end %0d", cycle, e.id,
+               out.ip_length, e.ip_pending, e.ip_end);
       return;
     end
     if (report.valid !== e.valid || report.status !== e.status ||
@@ -533,6 +563,8 @@ module tb_md_assemble;
     logic [7:0]                    md[MD_BYTES];
     status_t                       status;
     l4_part_t [L4_CHECKS-1:0]      l4;
+    logic                          ip_pending;
+    logic [IP_END_W-1:0]           ip_end;
     logic [STAGES-1:0]             node_valid;
     logic [STAGES-1:0][NODE_W-1:0] node_trail;
     par_report_t                   par;
@@ -557,6 +589,8 @@ module tb_md_assemble;
     e.id = id;
     e.status = '0;
     e.l4 = '0;
+    e.ip_pending = 1'b0;
+    e.ip_end = '0;
     e.node_valid = '0;
     e.node_trail = '0;
     e.par = '0;
@@ -597,6 +631,10 @@ module tb_md_assemble;
     e.status.exc = s.exc;
     e.status.epoch = s.epoch;
     if (s.exc == EXC_CONDITION) e.status.cond_code = s.cond_code;
+    if (s.exc == EXC_VALIDATION) begin
+      e.status.ext.validator = s.validator;
+      e.status.ext.validation_rule = s.validation_rule;
+    end
     e.status.trunc = partial.status.trunc;
     e.status.mac_err = partial.status.mac_err;
     e.status.gap = partial.status.gap;
@@ -613,6 +651,8 @@ module tb_md_assemble;
       e.status.hdr_count = 4'(stop + 1);
       e.status.depth = p.region[fail].depth;
       e.status.cond_code = '0;
+      e.status.ext.validator = VALID_NONE;
+      e.status.ext.validation_rule = '0;
       position = c + int'(p.region[fail].cursor);
     end
     e.status.stop_cursor = CURSOR_W'(position % 512);
@@ -640,6 +680,10 @@ module tb_md_assemble;
     for (int i = 0; i < L4_CHECKS; i++) begin
       if (s.csum.l4[i].valid && int'(s.csum.l4[i].stage) < j) e.l4[i] = partial.l4[i];
     end
+
+    // the outer check runs on in the checksum state across both passes
+    e.ip_pending = outer_counts(s, fail, stop);
+    e.ip_end = s.csum.outer.ip_end;
 
     for (int k = 0; k <= stop; k++) begin
       e.node_valid[k] = s.node_valid[k];
@@ -682,11 +726,14 @@ module tb_md_assemble;
     return s;
   endfunction
 
-  function automatic lane_out_t random_partial();
+  // the head lane reports an outer check of a first-pass node as the slot carries it
+  function automatic lane_out_t random_partial(input slot_t s);
     lane_out_t partial;
     for (int i = 0; i < $bits(lane_out_t) / 32; i++) partial[32*i+:32] = $urandom();
     partial.valid = ($urandom_range(0, 7) != 0);
     partial.status.resumed = ($urandom_range(0, 4) != 0);
+    partial.ip_length.pending = s.csum.outer.valid && (s.csum.outer.stage < s.resume_stage);
+    partial.ip_length.ip_end = s.csum.outer.ip_end;
     return partial;
   endfunction
 
@@ -715,6 +762,8 @@ module tb_md_assemble;
       second_shadow[i].valid = 1'b0;
       second_shadow[i].status = '0;
       second_shadow[i].l4 = '0;
+      second_shadow[i].ip_pending = 1'b0;
+      second_shadow[i].ip_end = '0;
       second_shadow[i].node_valid = '0;
       second_shadow[i].node_trail = '0;
       second_shadow[i].par = '0;
@@ -748,6 +797,13 @@ module tb_md_assemble;
       errors++;
       $display("cycle %0d packet %0d: second status %h l4 %h, expected %h %h", cycle, e.id,
                second_out.status, second_out.l4, e.status, e.l4);
+      return;
+    end
+    if (e.valid && (second_out.ip_length.pending !== e.ip_pending ||
+                    (e.ip_pending && second_out.ip_length.ip_end !== e.ip_end))) begin
+      errors++;
+      $display("cycle %0d packet %0d: second ip length %h, expected pending %0b end %0d", cycle,
+               e.id, second_out.ip_length, e.ip_pending, e.ip_end);
       return;
     end
     if (second_report.valid !== e.valid || second_report.status !== e.status ||
@@ -806,7 +862,7 @@ module tb_md_assemble;
       $fatal(1);
     end
     second_check();
-    second_drive(s, second_answer(s), random_partial(), go);
+    second_drive(s, second_answer(s), random_partial(s), go);
   endtask
 
   task automatic run_second();
