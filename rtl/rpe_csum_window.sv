@@ -10,20 +10,22 @@ module rpe_csum_window
     input logic advance,
 
     // slot past the last stage
-    input logic                        valid,
-    input logic       [  WINDOW_W-1:0] window,
-    input logic       [ WIN_LEN_W-1:0] win_len,
-    input logic                        whole,
-    input logic                        gap,
-    input logic       [  CURSOR_W-1:0] base,
-    input ip4_check_t [IP4_CHECKS-1:0] ip4_check,
-    input l4_check_t  [ L4_CHECKS-1:0] l4_check,
+    input logic                          valid,
+    input logic         [  WINDOW_W-1:0] window,
+    input logic         [ WIN_LEN_W-1:0] win_len,
+    input logic                          whole,
+    input logic                          gap,
+    input logic         [  CURSOR_W-1:0] base,
+    input ip4_check_t   [IP4_CHECKS-1:0] ip4_check,
+    input l4_check_t    [ L4_CHECKS-1:0] l4_check,
+    input outer_check_t                  outer_check,
 
     // stages at or before the TLV stop point, KEEP_AT cycles after the slot
     input logic [STAGES-1:0] keep,
 
-    output ip4_result_e [IP4_CHECKS-1:0] ip4,
-    output l4_part_t    [ L4_CHECKS-1:0] l4
+    output ip4_result_e     [IP4_CHECKS-1:0] ip4,
+    output l4_part_t        [ L4_CHECKS-1:0] l4,
+    output ip_length_part_t                  ip_length
 );
 
   localparam int SUM_AT = 3;
@@ -62,6 +64,7 @@ module rpe_csum_window
   typedef struct packed {
     ip4_plan_t [IP4_CHECKS-1:0] ip4;
     l4_plan_t [L4_CHECKS-1:0]   l4;
+    outer_check_t               outer;
   } plan_t;
 
   typedef struct packed {
@@ -69,11 +72,14 @@ module rpe_csum_window
     logic [IP4_CHECKS-1:0][STAGE_W-1:0] ip4_stage;
     l4_part_t [L4_CHECKS-1:0]           l4;
     logic [L4_CHECKS-1:0][STAGE_W-1:0]  l4_stage;
+    ip_length_part_t                    ip_length;
+    logic [STAGE_W-1:0]                 ip_length_stage;
   } staged_t;
 
   typedef struct packed {
     ip4_result_e [IP4_CHECKS-1:0] ip4;
     l4_part_t [L4_CHECKS-1:0]     l4;
+    ip_length_part_t              ip_length;
   } result_t;
 
   function automatic logic [CSUM_W-1:0] swap_bytes(input logic [CSUM_W-1:0] value,
@@ -271,8 +277,16 @@ module rpe_csum_window
     );
   end
 
-  assign plan.ip4 = ip4_plan;
-  assign plan.l4  = l4_plan;
+  // plans, with the outer ip end passed on for egress
+  always_comb begin
+    plan.ip4         = ip4_plan;
+    plan.l4          = l4_plan;
+    plan.outer       = outer_check;
+    plan.outer.valid = valid && outer_check.valid;
+    if (!plan.outer.valid) begin
+      plan.outer.ip_end = '0;
+    end
+  end
 
   // plans wait for the sums
   plan_t [SUM_AT:1] plan_q;
@@ -320,6 +334,9 @@ module rpe_csum_window
         end
       endcase
     end
+    staged.ip_length.pending = plan_q[SUM_AT].outer.valid;
+    staged.ip_length.ip_end  = plan_q[SUM_AT].outer.ip_end;
+    staged.ip_length_stage   = plan_q[SUM_AT].outer.stage;
   end
 
   staged_t [KEEP_AT:SUM_AT+1] staged_q;
@@ -350,6 +367,9 @@ module rpe_csum_window
         kept.l4[j] = staged_q[KEEP_AT].l4[j];
       end
     end
+    if (counts(keep, staged_q[KEEP_AT].ip_length_stage)) begin
+      kept.ip_length = staged_q[KEEP_AT].ip_length;
+    end
   end
 
   result_t [OUT_AT:KEEP_AT+1] result_q;
@@ -365,7 +385,8 @@ module rpe_csum_window
     end
   end
 
-  assign ip4 = result_q[OUT_AT].ip4;
-  assign l4  = result_q[OUT_AT].l4;
+  assign ip4       = result_q[OUT_AT].ip4;
+  assign l4        = result_q[OUT_AT].l4;
+  assign ip_length = result_q[OUT_AT].ip_length;
 
 endmodule

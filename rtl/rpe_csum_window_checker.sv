@@ -5,18 +5,20 @@ module rpe_csum_window_checker
     parameter int KEEP_AT = LAT_TLV,
     parameter int OUT_AT  = LAT_TLV + LAT_ASSEMBLE
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         advance,
-    input logic                         valid,
-    input logic                         whole,
-    input logic                         gap,
-    input logic        [  CURSOR_W-1:0] base,
-    input ip4_check_t  [IP4_CHECKS-1:0] ip4_check,
-    input l4_check_t   [ L4_CHECKS-1:0] l4_check,
-    input logic        [    STAGES-1:0] keep,
-    input ip4_result_e [IP4_CHECKS-1:0] ip4,
-    input l4_part_t    [ L4_CHECKS-1:0] l4
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             advance,
+    input logic                             valid,
+    input logic                             whole,
+    input logic                             gap,
+    input logic            [  CURSOR_W-1:0] base,
+    input ip4_check_t      [IP4_CHECKS-1:0] ip4_check,
+    input l4_check_t       [ L4_CHECKS-1:0] l4_check,
+    input outer_check_t                     outer_check,
+    input logic            [    STAGES-1:0] keep,
+    input ip4_result_e     [IP4_CHECKS-1:0] ip4,
+    input l4_part_t        [ L4_CHECKS-1:0] l4,
+    input ip_length_part_t                  ip_length
 );
 
   typedef struct packed {
@@ -31,11 +33,15 @@ module rpe_csum_window_checker
     logic [L4_CHECKS-1:0]  l4_to_end;
     logic [IP4_CHECKS-1:0] ip4_dropped;
     logic [L4_CHECKS-1:0]  l4_dropped;
+    logic                  outer_valid;
+    logic                  outer_dropped;
+    logic [IP_END_W-1:0]   outer_end;
   } shadow_t;
 
   typedef struct packed {
     logic [IP4_CHECKS-1:0][STAGE_W-1:0] ip4;
     logic [L4_CHECKS-1:0][STAGE_W-1:0]  l4;
+    logic [STAGE_W-1:0]                 outer;
   } stages_t;
 
   // slot facts carried to the output, with the stop point added on the way
@@ -47,12 +53,15 @@ module rpe_csum_window_checker
   stages_t             stage_in;
 
   always_comb begin
-    shadow_in       = '0;
-    shadow_in.valid = valid;
-    shadow_in.whole = whole;
-    shadow_in.gap   = gap;
-    shadow_in.base  = (PASS != 0) ? base : '0;
-    stage_in        = '0;
+    shadow_in             = '0;
+    shadow_in.valid       = valid;
+    shadow_in.whole       = whole;
+    shadow_in.gap         = gap;
+    shadow_in.base        = (PASS != 0) ? base : '0;
+    stage_in              = '0;
+    shadow_in.outer_valid = valid && outer_check.valid;
+    shadow_in.outer_end   = outer_check.ip_end;
+    stage_in.outer        = outer_check.stage;
     for (int i = 0; i < IP4_CHECKS; i++) begin
       shadow_in.ip4_valid[i] = valid && ip4_check[i].valid;
       stage_in.ip4[i]        = ip4_check[i].stage;
@@ -76,6 +85,8 @@ module rpe_csum_window_checker
       shadow_kept.l4_dropped[j] = (int'(stage[KEEP_AT].l4[j]) >= STAGES) ||
           !keep[int'(stage[KEEP_AT].l4[j])%STAGES];
     end
+    shadow_kept.outer_dropped = (int'(stage[KEEP_AT].outer) >= STAGES) ||
+        !keep[int'(stage[KEEP_AT].outer)%STAGES];
   end
 
   always_ff @(posedge clk) begin
@@ -99,12 +110,31 @@ module rpe_csum_window_checker
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ip4) && !$isunknown(l4));
 
+  a_outer_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ip_length));
+
   a_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(ip4) && $stable(l4));
 
+  a_outer_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(ip_length));
+
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !shadow_out.valid |-> (ip4 == '0) && (l4 == '0));
+      !shadow_out.valid |-> (ip4 == '0) && (l4 == '0) && (ip_length == '0));
+
+  // the outer ip end is pending exactly when a counting node set it, and only for a packet that
+  // its window does not hold whole
+  a_outer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ip_length.pending == (shadow_out.outer_valid && !shadow_out.outer_dropped));
+
+  a_outer_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ip_length.ip_end == (ip_length.pending ? shadow_out.outer_end : '0));
+
+  a_outer_not_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) ip_length.pending |-> !shadow_out.whole);
 
   for (genvar i = 0; i < IP4_CHECKS; i++) begin : g_ip4
     a_ip4_code :
@@ -162,16 +192,18 @@ bind rpe_csum_window rpe_csum_window_checker #(
     .KEEP_AT(KEEP_AT),
     .OUT_AT (OUT_AT)
 ) u_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .advance  (advance),
-    .valid    (valid),
-    .whole    (whole),
-    .gap      (gap),
-    .base     (base),
-    .ip4_check(ip4_check),
-    .l4_check (l4_check),
-    .keep     (keep),
-    .ip4      (ip4),
-    .l4       (l4)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .advance    (advance),
+    .valid      (valid),
+    .whole      (whole),
+    .gap        (gap),
+    .base       (base),
+    .ip4_check  (ip4_check),
+    .l4_check   (l4_check),
+    .outer_check(outer_check),
+    .keep       (keep),
+    .ip4        (ip4),
+    .l4         (l4),
+    .ip_length  (ip_length)
 );

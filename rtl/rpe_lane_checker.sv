@@ -40,6 +40,7 @@ module rpe_lane_checker
     logic                 mac_err;
     logic                 gap;
     logic                 full;
+    logic                 whole;
   } shadow_t;
 
   typedef struct packed {
@@ -69,6 +70,7 @@ module rpe_lane_checker
   assign shadow_in.mac_err = stage_slot[0].mac_err;
   assign shadow_in.gap     = stage_slot[0].gap;
   assign shadow_in.full    = stage_slot[0].full;
+  assign shadow_in.whole   = stage_slot[0].whole;
   assign shadow_out        = shadow[LAT_LANE-1];
 
   always_comb begin
@@ -120,6 +122,11 @@ module rpe_lane_checker
         !out.status.resumed |-> (out.status.resume_stage == '0) &&
         (out.status.resume_cursor == '0));
 
+    // a packet held whole in the head window has its outer ip end checked at its node
+    a_outer_not_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out.ip_length.pending |-> out.valid && !shadow_out.whole);
+
     a_head_stop_cursor :
     assert property (@(posedge clk) disable iff (!rst_n) !out.status.stop_cursor_hi);
 
@@ -146,6 +153,13 @@ module rpe_lane_checker
   a_bubble_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       !out.valid |-> (out.md == '0) && (out.status == '0) && (out.l4 == '0));
+
+  a_bubble_no_outer :
+  assert property (@(posedge clk) disable iff (!rst_n) !out.valid |-> out.ip_length == '0);
+
+  a_outer_end_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out.ip_length.pending |-> out.ip_length.ip_end == '0);
 
   a_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,6 +39,7 @@ module rpe_lane_tail
   typedef struct packed {
     logic [IP4_CHECKS-1:0] ip4;
     logic [L4_CHECKS-1:0]  l4;
+    logic                  outer;
   } take_t;
 
   // the handover node and everything after it run in the second pass
@@ -278,15 +279,18 @@ module rpe_lane_tail
 
   // checksums, finished beside assembly. checks taken by first-pass nodes come with the
   // partial result and are not summed again
-  ip4_check_t  [IP4_CHECKS-1:0] ip4_check;
-  l4_check_t   [ L4_CHECKS-1:0] l4_check;
-  ip4_result_e [IP4_CHECKS-1:0] csum_ip4;
-  l4_part_t    [ L4_CHECKS-1:0] csum_l4;
+  ip4_check_t      [IP4_CHECKS-1:0] ip4_check;
+  l4_check_t       [ L4_CHECKS-1:0] l4_check;
+  outer_check_t                     outer_check;
+  ip4_result_e     [IP4_CHECKS-1:0] csum_ip4;
+  l4_part_t        [ L4_CHECKS-1:0] csum_l4;
+  ip_length_part_t                  csum_ip_length;
 
   always_comb begin
-    ip4_check = slot.csum.ip4;
-    l4_check  = slot.csum.l4;
-    take      = '0;
+    ip4_check   = slot.csum.ip4;
+    l4_check    = slot.csum.l4;
+    outer_check = slot.csum.outer;
+    take        = '0;
     for (int i = 0; i < IP4_CHECKS; i++) begin
       take.ip4[i] = slot.csum.ip4[i].valid &&
           first_pass(slot.resumed, slot.resume_stage, slot.csum.ip4[i].stage);
@@ -297,6 +301,9 @@ module rpe_lane_tail
           first_pass(slot.resumed, slot.resume_stage, slot.csum.l4[j].stage);
       l4_check[j].valid = slot.csum.l4[j].valid && !take.l4[j];
     end
+    take.outer = slot.csum.outer.valid &&
+        first_pass(slot.resumed, slot.resume_stage, slot.csum.outer.stage);
+    outer_check.valid = slot.csum.outer.valid && !take.outer;
   end
 
   rpe_csum_window #(
@@ -304,54 +311,62 @@ module rpe_lane_tail
       .KEEP_AT(LAT_TLV),
       .OUT_AT (LAT_TLV + LAT_ASSEMBLE)
   ) u_csum_window (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .advance  (advance),
-      .valid    (slot.valid),
-      .window   (slot.window),
-      .win_len  (slot.win_len),
-      .whole    (slot.whole),
-      .gap      (slot.gap),
-      .base     (slot.base),
-      .ip4_check(ip4_check),
-      .l4_check (l4_check),
-      .keep     (group_keep_q),
-      .ip4      (csum_ip4),
-      .l4       (csum_l4)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .valid      (slot.valid),
+      .window     (slot.window),
+      .win_len    (slot.win_len),
+      .whole      (slot.whole),
+      .gap        (slot.gap),
+      .base       (slot.base),
+      .ip4_check  (ip4_check),
+      .l4_check   (l4_check),
+      .outer_check(outer_check),
+      .keep       (group_keep_q),
+      .ip4        (csum_ip4),
+      .l4         (csum_l4),
+      .ip_length  (csum_ip_length)
   );
 
   // second pass onto the partial result
-  logic                         accept;
-  status_t                      block_status;
-  ip4_result_e [IP4_CHECKS-1:0] lane_ip4;
-  l4_part_t    [ L4_CHECKS-1:0] lane_l4;
+  logic                             accept;
+  status_t                          block_status;
+  ip4_result_e     [IP4_CHECKS-1:0] lane_ip4;
+  l4_part_t        [ L4_CHECKS-1:0] lane_l4;
+  ip_length_part_t                  lane_ip_length;
 
   if (SECOND) begin : g_merge
     rpe_pass_merge #(
         .CHECK_AT(LAT_ASSEMBLE)
     ) u_pass_merge (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .advance       (advance),
-        .valid         (tail_valid[PARTIAL_AT-1]),
-        .walk_status   (status_q),
-        .partial_valid (partial.valid),
-        .partial_status(partial.status),
-        .partial_l4    (partial.l4),
-        .ip4_take      (tail_take[PARTIAL_AT-1].ip4),
-        .l4_take       (tail_take[PARTIAL_AT-1].l4),
-        .accept        (accept),
-        .status        (block_status),
-        .own_ip4       (csum_ip4),
-        .own_l4        (csum_l4),
-        .ip4           (lane_ip4),
-        .l4            (lane_l4)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .advance          (advance),
+        .valid            (tail_valid[PARTIAL_AT-1]),
+        .walk_status      (status_q),
+        .partial_valid    (partial.valid),
+        .partial_status   (partial.status),
+        .partial_l4       (partial.l4),
+        .partial_ip_length(partial.ip_length),
+        .ip4_take         (tail_take[PARTIAL_AT-1].ip4),
+        .l4_take          (tail_take[PARTIAL_AT-1].l4),
+        .outer_take       (tail_take[PARTIAL_AT-1].outer),
+        .accept           (accept),
+        .status           (block_status),
+        .own_ip4          (csum_ip4),
+        .own_l4           (csum_l4),
+        .own_ip_length    (csum_ip_length),
+        .ip4              (lane_ip4),
+        .l4               (lane_l4),
+        .ip_length        (lane_ip_length)
     );
   end else begin : g_head
-    assign accept       = tail_valid[PARTIAL_AT-1];
-    assign block_status = status_q;
-    assign lane_ip4     = csum_ip4;
-    assign lane_l4      = csum_l4;
+    assign accept         = tail_valid[PARTIAL_AT-1];
+    assign block_status   = status_q;
+    assign lane_ip4       = csum_ip4;
+    assign lane_l4        = csum_l4;
+    assign lane_ip_length = csum_ip_length;
   end
 
   // metadata
@@ -448,6 +463,7 @@ module rpe_lane_tail
     finished                = assembled;
     finished.status.ext.ip4 = lane_ip4;
     finished.l4             = lane_l4;
+    finished.ip_length      = lane_ip_length;
   end
 
   always_ff @(posedge clk) begin

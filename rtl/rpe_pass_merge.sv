@@ -8,25 +8,29 @@ module rpe_pass_merge
     input logic advance,
 
     // second-pass walk beside the partial result of its head lane
-    input logic                      valid,
-    input status_t                   walk_status,
-    input logic                      partial_valid,
+    input logic                             valid,
+    input status_t                          walk_status,
+    input logic                             partial_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the walk fields of the partial are replaced by those of this lane
-    input status_t                   partial_status,
+    input status_t                          partial_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    input l4_part_t [ L4_CHECKS-1:0] partial_l4,
-    input logic     [IP4_CHECKS-1:0] ip4_take,
-    input logic     [ L4_CHECKS-1:0] l4_take,
+    input l4_part_t        [ L4_CHECKS-1:0] partial_l4,
+    input ip_length_part_t                  partial_ip_length,
+    input logic            [IP4_CHECKS-1:0] ip4_take,
+    input logic            [ L4_CHECKS-1:0] l4_take,
+    input logic                             outer_take,
 
     output logic    accept,
     output status_t status,
 
     // own checks of this lane, CHECK_AT cycles later
-    input  ip4_result_e [IP4_CHECKS-1:0] own_ip4,
-    input  l4_part_t    [ L4_CHECKS-1:0] own_l4,
-    output ip4_result_e [IP4_CHECKS-1:0] ip4,
-    output l4_part_t    [ L4_CHECKS-1:0] l4
+    input  ip4_result_e     [IP4_CHECKS-1:0] own_ip4,
+    input  l4_part_t        [ L4_CHECKS-1:0] own_l4,
+    input  ip_length_part_t                  own_ip_length,
+    output ip4_result_e     [IP4_CHECKS-1:0] ip4,
+    output l4_part_t        [ L4_CHECKS-1:0] l4,
+    output ip_length_part_t                  ip_length
 );
 
   localparam int STOP_W = CURSOR_W + 1;
@@ -36,8 +40,10 @@ module rpe_pass_merge
     logic                         accept;
     logic [IP4_CHECKS-1:0]        ip4_take;
     logic [L4_CHECKS-1:0]         l4_take;
+    logic                         outer_take;
     ip4_result_e [IP4_CHECKS-1:0] ip4;
     l4_part_t [L4_CHECKS-1:0]     l4;
+    ip_length_part_t              ip_length;
   } held_t;
 
   if (CHECK_AT < 1) begin : g_check_at
@@ -81,12 +87,14 @@ module rpe_pass_merge
   held_t [CHECK_AT:1] held;
 
   always_comb begin
-    held_in          = '0;
-    held_in.accept   = accept;
-    held_in.ip4_take = ip4_take;
-    held_in.l4_take  = l4_take;
-    held_in.ip4      = partial_status.ext.ip4;
-    held_in.l4       = partial_l4;
+    held_in            = '0;
+    held_in.accept     = accept;
+    held_in.ip4_take   = ip4_take;
+    held_in.l4_take    = l4_take;
+    held_in.outer_take = outer_take;
+    held_in.ip4        = partial_status.ext.ip4;
+    held_in.l4         = partial_l4;
+    held_in.ip_length  = partial_ip_length;
   end
 
   always_ff @(posedge clk) begin
@@ -104,8 +112,9 @@ module rpe_pass_merge
 
   // each check from the pass whose node took it
   always_comb begin
-    ip4 = '0;
-    l4  = '0;
+    ip4       = '0;
+    l4        = '0;
+    ip_length = '0;
     if (held[CHECK_AT].accept) begin
       for (int i = 0; i < IP4_CHECKS; i++) begin
         ip4[i] = held[CHECK_AT].ip4_take[i] ? held[CHECK_AT].ip4[i] : own_ip4[i];
@@ -113,6 +122,7 @@ module rpe_pass_merge
       for (int j = 0; j < L4_CHECKS; j++) begin
         l4[j] = held[CHECK_AT].l4_take[j] ? held[CHECK_AT].l4[j] : own_l4[j];
       end
+      ip_length = held[CHECK_AT].outer_take ? held[CHECK_AT].ip_length : own_ip_length;
     end
   end
 

@@ -19,9 +19,11 @@ module tb_csum_window;
   logic                         gap;
   ip4_check_t  [IP4_CHECKS-1:0] ip4_check;
   l4_check_t   [ L4_CHECKS-1:0] l4_check;
+  outer_check_t                 outer_check;
   logic        [    STAGES-1:0] keep;
   ip4_result_e [IP4_CHECKS-1:0] ip4;
   l4_part_t    [ L4_CHECKS-1:0] l4;
+  ip_length_part_t              ip_length;
 
   rpe_csum_window #(
       .KEEP_AT(KEEP_AT),
@@ -38,9 +40,11 @@ module tb_csum_window;
       .base     ('0),
       .ip4_check(ip4_check),
       .l4_check (l4_check),
+      .outer_check(outer_check),
       .keep     (keep),
       .ip4      (ip4),
-      .l4       (l4)
+      .l4       (l4),
+      .ip_length(ip_length)
   );
 
   initial clk = 1'b0;
@@ -55,6 +59,7 @@ module tb_csum_window;
     logic       gap;
     ip4_check_t ip4[IP4_CHECKS];
     l4_check_t  l4[L4_CHECKS];
+    outer_check_t outer;
     int         tlv_stop;
   } packet_t;
 
@@ -63,6 +68,7 @@ module tb_csum_window;
     logic [STAGES-1:0]            keep;
     ip4_result_e [IP4_CHECKS-1:0] ip4;
     l4_part_t [L4_CHECKS-1:0]     l4;
+    ip_length_part_t              ip_length;
   } expect_t;
 
   // reference model, a plain byte loop over the rules of the specification
@@ -199,6 +205,12 @@ module tb_csum_window;
       end
     end
     for (int j = 0; j < L4_CHECKS; j++) e.l4[j] = l4_model(p, p.l4[j]);
+
+    // the outer ip end goes to egress as it is, when its node counts
+    if (p.valid && p.outer.valid && counted(p, p.outer.stage)) begin
+      e.ip_length.pending = 1'b1;
+      e.ip_length.ip_end  = p.outer.ip_end;
+    end
     return e;
   endfunction
 
@@ -213,7 +225,28 @@ module tb_csum_window;
     p.tlv_stop = -1;
     for (int i = 0; i < IP4_CHECKS; i++) p.ip4[i] = '0;
     for (int j = 0; j < L4_CHECKS; j++) p.l4[j] = '0;
+    p.outer = '0;
     return p;
+  endfunction
+
+  // The outer ip ends are drawn from a stream of their own, a xorshift generator, so that the
+  // other checks see the same packets as without them.
+  int unsigned outer_state = 32'h1d872b41;
+
+  function automatic int unsigned outer_draw();
+    outer_state ^= outer_state << 13;
+    outer_state ^= outer_state >> 17;
+    outer_state ^= outer_state << 5;
+    return outer_state;
+  endfunction
+
+  // an outer ip end, set only for a packet that the window does not hold whole
+  function automatic outer_check_t random_outer(input logic whole);
+    outer_check_t c;
+    c.valid  = !whole && (outer_draw() % 3 == 0);
+    c.stage  = STAGE_W'(outer_draw() % STAGES);
+    c.ip_end = IP_END_W'(outer_draw());
+    return c;
   endfunction
 
   // overwrite a word of the range so that the L4 sum comes to 0xffff
@@ -357,6 +390,7 @@ module tb_csum_window;
       p.ip4[i].stop = CURSOR_W'(first + length);
       if ($urandom_range(0, 1) == 0) fix_ip4(p, p.ip4[i]);
     end
+    p.outer = random_outer(p.whole);
     return p;
   endfunction
 
@@ -371,6 +405,8 @@ module tb_csum_window;
   int      seen_to_end;
   int      seen_dropped;
   int      seen_odd_good;
+  int      seen_outer;
+  int      seen_outer_dropped;
 
   task automatic clear_shadow();
     for (int i = 0; i < OUT_AT; i++) shadow[i] = '0;
@@ -386,8 +422,16 @@ module tb_csum_window;
       end
       return;
     end
+    if (ip_length !== e.ip_length) begin
+      errors++;
+      if (errors < 20) begin
+        $display("cycle %0d: ip length %h, expected %h", cycle, ip_length, e.ip_length);
+      end
+      return;
+    end
     if (!e.valid) return;
     checked++;
+    if (e.ip_length.pending) seen_outer++;
     for (int i = 0; i < IP4_CHECKS; i++) seen_ip4[int'(e.ip4[i])]++;
     for (int j = 0; j < L4_CHECKS; j++) begin
       if (e.l4[j].pending) begin
@@ -407,6 +451,7 @@ module tb_csum_window;
     gap     = p.gap;
     for (int i = 0; i < IP4_CHECKS; i++) ip4_check[i] = p.ip4[i];
     for (int j = 0; j < L4_CHECKS; j++) l4_check[j] = p.l4[j];
+    outer_check = p.outer;
     advance = go;
 
     // the stop point of the packet now at KEEP_AT
@@ -419,6 +464,7 @@ module tb_csum_window;
           if (p.l4[j].valid && !counted(p, p.l4[j].stage)) seen_dropped++;
           if (p.l4[j].start[0] && shadow[0].l4[j].result == L4_GOOD) seen_odd_good++;
         end
+        if (p.outer.valid && !counted(p, p.outer.stage)) seen_outer_dropped++;
       end
     end
   endtask
@@ -448,6 +494,20 @@ module tb_csum_window;
       errors++;
       $display("directed %s: ip4 %h l4 %h, expected ip4 %h l4 %h", name, ip4, l4, want_ip4,
                want_l4);
+    end
+    cycle++;
+    check_output();
+    drive(idle_packet(), 1'b1);
+  endtask
+
+  // an outer ip end alone, against its value worked by hand
+  task automatic run_outer(input packet_t p, input ip_length_part_t want, input string name);
+    step(p, 1'b1);
+    for (int i = 0; i < OUT_AT - 1; i++) step(idle_packet(), 1'b1);
+    @(negedge clk);
+    if (ip_length !== want) begin
+      errors++;
+      $display("directed %s: ip length %h, expected %h", name, ip_length, want);
     end
     cycle++;
     check_output();
@@ -507,9 +567,11 @@ module tb_csum_window;
   logic        [  CURSOR_W-1:0] second_base;
   ip4_check_t  [IP4_CHECKS-1:0] second_ip4_check;
   l4_check_t   [ L4_CHECKS-1:0] second_l4_check;
+  outer_check_t                 second_outer_check;
   logic        [    STAGES-1:0] second_keep;
   ip4_result_e [IP4_CHECKS-1:0] second_ip4;
   l4_part_t    [ L4_CHECKS-1:0] second_l4;
+  ip_length_part_t              second_ip_length;
   logic                         second_advance;
 
   rpe_csum_window #(
@@ -528,9 +590,11 @@ module tb_csum_window;
       .base     (second_base),
       .ip4_check(second_ip4_check),
       .l4_check (second_l4_check),
+      .outer_check(second_outer_check),
       .keep     (second_keep),
       .ip4      (second_ip4),
-      .l4       (second_l4)
+      .l4       (second_l4),
+      .ip_length(second_ip_length)
   );
 
   typedef struct {
@@ -541,6 +605,7 @@ module tb_csum_window;
     logic [7:0] bytes[PACKET_BYTES];
     ip4_check_t ip4[IP4_CHECKS];
     l4_check_t  l4[L4_CHECKS];
+    outer_check_t outer;
     int         tlv_stop;
   } deep_t;
 
@@ -562,6 +627,7 @@ module tb_csum_window;
     logic [STAGES-1:0]            keep;
     ip4_result_e [IP4_CHECKS-1:0] ip4;
     second_l4_t [L4_CHECKS-1:0]   l4;
+    ip_length_part_t              ip_length;
   } second_expect_t;
 
   function automatic int packet_byte(input deep_t d, input int offset);
@@ -678,6 +744,10 @@ module tb_csum_window;
       end
     end
     for (int j = 0; j < L4_CHECKS; j++) e.l4[j] = second_l4_model(d, d.l4[j]);
+    if (d.valid && d.outer.valid && ((d.tlv_stop < 0) || (int'(d.outer.stage) <= d.tlv_stop))) begin
+      e.ip_length.pending = 1'b1;
+      e.ip_length.ip_end  = d.outer.ip_end;
+    end
     return e;
   endfunction
 
@@ -808,6 +878,7 @@ module tb_csum_window;
     for (int j = 0; j < L4_CHECKS; j++) begin
       if (d.l4[j].ip_before_base) d.l4[j].ip_addr_sum = address_sum(d, d.l4[j]);
     end
+    d.outer = random_outer(d.whole);
     return d;
   endfunction
 
@@ -820,6 +891,7 @@ module tb_csum_window;
   int             second_zero;
   int             second_minus_zero;
   int             second_finished[4];
+  int             second_outer;
   deep_t          second_shadow_packet[OUT_AT];
 
   // the egress rule: the sums complete to 0xffff and, for a range given by its start, some byte
@@ -848,6 +920,15 @@ module tb_csum_window;
     if (second_ip4 !== e.ip4) begin
       errors++;
       if (errors < 20) $display("cycle %0d: second ip4 %h, expected %h", cycle, second_ip4, e.ip4);
+    end
+    if (second_ip_length !== e.ip_length) begin
+      errors++;
+      if (errors < 20) begin
+        $display("cycle %0d: second ip length %h, expected %h", cycle, second_ip_length,
+                 e.ip_length);
+      end
+    end else if (e.ip_length.pending) begin
+      second_outer++;
     end
     for (int j = 0; j < L4_CHECKS; j++) begin
       l4_part_t got;
@@ -900,6 +981,7 @@ module tb_csum_window;
     second_base = CURSOR_W'(d.base);
     for (int i = 0; i < IP4_CHECKS; i++) second_ip4_check[i] = d.ip4[i];
     for (int j = 0; j < L4_CHECKS; j++) second_l4_check[j] = d.l4[j];
+    second_outer_check = d.outer;
     second_advance = go;
     second_keep = second_shadow[KEEP_AT-1].keep;
     if (go) begin
@@ -934,6 +1016,7 @@ module tb_csum_window;
     for (int b = 0; b < PACKET_BYTES; b++) d.bytes[b] = 8'h00;
     for (int i = 0; i < IP4_CHECKS; i++) d.ip4[i] = '0;
     for (int j = 0; j < L4_CHECKS; j++) d.l4[j] = '0;
+    d.outer = '0;
     return d;
   endfunction
 
@@ -1020,6 +1103,7 @@ module tb_csum_window;
     second_before_base = 0;
     second_zero = 0;
     second_minus_zero = 0;
+    second_outer = 0;
     for (int i = 0; i < 4; i++) second_finished[i] = 0;
     for (int n = 0; n < SECOND_PACKETS; n++) begin
       second_step(second_packet(), $urandom_range(0, 4) != 0);
@@ -1033,7 +1117,7 @@ module tb_csum_window;
     second_clear();
     @(negedge clk);
     rst_n = 1'b1;
-    if (second_ip4 !== '0 || second_l4 !== '0) begin
+    if (second_ip4 !== '0 || second_l4 !== '0 || second_ip_length !== '0) begin
       errors++;
       $display("second-pass outputs not cleared by reset");
     end
@@ -1049,10 +1133,12 @@ module tb_csum_window;
     $display("second pass: good with the addresses before the base %0d", second_before_base);
     $display("second pass: ranges past byte 256 without a pseudo-header, all zero %0d, good %0d",
              second_zero, second_minus_zero);
+    $display("second pass: outer ip ends pending %0d", second_outer);
     if (second_finished[1] < MIN_SEEN || second_finished[2] < MIN_SEEN ||
         second_finished[3] < MIN_SEEN || second_pending_low < MIN_SEEN ||
         second_pending_high < MIN_SEEN || second_pending_good < MIN_SEEN ||
-        second_before_base < MIN_SEEN || second_zero < MIN_SEEN || second_minus_zero < MIN_SEEN)
+        second_before_base < MIN_SEEN || second_zero < MIN_SEEN || second_minus_zero < MIN_SEEN ||
+        second_outer < MIN_SEEN)
     begin
       errors++;
       $display("too few of some second-pass result");
@@ -1069,6 +1155,7 @@ module tb_csum_window;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(32'd20261221 + 32'(seed) - 1));
+    outer_state = outer_state + 32'(seed);
     errors = 0;
     checked = 0;
     cycle = 0;
@@ -1076,6 +1163,8 @@ module tb_csum_window;
     seen_to_end = 0;
     seen_dropped = 0;
     seen_odd_good = 0;
+    seen_outer = 0;
+    seen_outer_dropped = 0;
     for (int i = 0; i < 4; i++) begin
       seen_ip4[i] = 0;
       seen_l4[i]  = 0;
@@ -1303,6 +1392,23 @@ module tb_csum_window;
     want_l4 = '0;
     run_directed(p, want_ip4, want_l4, "tlv stop");
 
+    // an outer ip end of a packet longer than the window goes out as it came, at the stop stage
+    // and before it, and a node past a TLV stop sets none
+    p = from_hex(tcp_frame, 0);
+    p.whole = 1'b0;
+    p.win_len = WINDOW_BYTES;
+    p.outer = '{valid: 1'b1, stage: STAGE_W'(1), ip_end: IP_END_W'(1014)};
+    run_outer(p, '{pending: 1'b1, ip_end: IP_END_W'(1014)}, "outer ip end");
+    p.tlv_stop = 1;
+    run_outer(p, '{pending: 1'b1, ip_end: IP_END_W'(1014)}, "outer ip end at the tlv stop");
+    p.outer.stage = STAGE_W'(2);
+    run_outer(p, '{pending: 1'b0, ip_end: '0}, "outer ip end past the tlv stop");
+    p.tlv_stop = -1;
+    p.outer.ip_end = IP_END_W'((1 << IP_END_W) - 1);
+    run_outer(p, '{pending: 1'b1, ip_end: IP_END_W'((1 << IP_END_W) - 1)}, "largest outer ip end");
+    p.valid = 1'b0;
+    run_outer(p, '{pending: 1'b0, ip_end: '0}, "outer ip end without a packet");
+
     // random traffic with stalls
     for (int n = 0; n < RANDOM_PACKETS; n++) begin
       logic go;
@@ -1318,7 +1424,7 @@ module tb_csum_window;
     clear_shadow();
     @(negedge clk);
     rst_n = 1'b1;
-    if (ip4 !== '0 || l4 !== '0) begin
+    if (ip4 !== '0 || l4 !== '0 || ip_length !== '0) begin
       errors++;
       $display("outputs not cleared by reset");
     end
@@ -1333,9 +1439,12 @@ module tb_csum_window;
     $display("l4 none %0d good %0d bad %0d unverified %0d pending %0d (to end %0d)", seen_l4[0],
              seen_l4[1], seen_l4[2], seen_l4[3], seen_pending, seen_to_end);
     $display("dropped by a tlv stop %0d, good at an odd start %0d", seen_dropped, seen_odd_good);
+    $display("outer ip ends pending %0d, dropped by a tlv stop %0d", seen_outer,
+             seen_outer_dropped);
     if (seen_ip4[1] < MIN_SEEN || seen_ip4[2] < MIN_SEEN || seen_l4[1] < MIN_SEEN ||
         seen_l4[2] < MIN_SEEN || seen_l4[3] < MIN_SEEN || seen_pending < MIN_SEEN ||
-        seen_to_end < MIN_SEEN || seen_dropped < MIN_SEEN || seen_odd_good < MIN_SEEN) begin
+        seen_to_end < MIN_SEEN || seen_dropped < MIN_SEEN || seen_odd_good < MIN_SEEN ||
+        seen_outer < MIN_SEEN || seen_outer_dropped < MIN_SEEN) begin
       errors++;
       $display("too few of some result");
     end

@@ -533,6 +533,7 @@ module tb_md_assemble;
     logic [7:0]                    md[MD_BYTES];
     status_t                       status;
     l4_part_t [L4_CHECKS-1:0]      l4;
+    ip_length_part_t               ip_length;
     logic [STAGES-1:0]             node_valid;
     logic [STAGES-1:0][NODE_W-1:0] node_trail;
     par_report_t                   par;
@@ -557,6 +558,7 @@ module tb_md_assemble;
     e.id = id;
     e.status = '0;
     e.l4 = '0;
+    e.ip_length = '0;
     e.node_valid = '0;
     e.node_trail = '0;
     e.par = '0;
@@ -641,12 +643,31 @@ module tb_md_assemble;
       if (s.csum.l4[i].valid && int'(s.csum.l4[i].stage) < j) e.l4[i] = partial.l4[i];
     end
 
+    // the outer ip end of a first-pass node as well, and this pass's own up to the stop point
+    if (s.csum.outer.valid && int'(s.csum.outer.stage) < j) begin
+      e.ip_length = partial.ip_length;
+    end else if (s.csum.outer.valid && int'(s.csum.outer.stage) <= stop) begin
+      e.ip_length.pending = 1'b1;
+      e.ip_length.ip_end  = s.csum.outer.ip_end;
+    end
+
     for (int k = 0; k <= stop; k++) begin
       e.node_valid[k] = s.node_valid[k];
       e.node_trail[k] = s.node_trail[k];
     end
     e.par = s.par;
     return e;
+  endfunction
+
+  // The outer ip ends are drawn from a xorshift stream of their own, so that the other fields
+  // are drawn as they were before.
+  int unsigned outer_state = 32'h3c6ef372;
+
+  function automatic int unsigned outer_draw();
+    outer_state ^= outer_state << 13;
+    outer_state ^= outer_state >> 17;
+    outer_state ^= outer_state << 5;
+    return outer_state;
   endfunction
 
   // a resumed slot as the second-pass stages leave it: no records below the handover, and
@@ -679,8 +700,15 @@ module tb_md_assemble;
       s.csum.l4[i].stage = STAGE_W'($urandom_range(0, int'(s.resume_stage)));
       if (!(int'(s.csum.l4[i].stage) < int'(s.resume_stage))) s.csum.l4[i].valid = 1'b0;
     end
+
+    // an outer ip end from either pass, for a second window that does not hold the packet whole
+    s.csum.outer.valid = (outer_draw() % 3 != 0);
+    s.csum.outer.stage = STAGE_W'(outer_draw() % STAGES);
+    s.csum.outer.ip_end = IP_END_W'(outer_draw());
+    if (s.csum.outer.valid) s.whole = 1'b0;
     return s;
   endfunction
+
 
   function automatic lane_out_t random_partial();
     lane_out_t partial;
@@ -709,12 +737,14 @@ module tb_md_assemble;
   int             second_dropped;
   int             second_high;
   int             second_skipped;
+  int             second_outer;
 
   task automatic second_clear();
     for (int i = 0; i < PIPE_LATENCY; i++) begin
       second_shadow[i].valid = 1'b0;
       second_shadow[i].status = '0;
       second_shadow[i].l4 = '0;
+      second_shadow[i].ip_length = '0;
       second_shadow[i].node_valid = '0;
       second_shadow[i].node_trail = '0;
       second_shadow[i].par = '0;
@@ -750,6 +780,12 @@ module tb_md_assemble;
                second_out.status, second_out.l4, e.status, e.l4);
       return;
     end
+    if (second_out.ip_length !== e.ip_length) begin
+      errors++;
+      $display("cycle %0d packet %0d: second ip length %h, expected %h", cycle, e.id,
+               second_out.ip_length, e.ip_length);
+      return;
+    end
     if (second_report.valid !== e.valid || second_report.status !== e.status ||
         second_report.node_valid !== e.node_valid || second_report.node_trail !== e.node_trail ||
         second_report.par !== e.par) begin
@@ -759,6 +795,7 @@ module tb_md_assemble;
     end
     if (e.valid) begin
       second_checked++;
+      if (e.ip_length.pending) second_outer++;
       if (e.status.stop_cursor_hi) second_high++;
       for (int k = 0; k < STATUS_REGIONS; k++) begin
         if (e.status.region[k].offset_hi) second_high++;
@@ -816,6 +853,7 @@ module tb_md_assemble;
     second_dropped = 0;
     second_high = 0;
     second_skipped = 0;
+    second_outer = 0;
     for (int n = 0; n < SECOND_PACKETS; n++) second_step(second_slot(), $urandom_range(0, 4) != 0);
 
     // reset in mid-traffic, then traffic from the first cycle after it
@@ -835,8 +873,9 @@ module tb_md_assemble;
 
     $display("second pass: %0d blocks checked, %0d dropped, %0d skipped regions, %0d high bits",
              second_checked, second_dropped, second_skipped, second_high);
+    $display("second pass: %0d outer ip ends pending", second_outer);
     if (second_checked < SECOND_PACKETS / 3 || second_dropped < 100 || second_skipped < 100 ||
-        second_high < 100) begin
+        second_high < 100 || second_outer < 100) begin
       errors++;
       $display("too few of some second-pass case");
     end

@@ -124,6 +124,7 @@ module tb_pass_handover;
   int seen_full;
   int seen_neither;
   int seen_busy;
+  int seen_outer;
 
   // a handed-over walk at cursor c of a packet that fills the head window
   function automatic case_t handover_case(input int c, input int kind, input int lane);
@@ -251,7 +252,8 @@ module tb_pass_handover;
 
   function automatic logic quiet_slot(input slot_t s);
     logic any;
-    any = s.valid || s.running || (|s.node_valid) || s.par.valid || s.csum.ip.valid;
+    any = s.valid || s.running || (|s.node_valid) || s.par.valid || s.csum.ip.valid ||
+        s.csum.outer.valid;
     for (int k = 0; k < STAGES; k++) begin
       any = any || s.regions[k].valid || s.hash_trail[k].valid;
       for (int r = 0; r < RULES; r++) any = any || s.records[k][r].valid;
@@ -314,6 +316,8 @@ module tb_pass_handover;
     seen_kind[t.kind]++;
     seen_lane[slot.lane]++;
     if (slot.csum.ip.valid) seen_ip[slot.csum.ip.ipv6][slot.csum.ip.cursor[0]]++;
+    // the outer ip end of the first pass runs on unchanged, as a packet offset
+    if (slot.csum.outer.valid) seen_outer++;
     if (t.expected.whole) seen_whole++;
     else if (t.expected.full) seen_full++;
     else seen_neither++;
@@ -371,6 +375,7 @@ module tb_pass_handover;
     seen_full = 0;
     seen_neither = 0;
     seen_busy = 0;
+    seen_outer = 0;
     for (int k = 0; k < KINDS; k++) seen_kind[k] = 0;
     for (int u = 0; u < UNITS; u++) for (int c = 0; c < CURSORS; c++) seen_cursor[u][c] = 0;
     for (int l = 0; l < 2; l++) begin
@@ -439,6 +444,7 @@ module tb_pass_handover;
              seen_neither, seen_lane[0], seen_lane[1]);
     $display("ipv4 even %0d odd %0d, ipv6 even %0d odd %0d", seen_ip[0][0], seen_ip[0][1],
              seen_ip[1][0], seen_ip[1][1]);
+    $display("outer ip ends carried %0d", seen_outer);
     for (int u = 0; u < UNITS; u++) begin
       for (int c = 0; c < CURSORS; c++) begin
         if (seen_cursor[u][c] == 0) begin
@@ -450,7 +456,8 @@ module tb_pass_handover;
     for (int k = 0; k < KINDS; k++) if (seen_kind[k] < MIN_SEEN) errors++;
     if (seen_whole < MIN_SEEN || seen_full < MIN_SEEN || seen_neither < MIN_SEEN ||
         seen_lane[0] < MIN_SEEN || seen_lane[1] < MIN_SEEN || seen_frozen < MIN_SEEN ||
-        seen_ip[0][1] < MIN_SEEN || seen_ip[1][1] < MIN_SEEN || seen_busy < MIN_SEEN) begin
+        seen_ip[0][1] < MIN_SEEN || seen_ip[1][1] < MIN_SEEN || seen_busy < MIN_SEEN ||
+        seen_outer < MIN_SEEN) begin
       errors++;
       $display("too few of some case");
     end

@@ -17,6 +17,10 @@ module tb_pass_merge;
   l4_part_t    [       L4_CHECKS-1:0] partial_l4;
   logic        [      IP4_CHECKS-1:0] ip4_take;
   logic        [       L4_CHECKS-1:0] l4_take;
+  ip_length_part_t                     partial_ip_length;
+  logic                                outer_take;
+  ip_length_part_t                     own_ip_length;
+  ip_length_part_t                     ip_length;
   logic                                accept;
   status_t                             status;
   ip4_result_e [      IP4_CHECKS-1:0] own_ip4;
@@ -35,14 +39,18 @@ module tb_pass_merge;
       .partial_valid (partial_valid),
       .partial_status(partial_status),
       .partial_l4    (partial_l4),
+      .partial_ip_length(partial_ip_length),
       .ip4_take      (ip4_take),
       .l4_take       (l4_take),
+      .outer_take    (outer_take),
       .accept        (accept),
       .status        (status),
       .own_ip4       (own_ip4),
       .own_l4        (own_l4),
+      .own_ip_length (own_ip_length),
       .ip4           (ip4),
-      .l4            (l4)
+      .l4            (l4),
+      .ip_length     (ip_length)
   );
 
   initial clk = 1'b0;
@@ -55,6 +63,8 @@ module tb_pass_merge;
     logic [L4_CHECKS-1:0]         l4_take;
     ip4_result_e [IP4_CHECKS-1:0] ip4;
     l4_part_t [L4_CHECKS-1:0]     l4;
+    logic                         outer_take;
+    ip_length_part_t              ip_length;
   } pending_t;
 
   pending_t queue[CHECK_AT];
@@ -66,6 +76,8 @@ module tb_pass_merge;
   int       seen_high_region;
   int       seen_partial_check;
   int       seen_own_check;
+  int       seen_partial_outer;
+  int       seen_own_outer;
 
   // status word of the merged walk, written from the status word layout
   function automatic status_t merged_status();
@@ -115,6 +127,9 @@ module tb_pass_merge;
     for (int i = 0; i < IP4_CHECKS; i++) own_ip4[i] = ip4_result_e'($urandom_range(0, 2));
     ip4_take = IP4_CHECKS'($urandom());
     l4_take  = L4_CHECKS'($urandom());
+    partial_ip_length = ip_length_part_t'($urandom());
+    own_ip_length = ip_length_part_t'($urandom());
+    outer_take = 1'($urandom());
     advance  = go;
   endtask
 
@@ -123,6 +138,7 @@ module tb_pass_merge;
     status_t expected_status;
     ip4_result_e [IP4_CHECKS-1:0] expected_ip4;
     l4_part_t [L4_CHECKS-1:0] expected_l4;
+    ip_length_part_t expected_ip_length;
     logic expected_accept;
     pending_t head;
     expected_accept = valid && partial_valid && partial_status.resumed;
@@ -138,7 +154,10 @@ module tb_pass_merge;
     head = queue[CHECK_AT-1];
     expected_ip4 = '0;
     expected_l4 = '0;
+    expected_ip_length = '0;
     if (head.accept) begin
+      // the outer ip end of a first-pass node comes from the partial result
+      expected_ip_length = head.outer_take ? head.ip_length : own_ip_length;
       for (int i = 0; i < IP4_CHECKS; i++) begin
         expected_ip4[i] = head.ip4_take[i] ? head.ip4[i] : own_ip4[i];
       end
@@ -153,6 +172,12 @@ module tb_pass_merge;
                  expected_l4);
       end
     end
+    if (ip_length !== expected_ip_length) begin
+      errors++;
+      if (errors < 20) begin
+        $display("cycle %0d: ip length %h, expected %h", cycle, ip_length, expected_ip_length);
+      end
+    end
 
     if (expected_accept && advance) begin
       seen_accept++;
@@ -165,6 +190,8 @@ module tb_pass_merge;
     if (head.accept) begin
       if (head.ip4_take != '0 || head.l4_take != '0) seen_partial_check++;
       if (~head.ip4_take != '0 || ~head.l4_take != '0) seen_own_check++;
+      if (head.outer_take && head.ip_length.pending) seen_partial_outer++;
+      if (!head.outer_take && own_ip_length.pending) seen_own_outer++;
     end
   endtask
 
@@ -176,6 +203,8 @@ module tb_pass_merge;
     queue[0].l4_take  = l4_take;
     queue[0].ip4      = partial_status.ext.ip4;
     queue[0].l4       = partial_l4;
+    queue[0].outer_take = outer_take;
+    queue[0].ip_length = partial_ip_length;
   endtask
 
   task automatic clear_queue();
@@ -185,6 +214,8 @@ module tb_pass_merge;
       queue[i].l4_take  = '0;
       queue[i].ip4      = '0;
       queue[i].l4       = '0;
+      queue[i].outer_take = 1'b0;
+      queue[i].ip_length = '0;
     end
   endtask
 
@@ -212,6 +243,8 @@ module tb_pass_merge;
     seen_high_region = 0;
     seen_partial_check = 0;
     seen_own_check = 0;
+    seen_partial_outer = 0;
+    seen_own_outer = 0;
     clear_queue();
     drive(1'b1);
     rst_n = 1'b0;
@@ -232,9 +265,12 @@ module tb_pass_merge;
              seen_dropped, seen_high_stop, seen_high_region);
     $display("checks from the partial %0d, from this lane %0d", seen_partial_check,
              seen_own_check);
+    $display("outer ip ends from the partial %0d, from this lane %0d", seen_partial_outer,
+             seen_own_outer);
     if (seen_accept < MIN_SEEN || seen_dropped < MIN_SEEN || seen_high_stop < MIN_SEEN ||
         seen_high_region < MIN_SEEN || seen_partial_check < MIN_SEEN ||
-        seen_own_check < MIN_SEEN) begin
+        seen_own_check < MIN_SEEN || seen_partial_outer < MIN_SEEN ||
+        seen_own_outer < MIN_SEEN) begin
       errors++;
       $display("too few of some case");
     end
