@@ -37,6 +37,7 @@ module rpe_cfg
     input logic [SEGMENTS-1:0] tx_start,
     input logic [SEGMENTS-1:0] tx_end,
     input logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tx_l4,
+    input logic [SEGMENTS*$bits(ip_length_result_e)-1:0] tx_ip_length,
 
     input logic [31:0] rx_dropped,
     input logic [31:0] rx_truncated,
@@ -303,16 +304,17 @@ module rpe_cfg
   );
 
   rpe_stats u_stats (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .advance (advance),
-      .report_0(report_0),
-      .report_1(report_1),
-      .admit   (epoch.admit),
-      .tx_start(tx_start),
-      .tx_end  (tx_end),
-      .tx_l4   (tx_l4),
-      .regs    (block_regs[BLOCK_STATS])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance     (advance),
+      .report_0    (report_0),
+      .report_1    (report_1),
+      .admit       (epoch.admit),
+      .tx_start    (tx_start),
+      .tx_end      (tx_end),
+      .tx_l4       (tx_l4),
+      .tx_ip_length(tx_ip_length),
+      .regs        (block_regs[BLOCK_STATS])
   );
 
   // read mux

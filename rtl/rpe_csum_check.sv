@@ -16,16 +16,18 @@ module rpe_csum_check
     input logic [SEGMENTS-1:0][     CSUM_W-1:0] ahead_sum,
 
     // lane parts of the packets starting in that beat
-    input logic     [SEGMENTS-1:0]                lane_valid,
-    input logic     [SEGMENTS-1:0]                lane_gap,
-    input l4_part_t [SEGMENTS-1:0][L4_CHECKS-1:0] lane_l4,
+    input logic            [SEGMENTS-1:0]                lane_valid,
+    input logic            [SEGMENTS-1:0]                lane_gap,
+    input l4_part_t        [SEGMENTS-1:0][L4_CHECKS-1:0] lane_l4,
+    input ip_length_part_t [SEGMENTS-1:0]                lane_ip_length,
 
     // the beat leaving the delay line
     input logic [  BEAT_W-1:0] line_data,
     input logic [SEGMENTS-1:0] line_mac_err,
     input logic [SEGMENTS-1:0] line_trunc,
 
-    output l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] result
+    output l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] result,
+    output ip_length_result_e [SEGMENTS-1:0] ip_length
 );
 
   localparam int SEG_SHIFT = $clog2(SEG_BYTES);
@@ -57,25 +59,27 @@ module rpe_csum_check
     logic [SEGS_W-1:0]        segs;
     logic [1:0]               added;
     l4_part_t [L4_CHECKS-1:0] part;
+    ip_length_part_t          outer;
   } packet_t;
 
   // open packet
-  packet_t                                               packet_q;
-  packet_t                                               packet_d;
-  logic     [   RUN_W-1:0]                               run_q;
+  packet_t                                                      packet_q;
+  packet_t                                                      packet_d;
+  logic            [   RUN_W-1:0]                               run_q;
 
   // segments of the next beat in order, each seeing the state the one before left
-  logic     [SEGMENTS-1:0]                               starts;
-  logic     [SEGMENTS-1:0]                               continues;
-  logic     [SEGMENTS-1:0]                               adds;
-  logic     [SEGMENTS-1:0]                               ends;
-  logic     [SEGMENTS-1:0][ LENGTH_W-1:0]                length;
-  l4_part_t [SEGMENTS-1:0][L4_CHECKS-1:0]                end_part;
+  logic            [SEGMENTS-1:0]                               starts;
+  logic            [SEGMENTS-1:0]                               continues;
+  logic            [SEGMENTS-1:0]                               adds;
+  logic            [SEGMENTS-1:0]                               ends;
+  logic            [SEGMENTS-1:0][ LENGTH_W-1:0]                length;
+  l4_part_t        [SEGMENTS-1:0][L4_CHECKS-1:0]                end_part;
+  ip_length_part_t [SEGMENTS-1:0]                               end_outer;
 
   // bytes of each added segment that lie in a range, scanned for a non-zero byte
-  logic     [SEGMENTS-1:0][L4_CHECKS-1:0]                scan;
-  logic     [SEGMENTS-1:0][L4_CHECKS-1:0][SEG_SHIFT-1:0] scan_from;
-  logic     [SEGMENTS-1:0][   SCAN_W-1:0]                scan_stop;
+  logic            [SEGMENTS-1:0][L4_CHECKS-1:0]                scan;
+  logic            [SEGMENTS-1:0][L4_CHECKS-1:0][SEG_SHIFT-1:0] scan_from;
+  logic            [SEGMENTS-1:0][   SCAN_W-1:0]                scan_stop;
 
   always_comb begin
     packet_t                    packet;
@@ -104,10 +108,12 @@ module rpe_csum_check
         packet.skip  = !lane_gap[s];
         packet.added = '0;
         packet.part  = lane_valid[s] ? lane_l4[s] : '0;
+        packet.outer = lane_valid[s] ? lane_ip_length[s] : '0;
       end else if (continues[s]) begin
         packet.skip = 1'b0;
       end
-      end_part[s] = packet.part;
+      end_part[s]  = packet.part;
+      end_outer[s] = packet.outer;
 
       // a range start lies in the first or second added segment
       for (int k = 0; k < L4_CHECKS; k++) begin
@@ -133,7 +139,8 @@ module rpe_csum_check
     end
     packet_d = packet;
     if (!packet.open) begin
-      packet_d.part = '0;
+      packet_d.part  = '0;
+      packet_d.outer = '0;
     end
   end
 
@@ -174,10 +181,12 @@ module rpe_csum_check
   end
 
   // ends of the next beat, with their sums and length compares
-  logic      [SEGMENTS-1:0]                end_q;
-  logic      [SEGMENTS-1:0][    RUN_W-1:0] end_run_q;
-  logic      [SEGMENTS-1:0][L4_CHECKS-1:0] end_length_q;
-  end_part_t [SEGMENTS-1:0][L4_CHECKS-1:0] end_part_q;
+  logic            [SEGMENTS-1:0]                end_q;
+  logic            [SEGMENTS-1:0][    RUN_W-1:0] end_run_q;
+  logic            [SEGMENTS-1:0][L4_CHECKS-1:0] end_length_q;
+  end_part_t       [SEGMENTS-1:0][L4_CHECKS-1:0] end_part_q;
+  ip_length_part_t [SEGMENTS-1:0]                end_outer_q;
+  logic            [SEGMENTS-1:0][ LENGTH_W-1:0] end_packet_length_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -191,6 +200,8 @@ module rpe_csum_check
     if (advance) begin
       for (int s = 0; s < SEGMENTS; s++) begin
         end_run_q[s] <= end_run[s];
+        end_outer_q[s] <= end_outer[s];
+        end_packet_length_q[s] <= length[s];
         for (int k = 0; k < L4_CHECKS; k++) begin
           end_length_q[s][k] <= (LENGTH_W'(end_part[s][k].range_end) == length[s]);
           end_part_q[s][k] <= '{
@@ -297,6 +308,21 @@ module rpe_csum_check
         end
 
         result[s][k] = end_q[s] ? decided[s][k] : L4_NONE;
+      end
+    end
+  end
+
+  // outer ip end against the packet length, with a trailer allowed
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      if (!end_q[s] || !end_outer_q[s].pending) begin
+        ip_length[s] = IPLEN_NONE;
+      end else if (line_trunc[s]) begin
+        ip_length[s] = IPLEN_UNVERIFIED;
+      end else if (LENGTH_W'(end_outer_q[s].ip_end) > end_packet_length_q[s]) begin
+        ip_length[s] = IPLEN_BAD;
+      end else begin
+        ip_length[s] = IPLEN_GOOD;
       end
     end
   end

@@ -35,7 +35,8 @@ module rpe_egress
     output logic [            SEGMENTS-1:0] m_axis_ttrunc,
     output logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta,
     output logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus,
-    output logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] m_axis_tl4
+    output logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] m_axis_tl4,
+    output logic [SEGMENTS*$bits(ip_length_result_e)-1:0] m_axis_tiplen
 );
 
   // the delay line ends one cycle after the lanes deliver, the output buffer adds one
@@ -115,6 +116,7 @@ module rpe_egress
         lane_out[s].md              = lane_2.out.md;
         lane_out[s].status          = lane_2.out.status;
         lane_out[s].l4              = lane_2.out.l4;
+        lane_out[s].ip_length       = lane_2.out.ip_length;
         packet_report[s].status     = report_2.report.status;
         packet_report[s].node_valid = report_2.report.node_valid;
         packet_report[s].node_trail = report_2.report.node_trail;
@@ -157,37 +159,42 @@ module rpe_egress
     end
   end
 
-  // L4 checks, finished at each end segment
-  logic       [SEGMENTS-1:0]                lane_valid;
-  logic       [SEGMENTS-1:0]                lane_gap;
-  l4_part_t   [SEGMENTS-1:0][L4_CHECKS-1:0] lane_l4;
-  l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] l4;
+  // L4 checks and the outer ip length, finished at each end segment
+  logic              [SEGMENTS-1:0]                lane_valid;
+  logic              [SEGMENTS-1:0]                lane_gap;
+  l4_part_t          [SEGMENTS-1:0][L4_CHECKS-1:0] lane_l4;
+  ip_length_part_t   [SEGMENTS-1:0]                lane_ip_length;
+  l4_result_e        [SEGMENTS-1:0][L4_CHECKS-1:0] l4;
+  ip_length_result_e [SEGMENTS-1:0]                ip_length;
 
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
-      lane_valid[s] = lane_out[s].valid;
-      lane_gap[s]   = lane_out[s].status.gap;
-      lane_l4[s]    = lane_out[s].l4;
+      lane_valid[s]     = lane_out[s].valid;
+      lane_gap[s]       = lane_out[s].status.gap;
+      lane_l4[s]        = lane_out[s].l4;
+      lane_ip_length[s] = lane_out[s].ip_length;
     end
   end
 
   rpe_csum_check u_csum (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .advance     (advance),
-      .clear       (pass_clear),
-      .ahead_valid (ahead_valid),
-      .ahead_sop   (ahead_sop),
-      .ahead_eop   (ahead_eop),
-      .ahead_count (ahead_count),
-      .ahead_sum   (ahead_sum),
-      .lane_valid  (lane_valid),
-      .lane_gap    (lane_gap),
-      .lane_l4     (lane_l4),
-      .line_data   (line_out.data),
-      .line_mac_err(line_out.mac_err),
-      .line_trunc  (line_out.trunc),
-      .result      (l4)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .advance       (advance),
+      .clear         (pass_clear),
+      .ahead_valid   (ahead_valid),
+      .ahead_sop     (ahead_sop),
+      .ahead_eop     (ahead_eop),
+      .ahead_count   (ahead_count),
+      .ahead_sum     (ahead_sum),
+      .lane_valid    (lane_valid),
+      .lane_gap      (lane_gap),
+      .lane_l4       (lane_l4),
+      .lane_ip_length(lane_ip_length),
+      .line_data     (line_out.data),
+      .line_mac_err  (line_out.mac_err),
+      .line_trunc    (line_out.trunc),
+      .result        (l4),
+      .ip_length     (ip_length)
   );
 
   // output buffer
@@ -198,21 +205,24 @@ module rpe_egress
   logic  [SEGMENTS-1:0][    MD_W-1:0] out_meta;
   logic  [SEGMENTS-1:0][STATUS_W-1:0] out_status;
   l4_result_e [SEGMENTS-1:0][L4_CHECKS-1:0] out_l4;
+  ip_length_result_e [SEGMENTS-1:0] out_ip_length;
 
   rpe_out_buffer u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (advance && line_out.valid),
-      .push_beat  (line_out),
-      .push_meta  (meta),
-      .push_status(status),
-      .push_l4    (l4),
-      .out_valid  (m_axis_tvalid),
-      .out_ready  (m_axis_tready),
-      .out_beat   (out_beat),
-      .out_meta   (out_meta),
-      .out_status (out_status),
-      .out_l4     (out_l4)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (advance && line_out.valid),
+      .push_beat     (line_out),
+      .push_meta     (meta),
+      .push_status   (status),
+      .push_l4       (l4),
+      .push_ip_length(ip_length),
+      .out_valid     (m_axis_tvalid),
+      .out_ready     (m_axis_tready),
+      .out_beat      (out_beat),
+      .out_meta      (out_meta),
+      .out_status    (out_status),
+      .out_l4        (out_l4),
+      .out_ip_length (out_ip_length)
   );
 
   // nothing between the skid FIFO read side and the transmit port
@@ -228,5 +238,6 @@ module rpe_egress
   assign m_axis_tmeta   = out_meta;
   assign m_axis_tstatus = out_status;
   assign m_axis_tl4     = out_l4;
+  assign m_axis_tiplen  = out_ip_length;
 
 endmodule

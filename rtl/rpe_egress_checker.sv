@@ -32,6 +32,7 @@ module rpe_egress_checker
     input logic [       SEGMENTS*MD_W-1:0] tmeta,
     input logic [   SEGMENTS*STATUS_W-1:0] tstatus,
     input logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tl4,
+    input logic [SEGMENTS*$bits(ip_length_result_e)-1:0] tiplen,
 
     // checksum running sum
     input logic                                  ahead_valid,
@@ -45,6 +46,7 @@ module rpe_egress_checker
     /* verilator lint_off UNUSEDSIGNAL */
     // only the pending bits of the open packet's checks
     input l4_part_t   [L4_CHECKS-1:0]            csum_part,
+    input ip_length_part_t                       csum_outer,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                  csum_open_next,
     input logic       [IP_END_W-$clog2(SEG_BYTES):0]          csum_segs,
@@ -354,6 +356,33 @@ module rpe_egress_checker
   a_l4_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(tl4));
 
+  // the outer ip length result, beside each end segment like the L4 results
+  localparam int IPLEN_W = $bits(ip_length_result_e);
+
+  for (genvar s = 0; s < SEGMENTS; s++) begin : g_iplen_segment
+    ip_length_result_e result;
+
+    assign result = ip_length_result_e'(tiplen[s*IPLEN_W+:IPLEN_W]);
+
+    a_iplen_only_at_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tvalid && !teop[s] |-> result == IPLEN_NONE);
+
+    a_iplen_truncated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tvalid && teop[s] && ttrunc[s] |-> (result == IPLEN_NONE) || (result == IPLEN_UNVERIFIED));
+
+    a_iplen_unverified_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tvalid && (result == IPLEN_UNVERIFIED) |-> ttrunc[s]);
+  end
+
+  a_iplen_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> $stable(tiplen));
+
+  a_csum_outer_open :
+  assert property (@(posedge clk) disable iff (!rst_n) csum_outer.pending |-> csum_open);
+
   // segment sums travel with their beat: a sum formed here from the entering beat, byte by byte,
   // must come out of the delay line beside the same beat
   localparam int RING = 1 << $clog2(LONGEST - 1);
@@ -451,6 +480,7 @@ bind rpe_egress rpe_egress_checker #(
     .tmeta     (m_axis_tmeta),
     .tstatus   (m_axis_tstatus),
     .tl4       (m_axis_tl4),
+    .tiplen    (m_axis_tiplen),
     .ahead_valid(ahead_valid),
     .ahead_sop(ahead_sop),
     .ahead_eop(ahead_eop),
@@ -460,6 +490,7 @@ bind rpe_egress rpe_egress_checker #(
     .line_eop(line_out.eop),
     .csum_open(u_csum.packet_q.open),
     .csum_part(u_csum.packet_q.part),
+    .csum_outer(u_csum.packet_q.outer),
     .csum_open_next(u_csum.packet_d.open),
     .csum_segs(u_csum.packet_q.segs),
     .csum_segs_next(u_csum.packet_d.segs),

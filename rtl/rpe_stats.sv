@@ -12,6 +12,7 @@ module rpe_stats
     input logic [SEGMENTS-1:0] tx_start,
     input logic [SEGMENTS-1:0] tx_end,
     input logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tx_l4,
+    input logic [SEGMENTS*$bits(ip_length_result_e)-1:0] tx_ip_length,
 
     rpe_reg_if.block regs
 );
@@ -20,12 +21,13 @@ module rpe_stats
   localparam int VISIT_COUNT_W = $clog2(VISITS + 1);
   localparam int TREE_LEVELS = $clog2(VISITS);
   localparam int TREE_LEAVES = 1 << TREE_LEVELS;
-  localparam int EXC_COUNTERS = int'(EXC_TLV_LIMIT) + 1;
+  localparam int EXC_COUNTERS = int'(EXC_LAST) + 1;
   localparam int PACKET_W = $clog2(SEGMENTS + 1);
 
   localparam int RESULT_W = $bits(l4_result_e);
+  localparam int IP_LENGTH_W = $bits(ip_length_result_e);
 
-  // counter index: nodes, exception codes, packets in and out, then checksum results
+  // counter index: nodes, exception codes, packets in and out, then checksum and length results
   localparam int EXC_FIRST = NODES;
   localparam int PKT_IN_INDEX = EXC_FIRST + EXC_COUNTERS;
   localparam int PKT_OUT_INDEX = PKT_IN_INDEX + 1;
@@ -33,7 +35,8 @@ module rpe_stats
   localparam int L4_BAD_INDEX = IP4_BAD_INDEX + 1;
   localparam int L4_UNVERIFIED_INDEX = L4_BAD_INDEX + 1;
   localparam int RESUMED_INDEX = L4_UNVERIFIED_INDEX + 1;
-  localparam int TOTAL = RESUMED_INDEX + 1;
+  localparam int IP_LENGTH_BAD_INDEX = RESUMED_INDEX + 1;
+  localparam int TOTAL = IP_LENGTH_BAD_INDEX + 1;
   localparam int INDEX_W = $clog2(TOTAL);
 
   localparam logic [REG_WORD_W-1:0] WORD_CTRL = REG_STATS_CTRL[11:2];
@@ -43,6 +46,7 @@ module rpe_stats
   localparam logic [REG_WORD_W-1:0] WORD_L4_BAD = REG_STATS_L4_BAD[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_L4_UNVERIFIED = REG_STATS_L4_UNVERIFIED[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_RESUMED = REG_STATS_RESUMED[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_IP_LENGTH_BAD = REG_STATS_IP_LENGTH_BAD[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_EXC = REG_STATS_EXC[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_NODE = REG_STATS_NODE[11:2];
 
@@ -67,12 +71,15 @@ module rpe_stats
   logic [SEGMENTS-1:0]             l4_bad_seen;
   logic [SEGMENTS-1:0]             l4_unverified_seen;
   logic [SEGMENTS-1:0]             resumed_seen;
+  logic [SEGMENTS-1:0]             ip_length_bad_seen;
 
-  // checksum events: a walk with a bad header check, an end segment with a bad or unverified check
+  // checksum events: a walk with a bad header check, an end segment with a bad or unverified
+  // check or a bad outer ip length
   logic [SEGMENTS-1:0] ip4_bad;
   logic [SEGMENTS-1:0] l4_bad;
   logic [SEGMENTS-1:0] l4_unverified;
   logic [SEGMENTS-1:0] resumed;
+  logic [SEGMENTS-1:0] ip_length_bad;
 
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
@@ -93,6 +100,8 @@ module rpe_stats
           l4_unverified[s] = tx_end[s];
         end
       end
+      ip_length_bad[s] = tx_end[s] &&
+          (ip_length_result_e'(tx_ip_length[s*IP_LENGTH_W+:IP_LENGTH_W]) == IPLEN_BAD);
     end
   end
 
@@ -106,6 +115,7 @@ module rpe_stats
       l4_bad_seen <= '0;
       l4_unverified_seen <= '0;
       resumed_seen <= '0;
+      ip_length_bad_seen <= '0;
     end else begin
       for (int s = 0; s < SEGMENTS; s++) begin
         for (int k = 0; k < STAGES; k++) begin
@@ -119,6 +129,7 @@ module rpe_stats
       l4_bad_seen <= l4_bad;
       l4_unverified_seen <= l4_unverified;
       resumed_seen <= resumed;
+      ip_length_bad_seen <= ip_length_bad;
     end
   end
 
@@ -156,6 +167,7 @@ module rpe_stats
   logic [PACKET_W-1:0] l4_bad_inc;
   logic [PACKET_W-1:0] l4_unverified_inc;
   logic [PACKET_W-1:0] resumed_inc;
+  logic [PACKET_W-1:0] ip_length_bad_inc;
 
   // compare and count, one tree per node id
   for (genvar n = 0; n < NODES; n++) begin : g_tally
@@ -191,6 +203,7 @@ module rpe_stats
       l4_bad_inc <= '0;
       l4_unverified_inc <= '0;
       resumed_inc <= '0;
+      ip_length_bad_inc <= '0;
     end else begin
       node_inc <= node_inc_next;
       exc_inc  <= exc_inc_next;
@@ -200,6 +213,7 @@ module rpe_stats
       l4_bad_inc <= PACKET_W'(l4_bad_seen[0]) + PACKET_W'(l4_bad_seen[1]);
       l4_unverified_inc <= PACKET_W'(l4_unverified_seen[0]) + PACKET_W'(l4_unverified_seen[1]);
       resumed_inc <= PACKET_W'(resumed_seen[0]) + PACKET_W'(resumed_seen[1]);
+      ip_length_bad_inc <= PACKET_W'(ip_length_bad_seen[0]) + PACKET_W'(ip_length_bad_seen[1]);
     end
   end
 
@@ -308,6 +322,18 @@ module rpe_stats
       .carry    (carry[RESUMED_INDEX])
   );
 
+  rpe_stats_counter #(
+      .INC_W(PACKET_W)
+  ) u_ip_length_bad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .increment(ip_length_bad_inc),
+      .low      (low[IP_LENGTH_BAD_INDEX]),
+      .high     (high[IP_LENGTH_BAD_INDEX]),
+      .carry    (carry[IP_LENGTH_BAD_INDEX])
+  );
+
   // read decode, every counter is a low word and a high word
   logic               rd_counter;
   logic               rd_zero;
@@ -340,6 +366,9 @@ module rpe_stats
     end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_RESUMED[REG_WORD_W-1:1]) begin
       rd_counter = 1'b1;
       rd_index   = INDEX_W'(RESUMED_INDEX);
+    end else if (regs.rd_word[REG_WORD_W-1:1] == WORD_IP_LENGTH_BAD[REG_WORD_W-1:1]) begin
+      rd_counter = 1'b1;
+      rd_index   = INDEX_W'(IP_LENGTH_BAD_INDEX);
     end else if (regs.rd_word[REG_WORD_W-1:5] == WORD_EXC[REG_WORD_W-1:5]) begin
       if (int'(regs.rd_word[4:1]) < EXC_COUNTERS) begin
         rd_counter = 1'b1;

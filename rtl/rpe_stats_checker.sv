@@ -3,9 +3,9 @@ module rpe_stats_checker
 #(
     parameter int VISITS = 24,
     parameter int VISIT_COUNT_W = 5,
-    parameter int EXC_COUNTERS = 13,
+    parameter int EXC_COUNTERS = 14,
     parameter int PACKET_W = 2,
-    parameter int TOTAL = 83
+    parameter int TOTAL = 85
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -23,6 +23,7 @@ module rpe_stats_checker
     input logic [    PACKET_W-1:0]                    l4_bad_inc,
     input logic [    PACKET_W-1:0]                    l4_unverified_inc,
     input logic [    PACKET_W-1:0]                    resumed_inc,
+    input logic [    PACKET_W-1:0]                    ip_length_bad_inc,
     input logic [       TOTAL-1:0][             31:0] low,
     input logic [       TOTAL-1:0][             15:0] high,
     input logic [       TOTAL-1:0]                    carry
@@ -82,6 +83,7 @@ module rpe_stats_checker
     increment[NODES+EXC_COUNTERS+3] = 48'(l4_bad_inc);
     increment[NODES+EXC_COUNTERS+4] = 48'(l4_unverified_inc);
     increment[NODES+EXC_COUNTERS+5] = 48'(resumed_inc);
+    increment[NODES+EXC_COUNTERS+6] = 48'(ip_length_bad_inc);
   end
 
   for (genvar i = 0; i < TOTAL; i++) begin : g_counter
@@ -127,6 +129,7 @@ bind rpe_stats rpe_stats_checker #(
     .l4_bad_inc   (l4_bad_inc),
     .l4_unverified_inc(l4_unverified_inc),
     .resumed_inc  (resumed_inc),
+    .ip_length_bad_inc(ip_length_bad_inc),
     .low          (low),
     .high         (high),
     .carry        (carry)

@@ -30,6 +30,7 @@ module rpe_top
     output logic [       SEGMENTS*MD_W-1:0] m_axis_tmeta,
     output logic [   SEGMENTS*STATUS_W-1:0] m_axis_tstatus,
     output logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] m_axis_tl4,
+    output logic [SEGMENTS*$bits(ip_length_result_e)-1:0] m_axis_tiplen,
 
     // register port
     input  logic        s_axil_awvalid,
@@ -292,7 +293,8 @@ module rpe_top
       .m_axis_ttrunc (m_axis_ttrunc),
       .m_axis_tmeta  (m_axis_tmeta),
       .m_axis_tstatus(m_axis_tstatus),
-      .m_axis_tl4    (m_axis_tl4)
+      .m_axis_tl4    (m_axis_tl4),
+      .m_axis_tiplen (m_axis_tiplen)
   );
 
   // start and end segments accepted by the receiver
@@ -335,6 +337,7 @@ module rpe_top
       .tx_start      (tx_start),
       .tx_end        (tx_end),
       .tx_l4         (m_axis_tl4),
+      .tx_ip_length  (m_axis_tiplen),
       .rx_dropped    (rx_dropped),
       .rx_truncated  (rx_truncated),
       .rx_stray      (rx_stray),

@@ -35,6 +35,7 @@ module tb_csum_check;
   logic [       SEGMENTS*MD_W-1:0] tmeta;
   logic [   SEGMENTS*STATUS_W-1:0] tstatus;
   logic [                L4_W-1:0] tl4;
+  logic [     SEGMENTS*RESULT_W-1:0] tiplen;
 
   // the second pass stays off here, its lane and reports idle
   rpe_lane_out_if lane_2 ();
@@ -77,7 +78,8 @@ module tb_csum_check;
       .m_axis_ttrunc (ttrunc),
       .m_axis_tmeta  (tmeta),
       .m_axis_tstatus(tstatus),
-      .m_axis_tl4    (tl4)
+      .m_axis_tl4    (tl4),
+      .m_axis_tiplen (tiplen)
   );
 
   int errors = 0;
@@ -106,6 +108,8 @@ module tb_csum_check;
     logic            mac_err;
     logic            trunc;
     l4_result_e      expected[L4_CHECKS];
+    ip_length_part_t outer;
+    logic [1:0]      outer_expected;
 
     // bytes from the end of the window to the end of the packet
     function int unsigned tail_sum();
@@ -149,14 +153,22 @@ module tb_csum_check;
         if (result != L4_NONE && (mac_err || trunc)) result = L4_UNVERIFIED;
         expected[k] = result;
       end
+
+      // outer ip length: none, unverified when truncated by the block, bad past the packet
+      // length, good otherwise, whatever the MAC error
+      if (!outer.pending) outer_expected = 2'd0;
+      else if (trunc) outer_expected = 2'd3;
+      else if (int'(outer.ip_end) > length) outer_expected = 2'd2;
+      else outer_expected = 2'd1;
     endfunction
   endclass
 
   // one expected transmit beat
   typedef struct {
-    beat_t           beat;
-    logic [L4_W-1:0] l4;
-    longint          entered;
+    beat_t                          beat;
+    logic [L4_W-1:0]                l4;
+    logic [SEGMENTS*RESULT_W-1:0]   iplen;
+    longint                         entered;
   } expect_t;
 
   expect_t   expected          [  $];
@@ -185,6 +197,33 @@ module tb_csum_check;
   int        seen_pending_result[4];
   int        seen_past_result[4];
   int        seen_past_zero = 0;
+  int        seen_iplen[4];
+  int        seen_iplen_equal = 0;
+  int        seen_iplen_one_over = 0;
+  int        seen_iplen_trailer = 0;
+  int        seen_iplen_mac_err = 0;
+  int        seen_iplen_two_ends = 0;
+  int        seen_iplen_long = 0;
+
+  // an outer ip end at, just around, below or above the packet length, or anywhere
+  function automatic ip_length_part_t random_outer(int length);
+    ip_length_part_t part;
+    int              kind;
+    int              value;
+    part.pending = 1'b1;
+    kind = $urandom_range(0, 99);
+    if (kind < 20) begin
+      part.pending = 1'b0;
+      value = $urandom();
+    end else if (kind < 35) value = length;
+    else if (kind < 45) value = length - 1;
+    else if (kind < 55) value = length + 1;
+    else if (kind < 70) value = $urandom_range(0, length);
+    else if (kind < 85) value = length + 1 + $urandom_range(0, 2000);
+    else value = $urandom();
+    part.ip_end = IP_END_W'(value);
+    return part;
+  endfunction
 
   function automatic int random_length();
     int pick;
@@ -329,9 +368,24 @@ module tb_csum_check;
       end
       packet.part[k] = part;
     end
+    packet.outer = random_outer(packet.length);
+
+    // a packet past 2^17 bytes carries a pending ip end, so that a wrapping length shows
+    if (packet.length >= (1 << IP_END_W)) begin
+      packet.trunc = 1'b0;
+      packet.outer.pending = 1'b1;
+    end
     packet.predict();
 
     if (segment == 1) seen_start_1++;
+    seen_iplen[packet.outer_expected]++;
+    if (packet.outer.pending && !packet.trunc) begin
+      if (int'(packet.outer.ip_end) == packet.length) seen_iplen_equal++;
+      if (int'(packet.outer.ip_end) == packet.length + 1) seen_iplen_one_over++;
+      if (int'(packet.outer.ip_end) < packet.length) seen_iplen_trailer++;
+      if (packet.mac_err) seen_iplen_mac_err++;
+      if (packet.length >= (1 << IP_END_W)) seen_iplen_long++;
+    end
     if (packet.gap) seen_gap++;
     if (packet.length == JUMBO) seen_jumbo++;
     if (packet.mac_err) seen_mac_err++;
@@ -352,9 +406,11 @@ module tb_csum_check;
 
   // next beat of the stream, with the lane parts of its starts and the results of its ends
   task automatic next_beat(input logic valid, output beat_t beat, output logic [L4_W-1:0] l4,
+                           output logic [SEGMENTS*RESULT_W-1:0] iplen,
                            output lane_out_t lanes[SEGMENTS]);
     int ends = 0;
     int ended_in_0 = 0;
+    int outer_ends = 0;
     beat         = '0;
     beat.valid   = valid;
     beat.data    = random_data();
@@ -363,8 +419,11 @@ module tb_csum_check;
     beat.trunc   = 2'($urandom());
     beat.port    = 8'($urandom());
     l4           = '0;
+    iplen        = '0;
     for (int s = 0; s < SEGMENTS; s++) begin
       lanes[s] = '0;
+      // a lane part without a start is never read
+      lanes[s].ip_length = ip_length_part_t'($urandom());
     end
     if (!valid) return;
 
@@ -375,6 +434,7 @@ module tb_csum_check;
         lanes[s].valid = 1'b1;
         lanes[s].status.gap = current.gap;
         for (int k = 0; k < L4_CHECKS; k++) lanes[s].l4[k] = current.part[k];
+        lanes[s].ip_length = current.outer;
         if (s == 1 && ended_in_0 != 0 && current.length <= SEGMENT) seen_start_end_1_after_end_0++;
       end
       if (current == null) continue;
@@ -401,6 +461,8 @@ module tb_csum_check;
         for (int k = 0; k < L4_CHECKS; k++) begin
           l4[(s*L4_CHECKS+k)*RESULT_W+:RESULT_W] = current.expected[k];
         end
+        iplen[s*RESULT_W+:RESULT_W] = current.outer_expected;
+        if (current.outer_expected != 2'd0) outer_ends++;
         ends++;
         if (s == 0) ended_in_0 = 1;
         current = null;
@@ -409,6 +471,9 @@ module tb_csum_check;
       end
     end
     if (ends == SEGMENTS) seen_two_ends++;
+    if (outer_ends == SEGMENTS && iplen[RESULT_W-1:0] != iplen[2*RESULT_W-1:RESULT_W]) begin
+      seen_iplen_two_ends++;
+    end
   endtask
 
   // source side: a new beat in every unstalled cycle, junk otherwise
@@ -429,10 +494,11 @@ module tb_csum_check;
         logic            valid;
         beat_t           beat;
         logic [L4_W-1:0] l4;
+        logic [SEGMENTS*RESULT_W-1:0] iplen;
         lane_out_t       lanes[SEGMENTS];
         int              slot;
         valid = ($urandom_range(0, 99) < valid_percent);
-        next_beat(valid, beat, l4, lanes);
+        next_beat(valid, beat, l4, iplen, lanes);
         slot = int'(unstalled % 128);
         history_0[slot] = lanes[0];
         history_1[slot] = lanes[1];
@@ -440,6 +506,7 @@ module tb_csum_check;
           expect_t entry;
           entry.beat    = beat;
           entry.l4      = l4;
+          entry.iplen   = iplen;
           entry.entered = unstalled;
           expected.push_back(entry);
         end
@@ -519,6 +586,10 @@ module tb_csum_check;
           if (tl4 !== head.l4) begin
             fail($sformatf("L4 results %h beside beat from unstalled cycle %0d, expected %h", tl4,
                            head.entered, head.l4));
+          end
+          if (tiplen !== head.iplen) begin
+            fail($sformatf("ip length results %b beside beat from unstalled cycle %0d, expected %b",
+                           tiplen, head.entered, head.iplen));
           end
           if (tready) begin
             void'(expected.pop_front());
@@ -650,6 +721,15 @@ module tb_csum_check;
                  seen_past_result[r]);
     end
     expect_hit("check past the window over zero bytes", seen_past_zero);
+    for (int r = 0; r < 4; r++) begin
+      expect_hit($sformatf("ip length result %s", ip_length_result_e'(r)), seen_iplen[r]);
+    end
+    expect_hit("ip end equal to the packet length", seen_iplen_equal);
+    expect_hit("ip end one past the packet length", seen_iplen_one_over);
+    expect_hit("ip end before the packet end", seen_iplen_trailer);
+    expect_hit("ip length check with a MAC error", seen_iplen_mac_err);
+    expect_hit("beats with two ends of different ip length results", seen_iplen_two_ends);
+    expect_hit("ip length check on a packet past 2^17 bytes", seen_iplen_long);
     expect_hit("freeze with a start in the next beat", stall_ahead_start);
     expect_hit("freeze with an end in the next beat", stall_ahead_end);
     expect_hit("freeze with an end leaving", stall_line_end);

@@ -307,6 +307,7 @@ module tb_digest;
       .tx_start      (2'b00),
       .tx_end        (2'b00),
       .tx_l4         (8'h00),
+      .tx_ip_length  (4'h0),
       .rx_dropped    (32'd0),
       .rx_truncated  (32'd0),
       .rx_stray      (32'd0)

@@ -46,6 +46,7 @@ module tb_egress;
   logic [       SEGMENTS*MD_W-1:0] tmeta;
   logic [   SEGMENTS*STATUS_W-1:0] tstatus;
   logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tl4;
+  logic [                      SEGMENTS*2-1:0] tiplen;
 
   rpe_egress #(
       .PASS_LATENCY(LATENCY_ON)
@@ -76,7 +77,8 @@ module tb_egress;
       .m_axis_ttrunc (ttrunc),
       .m_axis_tmeta  (tmeta),
       .m_axis_tstatus(tstatus),
-      .m_axis_tl4    (tl4)
+      .m_axis_tl4    (tl4),
+      .m_axis_tiplen (tiplen)
   );
 
   int errors = 0;
@@ -93,6 +95,7 @@ module tb_egress;
     beat_t                             beat;
     logic [SEGMENTS-1:0][MD_W-1:0]     meta;
     logic [SEGMENTS-1:0][STATUS_W-1:0] status;
+    logic [SEGMENTS*2-1:0]             iplen;
     longint                            entered;
   } expect_t;
 
@@ -127,6 +130,36 @@ module tb_egress;
 
   // one whole-packet beat in the next unstalled cycle, whatever valid_percent says
   logic force_beat = 1'b0;
+
+  // outer ip end of the open packet and its segments so far, for the length at its end
+  ip_length_part_t open_outer = '0;
+  int              open_segments = 0;
+  int              seen_iplen[4] = '{0, 0, 0, 0};
+  int              seen_iplen_resumed = 0;
+  int              seen_iplen_two_ends = 0;
+
+  // a pending outer ip end near the lengths this framing makes, now and then anywhere
+  function automatic ip_length_part_t random_outer();
+    ip_length_part_t part;
+    part.pending = ($urandom_range(0, 2) != 0);
+    part.ip_end  = ($urandom_range(0, 7) == 0) ? IP_END_W'($urandom()) :
+        IP_END_W'($urandom_range(0, 5 * SEG_BYTES));
+    return part;
+  endfunction
+
+  // the result at an end segment as the interface document defines it: none without a pending
+  // check, unverified when the block truncated the packet, bad when the ip end passes the packet
+  // length n (a count of 0 or above 128 means a full segment), good otherwise
+  function automatic logic [1:0] iplen_result(ip_length_part_t part, int segments,
+                                              logic [SEG_COUNT_W-1:0] count, logic trunc);
+    int length;
+    length = (segments - 1) * SEG_BYTES +
+        ((count == 0 || int'(count) > SEG_BYTES) ? SEG_BYTES : int'(count));
+    if (!part.pending) return 2'd0;
+    if (trunc) return 2'd3;
+    if (int'(part.ip_end) > length) return 2'd2;
+    return 2'd1;
+  endfunction
 
   function automatic beat_t random_beat(logic valid);
     beat_t beat;
@@ -210,6 +243,7 @@ module tb_egress;
         force_beat = 1'b0;
         for (int s = 0; s < SEGMENTS; s++) begin
           lanes[s].l4 = '0;
+          lanes[s].ip_length = random_outer();
           lanes[s].valid = valid && beat.sop[s];
           lanes[s].md = random_meta();
           lanes[s].status = STATUS_W'({$urandom(), $urandom(), $urandom(), $urandom()});
@@ -227,8 +261,33 @@ module tb_egress;
           second.valid = 1'b1;
           second.md = random_meta();
           second.status = STATUS_W'({$urandom(), $urandom(), $urandom(), $urandom()});
+          second.ip_length = random_outer();
           entry.meta[resumed_segment] = second.md;
           entry.status[resumed_segment] = second.status;
+        end
+
+        // outer ip length at each end, from the lane that gives the packet's result
+        entry.iplen = '0;
+        if (valid) begin
+          int ends;
+          ends = 0;
+          for (int s = 0; s < SEGMENTS; s++) begin
+            if (beat.sop[s]) begin
+              open_segments = 0;
+              open_outer = (second.valid && s == resumed_segment) ? second.ip_length :
+                  lanes[s].ip_length;
+              if (second.valid && s == resumed_segment && open_outer.pending) seen_iplen_resumed++;
+            end
+            if (beat.sop[s] || open_segments != 0) open_segments++;
+            if (beat.eop[s]) begin
+              entry.iplen[2*s+:2] = iplen_result(open_outer, open_segments, beat.count[s],
+                                                 beat.trunc[s]);
+              seen_iplen[entry.iplen[2*s+:2]]++;
+              if (entry.iplen[2*s+:2] != 2'd0) ends++;
+              open_segments = 0;
+            end
+          end
+          if (ends == SEGMENTS) seen_iplen_two_ends++;
         end
         slot = int'(unstalled % 128);
         history_0[slot] = lanes[0];
@@ -338,6 +397,10 @@ module tb_egress;
           if (tl4 !== '0) begin
             fail($sformatf("L4 result beside beat from unstalled cycle %0d", head.entered));
           end
+          if (tiplen !== head.iplen) begin
+            fail($sformatf("ip length results %b beside beat from unstalled cycle %0d, expected %b",
+                           tiplen, head.entered, head.iplen));
+          end
           if (tready) begin
             void'(expected.pop_front());
             head_seen = 1'b0;
@@ -403,6 +466,7 @@ module tb_egress;
     #1;
     rst_n = 1'b1;
     packet_open = 1'b0;
+    open_segments = 0;
     expected.delete();
     head_seen = 1'b0;
     unstalled = 0;
@@ -484,6 +548,14 @@ module tb_egress;
     if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
     if (received < 8000) fail($sformatf("only %0d beats checked", received));
     if (resumed_seen < 300) fail($sformatf("only %0d resumed packets", resumed_seen));
+    $display("ip length results none %0d good %0d bad %0d unverified %0d", seen_iplen[0],
+             seen_iplen[1], seen_iplen[2], seen_iplen[3]);
+    $display("ip length from the second lane %0d, beats with two ends checked %0d",
+             seen_iplen_resumed, seen_iplen_two_ends);
+    for (int r = 0; r < 4; r++) begin
+      if (seen_iplen[r] < 100) fail($sformatf("only %0d ip length results %0d", seen_iplen[r], r));
+    end
+    if (seen_iplen_resumed < 100 || seen_iplen_two_ends < 100) fail("too few ip length cases");
 
     if (errors == 0) begin
       $display("TEST tb_egress PASS");

@@ -12,20 +12,23 @@ module tb_stats;
   localparam logic [11:0] A_L4_BAD = 12'h498;
   localparam logic [11:0] A_L4_UNVERIFIED = 12'h4a0;
   localparam logic [11:0] A_RESUMED = 12'h4a8;
+  localparam logic [11:0] A_IP_LENGTH_BAD = 12'h4b0;
   localparam logic [11:0] A_EXC = 12'h500;
   localparam logic [11:0] A_NODE = 12'h600;
 
   localparam int TB_NODES = 64;
   localparam int TB_CODES = 16;
-  localparam int PRODUCED_CODES = 13;
+  localparam int PRODUCED_CODES = 14;
+  localparam int VALIDATION_CODE = 13;
   localparam int TB_STAGES = 12;
-  localparam int COUNTERS = TB_NODES + TB_CODES + 6;
+  localparam int COUNTERS = TB_NODES + TB_CODES + 7;
   localparam int IN_INDEX = TB_NODES + TB_CODES;
   localparam int OUT_INDEX = IN_INDEX + 1;
   localparam int IP4_BAD_INDEX = OUT_INDEX + 1;
   localparam int L4_BAD_INDEX = OUT_INDEX + 2;
   localparam int L4_UNVERIFIED_INDEX = OUT_INDEX + 3;
   localparam int RESUMED_INDEX = OUT_INDEX + 4;
+  localparam int IP_LENGTH_BAD_INDEX = OUT_INDEX + 5;
   localparam int READ_AGE = 4;
   localparam int CYCLES = 40000;
   localparam int SEED = 17;
@@ -38,6 +41,7 @@ module tb_stats;
   logic [1:0] tx_start;
   logic [1:0] tx_end;
   logic [7:0] tx_l4;
+  logic [3:0] tx_iplen;
   logic irq;
 
   always #5 clk = !clk;
@@ -57,6 +61,7 @@ module tb_stats;
       .tx_start(tx_start),
       .tx_end  (tx_end),
       .tx_l4   (tx_l4),
+      .tx_ip_length(tx_iplen),
       .regs    (stats_regs.block)
   );
 
@@ -69,6 +74,17 @@ module tb_stats;
       .regs    (par_regs.block),
       .irq     (irq)
   );
+
+  // The ip length results come from a xorshift stream of their own, so that the other events
+  // stay as they were drawn before the counter was added.
+  int unsigned iplen_state = 32'h6a09e667;
+
+  function automatic int unsigned iplen_draw();
+    iplen_state ^= iplen_state << 13;
+    iplen_state ^= iplen_state >> 17;
+    iplen_state ^= iplen_state << 5;
+    return iplen_state;
+  endfunction
 
   // reference counts after the events of each cycle, restarted by a clear
   longint count_after[CYCLES+8][COUNTERS];
@@ -104,6 +120,7 @@ module tb_stats;
     if (address[11:3] == A_L4_BAD[11:3]) return L4_BAD_INDEX;
     if (address[11:3] == A_L4_UNVERIFIED[11:3]) return L4_UNVERIFIED_INDEX;
     if (address[11:3] == A_RESUMED[11:3]) return RESUMED_INDEX;
+    if (address[11:3] == A_IP_LENGTH_BAD[11:3]) return IP_LENGTH_BAD_INDEX;
     if (address >= A_EXC && address < A_EXC + 12'h080) return TB_NODES + int'(address[6:3]);
     if (address >= A_NODE) return int'(address[8:3]);
     return -1;
@@ -166,6 +183,8 @@ module tb_stats;
         if (tx_end[s] && (tx_l4[4*s+:2] == 2'd3 || tx_l4[4*s+2+:2] == 2'd3)) begin
           count_after[cycle][L4_UNVERIFIED_INDEX]++;
         end
+        // bits 2s+1:2s, 2 bad
+        if (tx_end[s] && tx_iplen[2*s+:2] == 2'd2) count_after[cycle][IP_LENGTH_BAD_INDEX]++;
       end
     end
 
@@ -291,7 +310,7 @@ module tb_stats;
 
   function automatic logic [11:0] random_address();
     case ($urandom % 9)
-      0: return A_PKT_IN + 12'(($urandom % 7) * 8);
+      0: return A_PKT_IN + 12'(($urandom % 8) * 8);
       1, 2: return A_EXC + 12'(($urandom % TB_CODES) * 8);
       3: return 12'h400 + 12'(($urandom % 256) * 4);
       default: return A_NODE + 12'((($urandom % 4 == 0) ? $urandom % 64 : $urandom % 3) * 8);
@@ -356,6 +375,112 @@ module tb_stats;
     end
   endtask
 
+  // one cycle of directed events, with the statistics port idle
+  task automatic event_cycle(input logic step, input logic valid_0, input int exc_0,
+                             input logic valid_1, input int exc_1, input logic [1:0] ends,
+                             input logic [3:0] iplen);
+    @(negedge clk);
+    advance = step;
+    report_0.report = '0;
+    report_1.report = '0;
+    report_0.report.valid = valid_0;
+    report_0.report.status.exc = exc_e'(exc_0);
+    report_1.report.valid = valid_1;
+    report_1.report.status.exc = exc_e'(exc_1);
+    admit = '0;
+    tx_start = '0;
+    tx_end = ends;
+    tx_l4 = '0;
+    tx_iplen = iplen;
+    stats_regs.wr_en = 1'b0;
+    stats_regs.rd_en = 1'b0;
+    par_regs.wr_en = 1'b0;
+    @(posedge clk);
+  endtask
+
+  // a counter read as its low word, then its high word, in two cycles
+  task automatic read_counter(input logic [11:0] address, output longint value,
+                              output logic error);
+    logic [31:0] low;
+    @(negedge clk);
+    event_quiet();
+    stats_regs.rd_en = 1'b1;
+    stats_regs.rd_word = address[11:2];
+    #1;
+    low = stats_regs.rd_data;
+    error = stats_regs.rd_error;
+    @(negedge clk);
+    stats_regs.rd_word = address[11:2] + 10'd1;
+    #1;
+    value = longint'({stats_regs.rd_data[15:0], low});
+    error = error || stats_regs.rd_error || (stats_regs.rd_data[31:16] != 0);
+    stats_regs.rd_en = 1'b0;
+  endtask
+
+  function automatic void event_quiet();
+    advance = 1'b1;
+    report_0.report = '0;
+    report_1.report = '0;
+    admit = '0;
+    tx_start = '0;
+    tx_end = '0;
+    tx_l4 = '0;
+    tx_iplen = '0;
+    stats_regs.wr_en = 1'b0;
+    par_regs.wr_en = 1'b0;
+  endfunction
+
+  task automatic expect_counter(input logic [11:0] address, input longint want, input string name);
+    longint value;
+    logic   error;
+    read_counter(address, value, error);
+    if (error || value != want) begin
+      fail($sformatf("%s at 0x%03h read %0d (error %0b), expected %0d", name, address, value, error,
+                     want));
+    end
+  endtask
+
+  // After a clear, walks ending with the validation code and end segments with every ip length
+  // result, each counted as the interface document gives it: a walk when it leaves in an
+  // unstalled cycle, an ip length when its end segment is accepted with the result bad (2).
+  task automatic directed_counts();
+    release_preset();
+    $asserton;
+    @(negedge clk);
+    event_quiet();
+    stats_regs.wr_en = 1'b1;
+    stats_regs.wr_word = A_STATS_CTRL[11:2];
+    stats_regs.wr_data = 32'h1;
+    @(negedge clk);
+    event_quiet();
+    repeat (4) @(negedge clk);
+
+    // validation code 13 in both lanes, one stalled, and a neighbour code
+    event_cycle(1'b1, 1'b1, VALIDATION_CODE, 1'b1, VALIDATION_CODE, 2'b00, 4'h0);
+    event_cycle(1'b1, 1'b1, VALIDATION_CODE, 1'b0, VALIDATION_CODE, 2'b00, 4'h0);
+    event_cycle(1'b0, 1'b1, VALIDATION_CODE, 1'b1, VALIDATION_CODE, 2'b00, 4'h0);
+    event_cycle(1'b1, 1'b1, 12, 1'b1, VALIDATION_CODE, 2'b00, 4'h0);
+
+    // ip length results, segment 0 in bits 1:0: two bad ends, bad without an end, good, none,
+    // unverified and bad beside a good end
+    event_cycle(1'b1, 1'b0, 0, 1'b0, 0, 2'b11, {2'd2, 2'd2});
+    event_cycle(1'b1, 1'b0, 0, 1'b0, 0, 2'b01, {2'd2, 2'd1});
+    event_cycle(1'b1, 1'b0, 0, 1'b0, 0, 2'b10, {2'd3, 2'd2});
+    event_cycle(1'b1, 1'b0, 0, 1'b0, 0, 2'b11, {2'd0, 2'd3});
+    event_cycle(1'b1, 1'b0, 0, 1'b0, 0, 2'b11, {2'd1, 2'd2});
+    event_cycle(1'b0, 1'b0, 0, 1'b0, 0, 2'b00, {2'd2, 2'd2});
+    @(negedge clk);
+    event_quiet();
+    repeat (4) @(negedge clk);
+
+    expect_counter(A_EXC + 12'(8 * VALIDATION_CODE), 4, "validation walks");
+    expect_counter(A_EXC + 12'(8 * 12), 1, "TLV limit walks");
+    expect_counter(A_EXC + 12'(8 * 14), 0, "code 14");
+    expect_counter(A_IP_LENGTH_BAD, 3, "bad ip lengths");
+    expect_counter(A_L4_BAD, 0, "bad L4 checks");
+    expect_counter(A_RESUMED, 0, "resumed walks");
+  endtask
+
   logic   [11:0] read_address;
   logic   [31:0] pending_low;
   longint        pending_low_bound;
@@ -381,6 +506,7 @@ module tb_stats;
     tx_start = '0;
     tx_end = '0;
     tx_l4 = '0;
+    tx_iplen = '0;
     report_0.report = '0;
     report_1.report = '0;
     stats_regs.wr_en = 1'b0;
@@ -419,6 +545,7 @@ module tb_stats;
       tx_start = ((cycle % 400) < 300) ? 2'($urandom) : '0;
       tx_end = ((cycle % 400) < 300) ? 2'($urandom) : '0;
       tx_l4 = 8'($urandom);
+      tx_iplen = 4'(iplen_draw());
       if (busy && advance) full_rate_cycles++;
 
       // statistics port
@@ -536,6 +663,8 @@ module tb_stats;
       end
       @(posedge clk);
     end
+
+    directed_counts();
 
     $display("%0d counter reads, %0d of them exact, %0d cycles at the full rate", reads,
              exact_reads, full_rate_cycles);
