@@ -101,12 +101,27 @@ module rpe_table_ctrl
   hash_field_t [HASH_FIELDS-1:0] staged_fields;
   logic                          hash_limit_bad;
   logic                          limit_refused;
+  logic                          write_code;
+
+  assign write_code     = (field_code == CMD_WRITE) || (field_code == CMD_WRITE_BAD);
 
   // the fields are the low bits of the image, below the key
   assign staged_fields  = staging_flat[HASH_FIELDS*$bits(hash_field_t)-1:0];
   assign hash_limit_bad = hash_breaks_limit(staged_fields);
-  assign limit_refused = (field_table == TBL_HASH) &&
-      ((field_code == CMD_WRITE) || (field_code == CMD_WRITE_BAD)) && hash_limit_bad;
+
+  // a validator reads only bytes that the minimum length covers, and the descriptor is the low
+  // part of both a match entry and a root entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the validator and the minimum length are judged here
+  desc_t staged_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  validator_short;
+
+  assign staged_desc     = staging_flat[DESC_W-1:0];
+  assign validator_short = staged_desc.min_len < validator_min_len(staged_desc.validator);
+
+  assign limit_refused = write_code && (((field_table == TBL_HASH) && hash_limit_bad) ||
+      (((field_table == TBL_MATCH) || (field_table == TBL_ROOT)) && validator_short));
 
   // the digest owns the read port while it runs, so even a read is refused
   assign accept = code_ok && table_ok && index_ok && !limit_refused &&

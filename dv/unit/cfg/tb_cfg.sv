@@ -20,7 +20,7 @@ module tb_cfg;
   localparam logic [11:0] A_PKT_IN = 12'h480;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
-  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0003;
+  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0004;
   localparam logic [31:0] PARAMS_EXPECTED = {8'd52, 8'd32, 4'd12, 4'd8, 8'd64};
   localparam logic [7:0] PASS_LATENCY_EXPECTED = 8'd90;
 
@@ -40,8 +40,14 @@ module tb_cfg;
   localparam int T_HASH = 4;
   localparam int TABLES = 5;
 
-  localparam int IMAGE_BITS[TABLES] = '{392, 370, 310, 490, 372};
+  localparam int IMAGE_BITS[TABLES] = '{395, 373, 310, 490, 372};
   localparam int TABLE_SIZE[TABLES] = '{32, 8, 8, 4, 8};
+
+  // descriptor at the bottom of match and root images: validator in bits 318:316 and min_len in
+  // bits 298:291, with the smallest min_len that a write accepts for each validator
+  localparam int VALIDATOR_LSB = 316;
+  localparam int MIN_LEN_LSB = 291;
+  localparam int VALIDATOR_MIN_LEN[8] = '{0, 4, 40, 13, 6, 2, 8, 1};
 
   // hash profile fields, 13 bits each from bit 0, and their limits
   localparam int HASH_FIELD_BITS = 13;
@@ -137,6 +143,7 @@ module tb_cfg;
       .tx_start      (2'b00),
       .tx_end        (2'b00),
       .tx_l4         (8'h00),
+      .tx_ip_length  (4'h0),
       .rx_dropped    (RX_DROPPED_VALUE),
       .rx_truncated  (RX_TRUNCATED_VALUE),
       .rx_stray      (RX_STRAY_VALUE),
@@ -502,6 +509,18 @@ module tb_cfg;
     return bad || total > HASH_INPUT_LIMIT;
   endfunction
 
+  function automatic logic validator_short(logic [511:0] image);
+    int validator = int'(image[VALIDATOR_LSB+:3]);
+    return int'(image[MIN_LEN_LSB+:8]) < VALIDATOR_MIN_LEN[validator];
+  endfunction
+
+  function automatic logic [511:0] with_descriptor(logic [511:0] image, int validator,
+                                                   int min_len);
+    image[VALIDATOR_LSB+:3] = 3'(validator);
+    image[MIN_LEN_LSB+:8]   = 8'(min_len);
+    return image;
+  endfunction
+
   // random key and fields that keep every limit, with disabled fields left random
   function automatic logic [511:0] legal_hash_image();
     logic [511:0] image;
@@ -558,6 +577,9 @@ module tb_cfg;
     if (table_id == T_MATCH && stage >= TABLE_STAGES) return SLVERR;
     if (index >= TABLE_SIZE[table_id]) return SLVERR;
     if (table_id == T_HASH && (code == C_WRITE || code == C_WRITE_BAD) && hash_breaks_limit(staging))
+      return SLVERR;
+    if ((table_id == T_MATCH || table_id == T_ROOT) && (code == C_WRITE || code == C_WRITE_BAD) &&
+        validator_short(staging))
       return SLVERR;
     if (code != C_READ && busy) return SLVERR;
     k   = key(table_id, stage, index);
@@ -976,11 +998,15 @@ module tb_cfg;
 
     // field placement against the image tables
     begin
+      // a min_len of 255 satisfies every validator
       logic [511:0] image = random_image();
+      image[298:291] = 8'hff;
       set_staging(image);
       run_command(C_WRITE, T_ROOT, 0, 6);
-      if (prof_if.root[6].entry.port_set !== image[369:354]) fail("root port_set placement");
-      if (prof_if.root[6].entry.header_limit !== image[353:350]) fail("root header_limit");
+      if (prof_if.root[6].entry.port_set !== image[372:357]) fail("root port_set placement");
+      if (prof_if.root[6].entry.header_limit !== image[356:353]) fail("root header_limit");
+      if (prof_if.root[6].entry.root.validator !== image[318:316]) fail("root validator placement");
+      if (prof_if.root[6].entry.root.min_len !== image[298:291]) fail("root min_len placement");
       if (prof_if.root[6].entry.root.node_id !== image[307:302]) fail("root node_id placement");
       if (prof_if.root[6].entry.root.hash_enable !== image[315]) fail("root hash_enable placement");
       if (prof_if.root[6].entry.root.hash_prof !== image[314:312]) fail("root hash_prof placement");
@@ -993,8 +1019,9 @@ module tb_cfg;
       if (prof_if.tlv[1].entry.min_tlv !== image[439:437]) fail("tlv min_tlv placement");
       if (prof_if.tlv[1].entry.types[15].tlv_type !== image[27*15+25-:8]) fail("tlv type 15");
       run_command(C_WRITE, T_MATCH, 11, 31);
-      if (bank[11][31].entry.node_value !== image[391:386]) fail("match node_value placement");
-      if (bank[11][31].entry.key_mask !== image[347:316]) fail("match key_mask placement");
+      if (bank[11][31].entry.node_value !== image[394:389]) fail("match node_value placement");
+      if (bank[11][31].entry.key_mask !== image[350:319]) fail("match key_mask placement");
+      if (bank[11][31].entry.action.validator !== image[318:316]) fail("action validator placement");
       if (bank[11][31].entry.action.hash_enable !== image[315]) fail("action hash_enable placement");
       image = legal_hash_image();
       set_staging(image);
@@ -1184,6 +1211,88 @@ module tb_cfg;
     tick();
     hash_command(C_CLEAR_IDLE, 5, '0, 1'b0, "copies rewritten");
     for (int i = 0; i < 8; i++) check_entry(T_HASH, 0, i);
+  endtask
+
+  // one match or root command with its response cycle, c+1 after a refusal in cycle c
+  task automatic desc_command(int code, int table_id, int stage, int index, logic [511:0] image,
+                              logic refuse, string what);
+    logic [1:0] resp;
+    longint effect;
+    set_staging(image);
+    command(code, table_id, stage, index, resp, effect);
+    void'(model_command(code, table_id, stage, index, image, model_active_at(effect, 1),
+                        model_busy_log[effect]));
+    if (resp !== (refuse ? SLVERR : OKAY)) fail($sformatf("%s: response %0d", what, resp));
+    if (last_resp_cycle - effect != (refuse ? 1 : 3)) begin
+      fail($sformatf("%s: response at c+%0d", what, last_resp_cycle - effect));
+    end
+    check_entry(table_id, stage, index);
+  endtask
+
+  // an entry that neither epoch holds, so that only the command decides its response
+  function automatic int free_index(int table_id, int stage, int first);
+    for (int n = 0; n < TABLE_SIZE[table_id]; n++) begin
+      int index = (first + n) % TABLE_SIZE[table_id];
+      logic [4:0] tag = tag_of(table_id, stage, index);
+      if (tag[3:0] == '0) return index;
+    end
+    return -1;
+  endfunction
+
+  // every validator at its minimum length and one byte below, in both tables that hold
+  // descriptors: the short one is refused and changes neither the entry nor the staging
+  task automatic test_validators();
+    logic [511:0] image;
+    logic [511:0] kept;
+    int tables[2] = '{T_MATCH, T_ROOT};
+    wait_drain();
+    b_delay = 0;
+    foreach (tables[n]) begin
+      int t = tables[n];
+      for (int v = 0; v < 8; v++) begin
+        int stage = (t == T_MATCH) ? v + 3 : 0;
+        int index = free_index(t, stage, (t == T_MATCH) ? 20 + v : v);
+        string name = $sformatf("table %0d validator %0d", t, v);
+        if (index < 0) begin
+          fail({name, ": no entry outside both epochs"});
+          continue;
+        end
+        kept = with_descriptor(random_image(), v, VALIDATOR_MIN_LEN[v]);
+        desc_command((v % 2) ? C_WRITE_BAD : C_WRITE, t, stage, index, kept, 1'b0,
+                     {name, " at its minimum"});
+        if (walk_image(t, stage, index) !== mask_image(kept, t)) fail({name, " not stored"});
+        if (VALIDATOR_MIN_LEN[v] == 0) continue;
+        image = with_descriptor(random_image(), v, VALIDATOR_MIN_LEN[v] - 1);
+        desc_command(C_WRITE, t, stage, index, image, 1'b1, {name, " one below"});
+        if (walk_image(t, stage, index) !== mask_image(kept, t)) fail({name, " entry changed"});
+        check_staging();
+        desc_command(C_WRITE_BAD, t, stage, index, image, 1'b1, {name, " one below, bad parity"});
+        desc_command(C_WRITE, t, stage, index, with_descriptor(image, v, 0), 1'b1,
+                     {name, " at zero"});
+        // only writes are judged
+        desc_command(C_SET_IDLE, t, stage, index, image, 1'b0, {name, " set"});
+        desc_command(C_CLEAR_IDLE, t, stage, index, image, 1'b0, {name, " clear"});
+        desc_command(C_READ, t, stage, index, image, 1'b0, {name, " read"});
+        model_staging = image_of(t, stage, index);
+        model_tbl_tag = tag_of(t, stage, index);
+        check_staging();
+        desc_command(C_WRITE, t, stage, index, with_descriptor(image, v, 255), 1'b0,
+                     {name, " at 255"});
+      end
+    end
+
+    // the same bits mean nothing in the other tables
+    image = with_descriptor(random_image(), 2, 0);
+    foreach (tables[n]) begin
+      int t = (n == 0) ? T_FLAG : T_TLV;
+      int index = free_index(t, 0, 1);
+      if (index < 0) begin
+        fail($sformatf("table %0d: no entry outside both epochs", t));
+        continue;
+      end
+      desc_command(C_WRITE, t, 0, index, image, 1'b0, $sformatf("table %0d with short bits", t));
+      if (walk_image(t, 0, index) !== mask_image(image, t)) fail("profile not stored");
+    end
   endtask
 
   // commit reaches admissions exactly four cycles on
@@ -1490,6 +1599,8 @@ module tb_cfg;
     test_active_member();
     $display("[%0d] hash_profiles", cycle);
     test_hash_profiles();
+    $display("[%0d] validators", cycle);
+    test_validators();
     $display("[%0d] random", cycle);
     test_random(400);
     $display("[%0d] reset_midway", cycle);

@@ -25,13 +25,22 @@ EMPTY_DIGEST = "e3b0c44298fc1c149afbf4c8996fb92427ae41e4649b934ca495991b7852b855
 
 TABLES = [
     # code, stages, entries, image bits
-    (0, 12, 32, 392),
-    (1, 1, 8, 370),
+    (0, 12, 32, 395),
+    (1, 1, 8, 373),
     (2, 1, 8, 310),
     (3, 1, 4, 490),
     (4, 1, 8, 372),
 ]
 HASH = 4
+MATCH = 0
+ROOT = 1
+
+# node descriptor at the bottom of match and root images: validator in bits 318:316, min_len in
+# bits 298:291, and the smallest min_len that a WRITE accepts for each validator
+VALIDATOR_LSB = 316
+MIN_LEN_LSB = 291
+VALIDATOR_MIN_LEN = [0, 4, 40, 13, 6, 2, 8, 1]
+DESC_WORD = 9
 
 # hash profile fields: four of 13 bits from bit 0, each enable, area, offset, len_m1 from the top
 HASH_FIELDS = 4
@@ -56,6 +65,11 @@ def breaks_limit(image):
         if area > AREA_LIMIT or offset + length > AREA_BYTES:
             return True
     return total > HASH_INPUT_LIMIT
+
+
+def validator_short(image):
+    validator = (image >> VALIDATOR_LSB) & 7
+    return (image >> MIN_LEN_LSB) & 0xFF < VALIDATOR_MIN_LEN[validator]
 
 
 def legal_fields(rng):
@@ -116,6 +130,7 @@ class Image:
         key = (table, stage, index)
         assert not (self.member.get(key, 0) >> self.active) & 1
         assert table != HASH or not breaks_limit(self.staging)
+        assert table not in (MATCH, ROOT) or not validator_short(self.staging)
         bits = TABLES[table][3]
         self.image[key] = self.staging & ((1 << bits) - 1)
 
@@ -164,9 +179,18 @@ def image_steps(rng):
         for word in range(2):
             steps.append(f"T {word} {(model.staging >> (32 * word)) & 0xFFFFFFFF:08x}")
 
+    # word 9 holds the validator and min_len of a descriptor
+    def stage_descriptor(validator, min_len):
+        model.staging &= ~((7 << VALIDATOR_LSB) | (0xFF << MIN_LEN_LSB))
+        model.staging |= (validator << VALIDATOR_LSB) | (min_len << MIN_LEN_LSB)
+        steps.append(f"T {DESC_WORD} {(model.staging >> (32 * DESC_WORD)) & 0xFFFFFFFF:08x}")
+
     def write(key):
         if key[0] == HASH and breaks_limit(model.staging):
             stage_fields(legal_fields(rng))
+        if key[0] in (MATCH, ROOT) and validator_short(model.staging):
+            validator = (model.staging >> VALIDATOR_LSB) & 7
+            stage_descriptor(validator, VALIDATOR_MIN_LEN[validator])
         model.write(*key)
         steps.append(f"W {key[0]} {key[1]} {key[2]}")
 
@@ -174,6 +198,12 @@ def image_steps(rng):
     def refused_write(key, fields):
         stage_fields(fields)
         assert breaks_limit(model.staging)
+        steps.append(f"X {key[0]} {key[1]} {key[2]}")
+
+    # a descriptor whose validator reads past its min_len is refused as well
+    def refused_descriptor(key, validator, min_len):
+        stage_descriptor(validator, min_len)
+        assert validator_short(model.staging)
         steps.append(f"X {key[0]} {key[1]} {key[2]}")
 
     def set_idle(key, value):
@@ -209,6 +239,8 @@ def image_steps(rng):
                   | hash_field(1, 4, 27, 5) << 26)
     refused_write((4, 0, 0), hash_field(1, 5, 0, 4) << 39)
     refused_write((4, 0, 2), hash_field(1, 0, 17, 16) << 13)
+    refused_descriptor((0, 5, 7), 2, 39)
+    refused_descriptor((1, 0, 7), 3, 0)
     stage_word(9)
     write((4, 0, 5))
     set_idle((4, 0, 7), 0)

@@ -2,8 +2,8 @@ module tb_root_lookup;
   import rpe_pkg::*;
 
   // root image as the interface document gives it
-  localparam int IMAGE_BITS = 370;
-  localparam int PORT_SET_LSB = 354;
+  localparam int IMAGE_BITS = 373;
+  localparam int PORT_SET_LSB = 357;
   localparam int TB_ROOTS = 8;
   localparam int TB_PORTS = 16;
   localparam int LANES = 2;

@@ -2,12 +2,12 @@ module tb_xmatch;
   import rpe_pkg::*;
 
   // match image as the interface document gives it
-  localparam int IMAGE_BITS = 392;
-  localparam int NODE_VALUE_LSB = 386;
-  localparam int NODE_MASK_LSB = 380;
-  localparam int KEY_VALUE_LSB = 348;
-  localparam int KEY_MASK_LSB = 316;
-  localparam int DESC_BITS = 316;
+  localparam int IMAGE_BITS = 395;
+  localparam int NODE_VALUE_LSB = 389;
+  localparam int NODE_MASK_LSB = 383;
+  localparam int KEY_VALUE_LSB = 351;
+  localparam int KEY_MASK_LSB = 319;
+  localparam int DESC_BITS = 319;
   localparam int TB_ENTRIES = ENTRIES;
   // both head lanes and the second-pass lane
   localparam int LANES = SEGMENTS + 1;
