@@ -32,11 +32,12 @@
 #define RPE_REG_STATS_L4_BAD 0x498u
 #define RPE_REG_STATS_L4_UNVERIFIED 0x4a0u
 #define RPE_REG_STATS_RESUMED 0x4a8u
+#define RPE_REG_STATS_IP_LENGTH_BAD 0x4b0u
 #define RPE_REG_STATS_EXC(code) (0x500u + 8u * (unsigned)(code))
 #define RPE_REG_STATS_NODE(node) (0x600u + 8u * (unsigned)(node))
 
 #define RPE_ID_VALUE 0x52504531u
-#define RPE_VERSION_VALUE 0x00010003u
+#define RPE_VERSION_VALUE 0x00010004u
 #define RPE_TBL_DATA_WORDS 16u
 
 /* bus responses */
@@ -170,6 +171,7 @@
 #define RPE_EXC_HEADER_LIMIT 10u
 #define RPE_EXC_TLV_LENGTH 11u
 #define RPE_EXC_TLV_LIMIT 12u
+#define RPE_EXC_VALIDATION 13u
 
 /* images and the status word are wider than a machine word, so each field is given as its
    lowest bit and its width */
@@ -228,6 +230,10 @@
 #define RPE_STATUS_IP4_CHECK_LSB(check) (320u + 2u * (unsigned)(check))
 #define RPE_STATUS_IP4_CHECK_WIDTH 2u
 #define RPE_IP4_CHECKS 2u
+#define RPE_STATUS_VALIDATOR_LSB 324u
+#define RPE_STATUS_VALIDATOR_WIDTH 3u
+#define RPE_STATUS_VALIDATION_RULE_LSB 327u
+#define RPE_STATUS_VALIDATION_RULE_WIDTH 4u
 #define RPE_STATUS_HASH_VALID_LSB 348u
 #define RPE_STATUS_HASH_VALID_WIDTH 1u
 #define RPE_STATUS_HASH_PROF_LSB 349u
@@ -242,10 +248,18 @@
 #define RPE_CSUM_RESULT_UNVERIFIED 3u
 #define RPE_L4_CHECKS 2u
 
+/* outer IP length results, two bits per segment on m_axis_tiplen */
+#define RPE_IPLEN_NONE 0u
+#define RPE_IPLEN_GOOD 1u
+#define RPE_IPLEN_BAD 2u
+#define RPE_IPLEN_UNVERIFIED 3u
+#define RPE_TIPLEN_LSB(segment) (2u * (unsigned)(segment))
+#define RPE_TIPLEN_WIDTH 2u
+
 /* image widths in bits */
-#define RPE_DESC_BITS 316u
-#define RPE_MATCH_BITS 392u
-#define RPE_ROOT_BITS 370u
+#define RPE_DESC_BITS 319u
+#define RPE_MATCH_BITS 395u
+#define RPE_ROOT_BITS 373u
 #define RPE_FLAG_PROF_BITS 310u
 #define RPE_TLV_PROF_BITS 490u
 #define RPE_HASH_PROF_BITS 372u
@@ -259,6 +273,8 @@
 #define RPE_HASH_PROF_WORDS 12u
 
 /* node descriptor */
+#define RPE_DESC_VALIDATOR_LSB 316u
+#define RPE_DESC_VALIDATOR_WIDTH 3u
 #define RPE_DESC_HASH_ENABLE_LSB 315u
 #define RPE_DESC_HASH_ENABLE_WIDTH 1u
 #define RPE_DESC_HASH_PROF_LSB 312u
@@ -361,6 +377,44 @@
 #define RPE_CSUM_ICMPV4 7u
 #define RPE_CSUM_ICMPV6 8u
 
+/* validators, with the smallest min_len that a table WRITE accepts beside each */
+#define RPE_VALID_NONE 0u
+#define RPE_VALID_IPV4 1u
+#define RPE_VALID_IPV6 2u
+#define RPE_VALID_TCP 3u
+#define RPE_VALID_UDP 4u
+#define RPE_VALID_GRE 5u
+#define RPE_VALID_VXLAN 6u
+#define RPE_VALID_GENEVE 7u
+#define RPE_VALID_NONE_MIN_LEN 0u
+#define RPE_VALID_IPV4_MIN_LEN 4u
+#define RPE_VALID_IPV6_MIN_LEN 40u
+#define RPE_VALID_TCP_MIN_LEN 13u
+#define RPE_VALID_UDP_MIN_LEN 6u
+#define RPE_VALID_GRE_MIN_LEN 2u
+#define RPE_VALID_VXLAN_MIN_LEN 8u
+#define RPE_VALID_GENEVE_MIN_LEN 1u
+
+/* failing rule in the status word, numbered per validator */
+#define RPE_RULE_NONE 0u
+#define RPE_RULE_IPV4_VERSION 1u
+#define RPE_RULE_IPV4_IHL 2u
+#define RPE_RULE_IPV4_TOTAL_LENGTH 3u
+#define RPE_RULE_IPV4_END 4u
+#define RPE_RULE_IPV6_VERSION 1u
+#define RPE_RULE_IPV6_SOURCE 2u
+#define RPE_RULE_IPV6_DESTINATION 3u
+#define RPE_RULE_IPV6_END 4u
+#define RPE_RULE_TCP_OFFSET 1u
+#define RPE_RULE_TCP_END 2u
+#define RPE_RULE_UDP_LENGTH 1u
+#define RPE_RULE_UDP_END 2u
+#define RPE_RULE_GRE_VERSION 1u
+#define RPE_RULE_GRE_ROUTING 2u
+#define RPE_RULE_VXLAN_FLAG 1u
+#define RPE_RULE_VXLAN_RESERVED 2u
+#define RPE_RULE_GENEVE_VERSION 1u
+
 /* counter operations */
 #define RPE_COUNT_NONE 0u
 #define RPE_COUNT_INCREMENT 1u
@@ -368,24 +422,24 @@
 #define RPE_COUNT_DECREMENT 3u
 
 /* match entry */
-#define RPE_MATCH_NODE_VALUE_LSB 386u
+#define RPE_MATCH_NODE_VALUE_LSB 389u
 #define RPE_MATCH_NODE_VALUE_WIDTH 6u
-#define RPE_MATCH_NODE_MASK_LSB 380u
+#define RPE_MATCH_NODE_MASK_LSB 383u
 #define RPE_MATCH_NODE_MASK_WIDTH 6u
-#define RPE_MATCH_KEY_VALUE_LSB 348u
+#define RPE_MATCH_KEY_VALUE_LSB 351u
 #define RPE_MATCH_KEY_VALUE_WIDTH 32u
-#define RPE_MATCH_KEY_MASK_LSB 316u
+#define RPE_MATCH_KEY_MASK_LSB 319u
 #define RPE_MATCH_KEY_MASK_WIDTH 32u
 #define RPE_MATCH_ACTION_LSB 0u
 
 /* root entry */
-#define RPE_ROOT_PORT_SET_LSB 354u
+#define RPE_ROOT_PORT_SET_LSB 357u
 #define RPE_ROOT_PORT_SET_WIDTH 16u
-#define RPE_ROOT_HEADER_LIMIT_LSB 350u
+#define RPE_ROOT_HEADER_LIMIT_LSB 353u
 #define RPE_ROOT_HEADER_LIMIT_WIDTH 4u
-#define RPE_ROOT_ENCAP_LIMIT_LSB 348u
+#define RPE_ROOT_ENCAP_LIMIT_LSB 351u
 #define RPE_ROOT_ENCAP_LIMIT_WIDTH 2u
-#define RPE_ROOT_COUNT_LIMIT_LSB(counter) (316u + 8u * (unsigned)(counter))
+#define RPE_ROOT_COUNT_LIMIT_LSB(counter) (319u + 8u * (unsigned)(counter))
 #define RPE_ROOT_COUNT_LIMIT_WIDTH 8u
 #define RPE_ROOT_DESC_LSB 0u
 #define RPE_COUNTERS 4u
