@@ -1200,13 +1200,13 @@ and it leaves out the port budgets.
      - worst path
      - register to register (ps)
    * - ``rpe_parse_stage``
-     - 104,242
-     - 10,902
-     - 15,522
-     - 201.6
-     - 15
+     - 105,347
+     - 11,136
+     - 15,654
+     - 220.1
+     - 14
      - ``slot_1`` to the key on ``match_req``, within its 900 ps budget
-     - 1,325.7, depth 23 (flag-field profile to the cycle 2 flag offsets)
+     - 1,354.6, depth 23 (flag-field profile to the cycle 2 flag offsets)
    * - ``rpe_xmatch``
      - 160,561
      - 21,449
@@ -1226,15 +1226,15 @@ and it leaves out the port budgets.
        pointer registers
      - 1,212.9, depth 26 (cycle 1 profile to the cycle 2 records)
    * - ``rpe_lane_tail``
-     - 170,210
-     - 13,975
-     - 28,674
-     - 367.6
-     - 23
+     - 171,170
+     - 14,172
+     - 28,978
+     - 366.8
+     - 25
      - ``slot`` through the region pick and mux to ``engine_region``, port
        to port, with ``rpe_csum_window`` inside and ``rpe_md_extract``,
        ``rpe_md_assemble`` and ``rpe_toeplitz`` as black boxes
-     - 1,398.8, depth 24 (end-around carry add of an IPv4 header range in
+     - 1,423.4, depth 23 (end-around carry add of an IPv4 header range in
        ``rpe_csum_window``)
    * - ``rpe_csum_window``
      - 72,505
@@ -1282,23 +1282,24 @@ and it leaves out the port budgets.
        one unbuffered macro enable net
      - 605.5, depth 14 (head capture ``p2_end`` to the same counts)
    * - ``rpe_egress``
-     - 113,868
-     - 10,330
-     - 21,796
-     - 265.4
+     - 114,678
+     - 10,513
+     - 21,896
+     - 375.8
      - 7
-     - ``advance`` register to the framing registers of the delay line,
+     - ``advance`` register to the write enable of a delay line macro,
        through one unbuffered macro enable net
      - the same path
    * - ``rpe_cfg``
-     - 143,096
-     - 23,397
-     - 18,487
-     - 870.2
+     - 145,127
+     - 23,692
+     - 18,615
+     - 917.4
      - 26
      - ``s_axil_araddr`` through the statistics read decode to the high
        half hold register
-     - 1,498.9, depth 21 (SHA-256 round register ``e`` to ``a``)
+     - 1,478.3, depth 21 (digest chaining value to the partial sum of the
+       SHA-256 core)
    * - ``rpe_deep_capture``
      - 17,030
      - 1,415
@@ -1345,10 +1346,11 @@ and it leaves out the port budgets.
        ``rpe_ingress``, with the leaf units as black boxes
      - the same path
 
-The rows of ``rpe_parse_stage``, ``rpe_xmatch``, ``rpe_lane_tail``,
-``rpe_csum_window``, ``rpe_ingress``, ``rpe_egress``, ``rpe_cfg`` and the
-four second-pass units were measured on release 1.3 with ``make synth
-SYNTH_UNITS=<units>``. The row of ``rpe_toeplitz`` is from release 1.2.
+The rows of ``rpe_parse_stage``, ``rpe_lane_tail``, ``rpe_egress`` and
+``rpe_cfg`` were measured on release 1.4 with ``make synth
+SYNTH_UNITS=<units>``, and those of ``rpe_xmatch``, ``rpe_csum_window``,
+``rpe_ingress`` and the four second-pass units on release 1.3. The row of
+``rpe_toeplitz`` is from release 1.2.
 The other rows are from release 1.0 and were not run again. The window is
 timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail. The second-pass variants
@@ -1374,12 +1376,16 @@ buffers a net for the loads it sees, and the macro pins lie outside its
 netlist, so these nets stay unbuffered until the repair step of layout.
 The slack of these three rows is therefore pessimistic.
 
-The ``rpe_parse_stage`` row includes the hash profile check and the
-second-pass inputs. Release 1.2 gave +171.3 ps on the same path (103,861
-cells), the release 1.2 tree without the hash check +214.3 ps (103,200
-cells), and release 1.0 and 1.1 gave +210.9 and +238.4 ps. The check adds no logic to
-that path, which runs from ``next_off`` through the key multiplexer, and
-the spread comes from the way ABC maps the multiplexer in each run.
+The ``rpe_parse_stage`` row includes the hash profile check, the
+second-pass inputs and the layer validator. Release 1.3 gave +201.6 ps on
+the same path (104,242 cells), release 1.2 +171.3 ps (103,861 cells), the
+release 1.2 tree without the hash check +214.3 ps (103,200 cells), and
+release 1.0 and 1.1 gave +210.9 and +238.4 ps. Neither the hash check nor
+the validator adds logic to that path, which runs from ``next_off``
+through the key multiplexer, and the spread comes from the way ABC maps
+the multiplexer in each run. On the same netlist the paths into the
+validator's cycle 2 registers (rule, IP end and outer check) have at
+least 1,522.6 ps of slack.
 
 .. list-table::
    :header-rows: 1
@@ -1391,20 +1397,20 @@ the spread comes from the way ABC maps the multiplexer in each run.
      - Yosys (s)
      - ABC pass (s)
    * - ``rpe_parse_stage``
-     - 13,755.1
-     - 76
-     - 59
-     - 30
+     - 13,933.4
+     - 86
+     - 64
+     - 39
    * - ``rpe_xmatch``
      - 19,126.3
      - 121
      - 103
      - 67
    * - ``rpe_lane_tail``
-     - 25,104.6
-     - 2,375
-     - 1,277
-     - 172
+     - 25,335.6
+     - 408
+     - 382
+     - 200
    * - ``rpe_csum_window``
      - 9,313.0
      - 474
@@ -1421,15 +1427,15 @@ the spread comes from the way ABC maps the multiplexer in each run.
      - 609
      - 31
    * - ``rpe_egress``
-     - 31,767.0
-     - 372
-     - 269
+     - 31,847.9
+     - 130
+     - 103
      - 51
    * - ``rpe_cfg``
-     - 19,091.5
-     - 215
-     - 181
-     - 88
+     - 19,249.3
+     - 198
+     - 171
+     - 95
    * - ``rpe_deep_capture``
      - 9,497.1
      - 25
@@ -1457,7 +1463,7 @@ cores with other builds at load averages of 12 to 50, and at times the
 machine had no free memory, which is where most of the time went. The
 ``rpe_pass_handover`` run, for example, spent 39 s of user and 214 s of
 system time in Yosys over 1,018 s. The peak memory of every release 1.3
-run in this table was under 2 GB.
+and 1.4 run in this table was under 2 GB.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
@@ -1473,18 +1479,18 @@ The paths below are named in ``syn/named_paths.tcl`` and reported by
      - start and end
    * - SHA-256 round, one per cycle
      - ``rpe_cfg``
-     - 1,498.9
-     - 21
-     - ``u_core`` round register ``e`` to ``a``
+     - 1,493.7
+     - 22
+     - ``u_core`` round register ``e`` to ``e``
    * - statistics counters, 48 bits, two packets per cycle
      - ``rpe_cfg``
-     - 1,621.6
-     - 18
-     - low word of ``PKT_IN`` to the registered carry of ``u_pkt_in``
+     - 1,664.3
+     - 17
+     - low word of ``PKT_OUT`` to the registered carry of ``u_pkt_out``
    * - statistics node counters, up to 24 visits per cycle
      - ``rpe_cfg``
-     - 1,565.6
-     - 20
+     - 1,542.2
+     - 21
      - low word bit 0 to bit 31 of a node counter
    * - Toeplitz product, four fields of 16 bytes
      - ``rpe_toeplitz``
