@@ -355,6 +355,8 @@ module tb_md_assemble;
   expect_t shadow    [  PIPE_LATENCY];
   int      errors;
   int      checked;
+  int      validated;
+  int      outer_pending;
   int      cycle;
   int      packet_id;
 
@@ -413,6 +415,8 @@ module tb_md_assemble;
       return;
     end
     if (e.valid) checked++;
+    if (e.valid && e.status[4:0] == EXC_VALIDATION) validated++;
+    if (e.valid && e.ip_pending) outer_pending++;
   endtask
 
   // engine requests follow the slot in the same cycle
@@ -753,6 +757,8 @@ module tb_md_assemble;
   answer_t        second_answers[LAT_TLV_ENGINE];
   lane_out_t      second_partials[PARTIAL_AT];
   int             second_checked;
+  int             second_validated;
+  int             second_outer;
   int             second_dropped;
   int             second_high;
   int             second_skipped;
@@ -815,6 +821,8 @@ module tb_md_assemble;
     end
     if (e.valid) begin
       second_checked++;
+      if (e.status.exc == EXC_VALIDATION) second_validated++;
+      if (e.ip_pending) second_outer++;
       if (e.status.stop_cursor_hi) second_high++;
       for (int k = 0; k < STATUS_REGIONS; k++) begin
         if (e.status.region[k].offset_hi) second_high++;
@@ -869,6 +877,8 @@ module tb_md_assemble;
     slot_t idle;
     idle = '0;
     second_checked = 0;
+    second_validated = 0;
+    second_outer = 0;
     second_dropped = 0;
     second_high = 0;
     second_skipped = 0;
@@ -891,8 +901,10 @@ module tb_md_assemble;
 
     $display("second pass: %0d blocks checked, %0d dropped, %0d skipped regions, %0d high bits",
              second_checked, second_dropped, second_skipped, second_high);
+    $display("second pass: %0d validation stops, %0d outer ip ends pending", second_validated,
+             second_outer);
     if (second_checked < SECOND_PACKETS / 3 || second_dropped < 100 || second_skipped < 100 ||
-        second_high < 100) begin
+        second_high < 100 || second_validated < 50 || second_outer < 100) begin
       errors++;
       $display("too few of some second-pass case");
     end
@@ -906,6 +918,8 @@ module tb_md_assemble;
     void'($urandom(32'd20261220 + 32'(seed) - 1));
     errors = 0;
     checked = 0;
+    validated = 0;
+    outer_pending = 0;
     cycle = 0;
     packet_id = 0;
     clear_shadow();
@@ -1110,6 +1124,12 @@ module tb_md_assemble;
     // the second-pass tail, with the head tail idle
     run_second();
 
+    $display("%0d blocks checked, %0d validation stops, %0d outer ip ends pending", checked,
+             validated, outer_pending);
+    if (validated < 50 || outer_pending < 100) begin
+      errors++;
+      $display("too few validation stops or outer ip ends");
+    end
     if (errors == 0 && checked > RANDOM_PACKETS / 2) begin
       $display("TEST md_assemble PASS");
       $finish;
