@@ -35,7 +35,8 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	csum_layers csum_jumbo csum_placement csum_errors csum_overflow \
 	hash_rss hash_areas hash_tunnel hash_commit hash_parity hash_config \
 	pass_ipv6_ext pass_bounds pass_tunnels pass_csum pass_tlv pass_limits pass_parity pass_mode \
-	pass_gaps pass_throughput random_pass pass_edges
+	pass_gaps pass_throughput random_pass pass_edges \
+	valid_rules valid_fragments valid_ip_length valid_ranking pass_validators valid_refusal random_valid
 # top-level tests of the small configuration, run in the test stage as small_<test>
 SMALL_TESTS ?= five_tuple pass_gaps csum_placement
 SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
@@ -190,7 +191,7 @@ elab:
 # The longest top-level tests come next, so that the slots freed after that build
 # go to them and the run ends on short tests. Placed ahead of the unit testbenches,
 # they would be passed over during the build and started after every short test.
-TOP_TESTS_FIRST ?= digest epochs linerate pass_throughput random_pass random pass_parity throughput \
+TOP_TESTS_FIRST ?= digest epochs linerate pass_throughput random_pass random random_valid pass_parity throughput \
 	exception_lanes parity_capture
 UNITS_FIRST ?= md_assemble cfg csum_window pass_handover parse_stage
 in_order = $(filter $(2),$(1)) $(filter-out $(1),$(2))
@@ -746,8 +747,9 @@ $(COV)/data/unit_%.dat: FORCE
 
 REGRESS := $(BUILD)/regress
 SEEDS ?= 1 2 3
-REGRESS_TOP ?= random throughput linerate overflow hold commit_offsets stats tlv_options tlv_errors random_pass
-REGRESS_TOP_FIRST ?= throughput random linerate random_pass overflow
+REGRESS_TOP ?= random throughput linerate overflow hold commit_offsets stats tlv_options tlv_errors random_pass \
+	random_valid
+REGRESS_TOP_FIRST ?= throughput random linerate random_pass random_valid overflow
 REGRESS_UNITS ?= $(UNITS)
 REGRESS_STIM := $(sort $(foreach test,$(REGRESS_TOP),$(or $(STIM_OF_$(test)),$(test))))
 REGRESS_RUNS := $(REGRESS_TOP) $(addprefix unit_,$(REGRESS_UNITS))

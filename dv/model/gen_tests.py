@@ -45,7 +45,7 @@ PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
 SEEDED_TESTS = {"random", "overflow", "throughput", "linerate", "hold", "commit", "stats", "tlv_options",
-                "tlv_errors", "random_pass"}
+                "tlv_errors", "random_pass", "random_valid"}
 run_seed = int(os.environ.get("SIM_SEED", "1"))
 
 
@@ -4729,6 +4729,10 @@ def test_pass_edges(folder):
     return stim.save(folder)
 
 
+# the validator tests take their helpers and the run seed from this module, also when it runs as a script
+sys.modules.setdefault("gen_tests", sys.modules[__name__])
+import validator_tests  # noqa: E402
+
 TESTS = {
     "five_tuple": test_five_tuple,
     "gre_ipv6_tcp": test_gre_ipv6_tcp,
@@ -4785,6 +4789,7 @@ TESTS = {
     "pass_throughput": test_pass_throughput,
     "random_pass": test_random_pass,
     "pass_edges": test_pass_edges,
+    **validator_tests.TESTS,
 }
 
 
