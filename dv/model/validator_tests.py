@@ -12,8 +12,11 @@ import cpl
 import rpe_model
 from cpl_regs import (CMD_WRITE, CMD_WRITE_BAD, REG_TBL_CMD, TBL_MATCH, TBL_ROOT, Loader, descriptor, entry_refused,
                       match_image, root_image, table_command)
-from gen_tests import (Stim, blob, ether, ext_raw, fix_ipv4, geneve_option_bytes, geneve_raw, ipv4, ipv6, pad_to,
-                       pass_on, payload, random_hash_graph, random_packet, random_size, set_word, setup, tcp, tcp_raw,
+import counters
+import digest
+from gen_tests import (REG_VERSION, VERSION_VALUE, Stim, blob, digest_invalid, digest_run, ether, ext_raw, fix_ipv4,
+                       geneve_option_bytes, geneve_raw, hbh_raw, ipv4, ipv6, pad_to, par_check, pass_on,
+                       payload, random_hash_graph, random_packet, random_size, set_word, setup, tcp, tcp_raw,
                        test_seed, udp)
 
 # validator and rule codes, the IP length results and the status word fields of the validators
@@ -61,6 +64,7 @@ class Case:
     port: int = None
     err: int = 0
     seg: object = None
+    hold: int = 0
 
 
 def failing(label, data, validator, rule, iplen=IPLEN_NONE, **kw):
@@ -127,16 +131,17 @@ def every_rule():
 class Sender:
     """Sends cases on one graph and epoch, each checked against the model before its lines are written."""
 
-    def __init__(self, stim, graph, epoch):
+    def __init__(self, stim, graph, epoch, faults=None):
         self.stim = stim
         self.graph = graph
         self.epoch = epoch
+        self.faults = faults
         self.tally = Tally()
 
     def result(self, case, port, seg):
         mode = {"second_pass": True} if self.stim.mode else {}
-        return rpe_model.run_packet(self.graph, case.data, port, case.err, 1 if seg == 1 else 0, epoch=self.epoch,
-                                    **mode)
+        return rpe_model.run_packet(self.graph, case.data, port, case.err, 1 if seg == 1 else 0, case.hold,
+                                    self.epoch, faults=self.faults, **mode)
 
     def send(self, case):
         rng = self.stim.rng
@@ -150,7 +155,8 @@ class Sender:
         if case.resumed is not None and result.resumed != case.resumed:
             raise AssertionError(f"{self.graph.name}: {case.label}: resumed {result.resumed}, built for {case.resumed}")
         self.stim.comment(case.label)
-        self.stim.packet(case.data, [(self.graph, self.epoch)], port=port, err=case.err, seg=seg)
+        self.stim.packet(case.data, [(self.graph, self.epoch)], port=port, err=case.err, seg=seg, hold=case.hold,
+                         faults=self.faults)
         self.tally.add(result)
         return result
 
@@ -209,6 +215,34 @@ def geneve_frame(rng, version=0, words=None):
     layer = geneve_raw(rng, 0x6558, geneve_option_bytes(rng, words))
     layer.version = version
     return bytes(ether(rng) / ipv4(rng) / udp(rng, 6081) / layer / ether(rng) / ipv4(rng) / tcp(rng, []))
+
+
+OPTS_NODE = {
+    "name": "opts", "min-hdr-length": 8,
+    "hdr-length": {"field-off": 1, "field-len": 1, "mask": "0xff", "endian-swap": False, "multiplier": 8,
+                   "add-length": 8},
+    "next-proto": {"field-off": 0, "field-len": 1, "table": "opts_table"},
+    "tlvs": {"offset": 2, "pad1": 0, "type-off": 0, "type-mask": "0xff", "len-off": 1, "len-mask": "0xff",
+             "len-mult": 1, "len-add": 2, "min-tlv": 2, "count-limit": 16, "types": []},
+    "metadata": {"ents": [{"name": "opts_offset", "type": "offset", "md-off": 10, "length": 2}]}}
+
+
+def with_opts(source):
+    """A graph source with opts, an options header with a TLV region on ethertype 0x88b6 that leads to IP."""
+    source = copy.deepcopy(source)
+    source["parse-nodes"].append(copy.deepcopy(OPTS_NODE))
+    tables = {table["name"]: table for table in source["proto-tables"]}
+    tables["ether_table"]["ents"].append({"key": "0x88b6", "node": "opts"})
+    source["proto-tables"].append({"name": "opts_table", "ents": [{"key": "0x4", "node": "ipv4"},
+                                                                  {"key": "0x29", "node": "ipv6"}]})
+    return source
+
+
+def opts_frame(rng, good, upper):
+    """Ethernet, an options header of 16 bytes holding a TLV that ends inside it or past it, and upper."""
+    region = bytes([0x1E, 4]) + noise(rng, 4) + bytes([1, 6]) + bytes(6) if good else bytes([0x1E, 20]) + bytes(12)
+    nh = 4 if isinstance(upper, IP) else 41
+    return bytes(ether(rng, 0x88B6) / hbh_raw(region, nh) / upper)
 
 
 # rules alone and at their boundaries
@@ -485,6 +519,26 @@ def fragment_cases(rng):
         cases.append(passing(f"ipv6 hop-by-hop and fragment, {size} bytes, udp length 8000", data, NO_TRANSITION,
                              iplen))
 
+    # ipv6 payload length 0 leaves no ip end for tcp and udp, and udp length 0 means the ip payload over ipv6 only
+    for size in (120, 600):
+        udp_layer = UDP(sport=rng.randrange(1024, 65536), dport=53)
+        data = payload_length(pad_to(rng, ether(rng) / ipv6(rng) / udp_layer, size), 0)
+        cases.append(passing(f"udp length 3000 over an ipv6 payload length 0, {size}-byte frame",
+                             set_word(data, L4_AT6 + 4, 3000), NO_TRANSITION))
+        cases.append(failing(f"udp length 5 over an ipv6 payload length 0, {size}-byte frame",
+                             set_word(data, L4_AT6 + 4, 5), "udp", 1))
+        cases.append(passing(f"udp length 0 over an ipv6 payload length 0, {size}-byte frame",
+                             set_word(data, L4_AT6 + 4, 0), NO_TRANSITION))
+        data = payload_length(pad_to(rng, ether(rng) / ipv6(rng) / tcp_doff(rng, 15), size), 0)
+        cases.append(passing(f"60-byte tcp header over an ipv6 payload length 0, {size}-byte frame", data))
+        data = bytes(ether(rng) / ipv4(rng, flags="MF") / UDP(sport=9, dport=53) / payload(rng, 20))
+        cases.append(failing(f"udp length 0 in a first ipv4 fragment, case {size}", set_word(data, L4_AT4 + 4, 0),
+                             "udp", 1))
+        data = bytes(ether(rng) / ipv4(rng) / UDP(sport=9, dport=53) / payload(rng, 20))
+        cases.append(failing(f"udp length 0 over ipv4, case {size}", set_word(data, L4_AT4 + 4, 0), "udp", 1))
+        data = bytes(ether(rng) / ipv6(rng) / UDP(sport=9, dport=53) / payload(rng, 20))
+        cases.append(passing(f"udp length 0 over ipv6, case {size}", set_word(data, L4_AT6 + 4, 0), NO_TRANSITION))
+
     # an inner ip layer longer than a fragmented outer one
     inner = ipv4(rng) / tcp(rng, []) / payload(rng, 30)
     data = bytes(ether(rng) / ipv4(rng, flags="MF") / inner)
@@ -646,44 +700,102 @@ def inner_cases(rng, size, trailer):
     return cases
 
 
+def opts_cases(rng):
+    """An outer IP layer behind an options header whose TLV region ends the walk before it, or does not."""
+    cases = []
+    for size in (200, 700):
+        for version in (4, 6):
+            net = ipv4(rng) if version == 4 else ipv6(rng)
+            name = f"ipv{version}"
+            for good in (True, False):
+                data = opts_frame(rng, good, net.copy() / tcp(rng, []))
+                at = len(data) - (40 if version == 4 else 60)
+                data = pad_to(rng, data, size)
+                end = size - at + 1
+                data = total_length(data, end, at) if version == 4 else payload_length(data, end - 40, at)
+                label = f"{name} one byte past a {size}-byte frame behind an options header"
+                if not good:
+                    cases.append(passing(f"{label} with a TLV past its region", data, rpe_model.TLV_LENGTH))
+                elif size > 256:
+                    cases.append(passing(label, data, iplen=IPLEN_BAD))
+                else:
+                    cases.append(failing(label, data, name, 4))
+    return cases
+
+
+def ip_length_graph():
+    """validators without extension and fragment headers, with the options header before IP."""
+    return cpl.load_graph(with_opts(without(cpl.case("validators").source, ("ext", "frag"))), "valid_ip_length")
+
+
+def cut_cases(rng):
+    """Long packets cut by the block after HOLD_WAIT idle cycles, the outer check unverified."""
+    cases = []
+    for size in (300, 1000, 1514):
+        for version in (4, 6):
+            for delta in (1, 0, -20):
+                data = outer_frame(rng, version, size, delta)
+                cases.append(passing(f"outer ipv{version}, {size}-byte frame cut by the block, ip end {delta:+d}",
+                                     data, iplen=IPLEN_UNVERIFIED, hold=30, seg=rng.choice([0, 1])))
+                cases.append(passing("a short packet after it", outer_frame(rng, version, 100, 0), seg=0))
+        data = payload_length(pad_to(rng, ether(rng) / ipv6(rng) / tcp(rng, []), size), 0)
+        cases.append(passing(f"ipv6 payload length 0, {size}-byte frame cut by the block", data, hold=30, seg=0))
+        cases.append(passing("a short packet after it", outer_frame(rng, 4, 64, 0), seg=0))
+    return cases
+
+
 def test_valid_ip_length(folder):
     stim = Stim("valid_ip_length", 172)
     loader = Loader()
-    graph = cpl.case("validators")
+    graph = ip_length_graph()
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     sender = Sender(stim, graph, epoch)
-    cases = ip_length_cases(rng)
+    cases = ip_length_cases(rng) + opts_cases(rng)
     for round_index, (bp_pct, rate) in enumerate(((20, 0), (35, 300))):
         stim.knobs(idle_pct=20, bp_pct=bp_pct, rate_gbps=rate, bp_mode=round_index)
         sender.send_all(cases)
+    stim.drain()
+
+    # no idle beats here, because one more idle cycle would move a gap across the hold wait
+    stim.knobs(bp_pct=30)
+    sender.send_all(cut_cases(rng))
     stim.drain()
     stim.check_stats()
     tally = sender.tally
     tally.need_failures([("ipv4", 4), ("ipv6", 4)], 10)
     tally.need_iplen([IPLEN_NONE, IPLEN_GOOD, IPLEN_BAD], 20)
+    tally.need_iplen([IPLEN_UNVERIFIED], 12)
+    tally.need_exceptions([rpe_model.TLV_LENGTH], 4)
     return stim.save(folder)
 
 
 # ranking against the checks of the same node
 
 def ranking_graph():
-    """validators with conditions and a counter, and parsers with a header, counter and encapsulation limit."""
-    source = copy.deepcopy(cpl.case("validators").source)
+    """validators with conditions and a counter, and parsers with a header, counter and encapsulation limit.
+
+    The fragment header makes way for the options header and two gre leaves after Ethernet, one naming a flag-field
+    profile that no epoch holds and one naming a profile that the test writes with bad parity.
+    """
+    source = with_opts(without(cpl.case("validators").source, ("frag",)))
     nodes = {node["name"]: node for node in source["parse-nodes"]}
     # ttl not 0, destination port not 9, window not 0
     nodes["ipv4"]["conditions"] = [{"field-off": 8, "mask": "0xff00", "value": "0x0000", "negate": True, "code": 5}]
     nodes["ipv4"]["counter"] = {"index": 0, "op": "increment"}
     nodes["udp"]["conditions"] = [{"field-off": 2, "mask": "0xffff", "value": 9, "negate": True, "code": 9}]
     nodes["tcp"]["conditions"] = [{"field-off": 14, "mask": "0xffff", "value": 0, "negate": True, "code": 3}]
-    # a gre leaf straight after Ethernet, naming a flag-field profile that no epoch holds
-    unloaded = copy.deepcopy(nodes["gre"])
-    unloaded["name"] = "gre_unloaded"
-    unloaded["flag-fields"]["unloaded"] = True
-    del unloaded["next-proto"]
-    source["parse-nodes"].append(unloaded)
     tables = {table["name"]: table for table in source["proto-tables"]}
-    tables["ether_table"]["ents"].append({"key": "0x88be", "node": "gre_unloaded"})
+    for name, ethertype in (("gre_unloaded", "0x88be"), ("gre_parity", "0x88bf")):
+        leaf = copy.deepcopy(nodes["gre"])
+        leaf["name"] = name
+        del leaf["next-proto"]
+        if name == "gre_unloaded":
+            leaf["flag-fields"]["unloaded"] = True
+        else:
+            leaf["flag-fields"]["flags"] = leaf["flag-fields"]["flags"][:2]
+        source["parse-nodes"].append(leaf)
+        tables["ether_table"]["ents"].append({"key": ethertype, "node": name})
     source["parsers"] = [
         {"name": "plain", "root-node": "ether", "ports": [0, 1, 2, 3], "limits": {"encaps": 2}},
         {"name": "short", "root-node": "ether", "ports": [4, 5, 6, 7], "limits": {"headers": 2, "encaps": 2}},
@@ -803,11 +915,24 @@ def ranking_cases(rng):
     add(failing("ipv4 version 5 with an unknown protocol", fix_ipv4(put(no_proto, IP_AT, 0x55), IP_AT), "ipv4", 1))
     add(failing("tcp data offset 4 at a leaf", put(v4, L4_AT4 + 12, 0x40), "tcp", 1))
 
-    # a profile that is not a member ranks first
-    data = bytes(ether(rng, 0x88BE) / gre_layer(rng, 0x800, 0, 1, 0) / ipv4(rng) / tcp(rng, []))
-    add(passing("gre version 1, its flag-field profile not loaded", put(data, 15, 1), CONFIG))
-    add(passing("gre routing bit, its flag-field profile not loaded", put(data, 14, data[14] | 0x40), CONFIG))
-    add(passing("gre, its flag-field profile not loaded", data, CONFIG))
+    # profiles that fail their parity check or are not members rank first
+    for ethertype, exc, what in ((0x88BE, CONFIG, "not loaded"), (0x88BF, rpe_model.PARITY, "of bad parity")):
+        data = bytes(ether(rng, ethertype) / gre_layer(rng, 0x800, 0, 1, 0) / ipv4(rng) / tcp(rng, []))
+        add(passing(f"gre version 1, its flag-field profile {what}", put(data, 15, 1), exc))
+        add(passing(f"gre routing bit, its flag-field profile {what}", put(data, 14, data[14] | 0x40), exc))
+        add(passing(f"gre, its flag-field profile {what}", data, exc))
+
+    # a TLV exception at an earlier node replaces the validation code and clears its fields
+    for good in (True, False):
+        for size in (100, 600):
+            data = pad_to(rng, opts_frame(rng, good, ipv4(rng) / tcp(rng, [])), size)
+            at = IP_AT + 16
+            data = total_length(fix_ipv4(put(data, at, 0x55), at), size - at, at)
+            if good:
+                add(failing(f"ipv4 version 5 behind an options header, {size}-byte frame", data, "ipv4", 1))
+            else:
+                add(passing(f"ipv4 version 5 behind a TLV past its region, {size}-byte frame", data,
+                            rpe_model.TLV_LENGTH))
     return cases
 
 
@@ -815,17 +940,23 @@ def test_valid_ranking(folder):
     stim = Stim("valid_ranking", 173)
     loader = Loader()
     graph = ranking_graph()
-    epoch = setup(stim, loader, graph)
+    stim.comment(f"load {graph.name}, the flag-field profile of gre_parity with bad parity")
+    stim.ops(loader.load(graph))
+    stim.ops(loader.write_bad(*loader.locate(("profile", graph.nodes["gre_parity"].flags))))
+    stim.ops(loader.commit())
+    stim.wait(8)
+    epoch = loader.active
     rng = stim.rng
-    sender = Sender(stim, graph, epoch)
+    sender = Sender(stim, graph, epoch, counters.parity_faults(loader, epoch))
     cases = ranking_cases(rng)
     for round_index in range(2):
         stim.knobs(idle_pct=25, bp_pct=20, bp_mode=round_index)
         sender.send_all(cases)
     stim.drain()
     stim.check_stats()
-    sender.tally.need_exceptions([LENGTH, TRUNCATED, CONFIG, CONDITION, COUNTER_LIMIT, ENCAP_LIMIT, HEADER_LIMIT,
-                                  NO_TRANSITION, VALIDATION], 2)
+    par_check(stim)
+    sender.tally.need_exceptions([rpe_model.PARITY, CONFIG, LENGTH, TRUNCATED, CONDITION, COUNTER_LIMIT, ENCAP_LIMIT,
+                                  HEADER_LIMIT, NO_TRANSITION, rpe_model.TLV_LENGTH, VALIDATION], 2)
     return stim.save(folder)
 
 
@@ -841,8 +972,11 @@ def without(source, names):
 
 
 def pass_graph():
-    """validators without gre and vxlan, with a length-field blob before IP and IP after extension headers."""
+    """validators without gre and vxlan, with a length-field blob before IP, IP after extension headers and a TLV
+    region in every extension header."""
     source = without(cpl.case("validators").source, ("gre", "vxlan"))
+    ext = next(node for node in source["parse-nodes"] if node["name"] == "ext")
+    ext["tlvs"] = copy.deepcopy(OPTS_NODE["tlvs"])
     source["parse-nodes"].insert(1, {
         "name": "blob", "min-hdr-length": 4,
         "hdr-length": {"field-off": 2, "field-len": 2, "mask": "0xffff", "endian-swap": True, "multiplier": 1,
@@ -932,6 +1066,17 @@ def pass_cases(rng):
                     deep(label, edited, VALIDATION, f"ipv{inner_version}", 4, IPLEN_GOOD)
                 else:
                     deep(label, edited, NONE, iplen=IPLEN_GOOD)
+
+    # a TLV exception of the first pass discards the second pass, its validation included
+    for size in (400, 1000):
+        for doff in (5, 4):
+            bad = bytes([0x1E, 20]) + bytes(12)
+            pkt = (ether(rng) / ipv6(rng, nh=0) / hbh_raw(bad, 60) / ext_raw(rng, 192, 6, "dst")
+                   / tcp(rng, []))
+            data = payload_length(pad_to(rng, pkt, size), size - L4_AT6)
+            data = put(data, L4_AT6 + 16 + 192 + 12, doff << 4)
+            deep(f"hop-by-hop TLV past its region before a resuming header, tcp data offset {doff}, {size}-byte frame",
+                 data, rpe_model.TLV_LENGTH, iplen=IPLEN_GOOD, resumed=False)
 
     # the node that resumes runs its validator in the second pass
     for hbh, cross in ((192, "minimum"), (176, "header")):
@@ -1079,20 +1224,30 @@ def test_valid_refusal(folder):
     parser = graph.parsers[0]
     entry = graph.entries(graph.nodes["ether"])[0]
     results = Counter()
+    stim.read(REG_VERSION, VERSION_VALUE)
 
     stim.comment("writes to entries of no epoch, at each validator's smallest min_len and one byte below")
+    writes = []
     for name, least in VALIDATOR_MIN_LEN.items():
         lengths = [least, least + 1, 255] + ([least - 1] if least else [])
         if least > 1:
             lengths.append(0)
         for min_len in lengths:
             match, root = refusal_images(node, parser, entry, name, min_len)
-            refused = min_len < least
             for table, stage, index, image in ((TBL_MATCH, rng.choice([0, 5, 11]), 30, match),
                                                (TBL_ROOT, 0, 7, root)):
-                command = rng.choice([CMD_WRITE, CMD_WRITE, CMD_WRITE_BAD])
-                stim.comment(f"{name} validator, min_len {min_len}, table {table}, command {command}")
-                results[(table, refusal_write(stim, loader, table, stage, index, image, command, refused))] += 1
+                writes.append((min_len >= least, name, min_len, table, stage, index, image))
+    # a refused write stores nothing, so the digest stays valid until the first accepted one
+    words = digest_run(stim, loader)
+    for accepted in (False, True):
+        for _, name, min_len, table, stage, index, image in [write for write in writes if write[0] == accepted]:
+            command = rng.choice([CMD_WRITE, CMD_WRITE, CMD_WRITE_BAD])
+            stim.comment(f"{name} validator, min_len {min_len}, table {table}, command {command}")
+            results[(table, refusal_write(stim, loader, table, stage, index, image, command, not accepted))] += 1
+        if not accepted:
+            stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_VALID, 3)
+            stim.ops(digest.reads(words))
+    digest_invalid(stim)
 
     stim.comment("traffic on the active graph is unchanged")
     sender = Sender(stim, graph, epoch)
@@ -1107,6 +1262,7 @@ def test_valid_refusal(folder):
     targets = [key for key, item in sorted(loader.entries.items())
                if key[0] in (TBL_MATCH, TBL_ROOT) and item.member[loader.idle] and not item.member[loader.active]]
     assert sum(key[0] == TBL_ROOT for key in targets) == 1 and len(targets) >= 6, targets
+    words = digest_run(stim, loader)
     for table, stage, index in targets:
         live = loader.entries[(table, stage, index)].image
         desc_mask = (1 << 319) - 1
@@ -1118,6 +1274,8 @@ def test_valid_refusal(folder):
             command = rng.choice([CMD_WRITE, CMD_WRITE_BAD])
             stim.comment(f"{name} validator with min_len {least - 1} on live entry {table}.{stage}.{index}")
             results[(table, refusal_write(stim, loader, table, stage, index, image, command, True))] += 1
+    stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_VALID, 3)
+    stim.ops(digest.reads(words))
     stim.ops(loader.commit())
     stim.wait(8)
     sender = Sender(stim, spare, loader.active)
