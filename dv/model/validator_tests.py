@@ -1258,9 +1258,10 @@ def test_valid_refusal(folder):
     stim.comment("a second graph in the idle epoch, refused writes to its root and match entries, then commit")
     spare = refusal_graph(spare=True)
     stim.ops(loader.load(spare))
-    # entries of the idle epoch alone, those whose action or root node changed
+    # the root entry and the match entries of stages 0 and 1 of the idle epoch, none of them active
     targets = [key for key, item in sorted(loader.entries.items())
-               if key[0] in (TBL_MATCH, TBL_ROOT) and item.member[loader.idle] and not item.member[loader.active]]
+               if (key[0] == TBL_ROOT or key[0] == TBL_MATCH and key[1] < 2) and item.member[loader.idle]]
+    assert all(not loader.entries[key].member[loader.active] for key in targets)
     assert sum(key[0] == TBL_ROOT for key in targets) == 1 and len(targets) >= 6, targets
     words = digest_run(stim, loader)
     for table, stage, index in targets:
