@@ -197,6 +197,8 @@ module tb_csum_check;
   int        seen_pending_result[4];
   int        seen_past_result[4];
   int        seen_past_zero = 0;
+  int        seen_no_lane = 0;
+  int        no_lane_percent = 0;
   int        seen_iplen[4];
   int        seen_iplen_equal = 0;
   int        seen_iplen_one_over = 0;
@@ -435,6 +437,18 @@ module tb_csum_check;
         lanes[s].status.gap = current.gap;
         for (int k = 0; k < L4_CHECKS; k++) lanes[s].l4[k] = current.part[k];
         lanes[s].ip_length = current.outer;
+        // a start whose lane gave no part has no check, whatever the part bits hold
+        if ($urandom_range(0, 99) < no_lane_percent) begin
+          lanes[s].valid = 1'b0;
+          for (int k = 0; k < L4_CHECKS; k++) begin
+            lanes[s].l4[k] = l4_part_t'({$urandom(), $urandom(), $urandom()});
+            current.expected[k] = L4_NONE;
+          end
+          lanes[s].ip_length = ip_length_part_t'($urandom());
+          lanes[s].ip_length.pending = 1'b1;
+          current.outer_expected = 2'd0;
+          seen_no_lane++;
+        end
         if (s == 1 && ended_in_0 != 0 && current.length <= SEGMENT) seen_start_end_1_after_end_0++;
       end
       if (current == null) continue;
@@ -694,6 +708,21 @@ module tb_csum_check;
       #3;
       if (tvalid) fail("stale beat after reset");
     end
+    // starts without a lane part, which the block never presents, so assertions are off for
+    // this phase and a reset clears the checkers' shadow state after it. such a start must open
+    // no check
+    $assertoff;
+    no_lane_percent = 25;
+    run(2000, 4, 90);
+    drain_out();
+    no_lane_percent = 0;
+    valid_percent = 0;
+    ready_mode = 0;
+    apply_reset();
+    $asserton;
+    valid_percent = 70;
+    if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+
     start_percent = 70;
     run(4000, 4, 90);
     drain_out();
@@ -730,6 +759,7 @@ module tb_csum_check;
     expect_hit("ip length check with a MAC error", seen_iplen_mac_err);
     expect_hit("beats with two ends of different ip length results", seen_iplen_two_ends);
     expect_hit("ip length check on a packet past 2^17 bytes", seen_iplen_long);
+    expect_hit("starts without a lane part", seen_no_lane);
     expect_hit("freeze with a start in the next beat", stall_ahead_start);
     expect_hit("freeze with an end in the next beat", stall_ahead_end);
     expect_hit("freeze with an end leaving", stall_line_end);
