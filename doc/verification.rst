@@ -1996,7 +1996,7 @@ because Verilator ignores ``binsof``, and Verilator's
        low, a transmit beat when ``m_axis_tready`` is low.
      - port by segment by framing by stall
    * - ``cg_packet``
-     - lane, exception code 0 to 12 and encapsulation depth from the
+     - lane, exception code 0 to 13 and encapsulation depth from the
        status word, with depth 3 for an ``ENCAP_LIMIT`` at depth 2 (a
        fourth encapsulation), and the epoch bit
      - exception by lane by stall, exception by epoch, depth by stall,
@@ -2016,9 +2016,13 @@ because Verilator ignores ``binsof``, and Verilator's
      - offset by freeze, offset by epoch
    * - ``cg_checksum``
      - sampled with the end segment instead: that segment, the two L4
-       results of ``m_axis_tl4`` and the two IPv4 header results of the
-       status word
-     - first L4 result by end segment
+       results of ``m_axis_tl4``, the two IPv4 header results of the
+       status word and the IP length result of ``m_axis_tiplen``
+     - first L4 result by end segment, IP length result by end segment
+   * - ``cg_validation``
+     - walks ended by ``VALIDATION``: the validator 1 to 7 and each of its
+       17 rules from the status word, and the lane
+     - validator by lane
    * - ``cg_hash``
      - hash valid bit of the status word, lane, stall
      - valid by lane, valid by stall

@@ -761,6 +761,20 @@ def test_valid_ip_length(folder):
     stim.knobs(bp_pct=30)
     sender.send_all(cut_cases(rng))
     stim.drain()
+
+    # a start while a packet is open ends that packet in segment 0 with the truncated mark, so its
+    # unverified result leaves on segment 0 as well
+    for version in (4, 6):
+        for size, seg in ((384, 0), (640, 0), (512, 1)):
+            data = outer_frame(rng, version, size, 0)
+            port = rng.randrange(16)
+            result = rpe_model.run_packet(graph, data, port, 0, seg, 0, epoch, open_end=True)
+            assert result.ip_length_code == IPLEN_UNVERIFIED, f"open ipv{version} {size}: {result.ip_length_code}"
+            stim.comment(f"outer ipv{version}, {size}-byte frame left open and closed by the next start")
+            stim.packet(data, [(graph, epoch)], port=port, seg=seg, open_end=True)
+            sender.tally.add(result)
+            sender.send(passing("a short packet after it", outer_frame(rng, version, 100, 0), seg=1))
+    stim.drain()
     stim.check_stats()
     tally = sender.tally
     tally.need_failures([("ipv4", 4), ("ipv6", 4)], 10)
