@@ -1662,8 +1662,10 @@ and end with the statistics check.
        rules read spoiled at random, IP and L4 lengths drawn around the
        enclosing ends, fragments and cuts, with backpressure
 
-The seven validator tests and ``unit_validate`` are new in release 1.4
-and have not yet been run.
+The seven validator tests and ``unit_validate`` are new in release 1.4.
+All of them pass in the clean-clone runs of release 1.4 (Release 1.4 runs,
+below), ``random_valid`` also on seed 2, with a latency of 52 cycles in
+every packet and 90 in ``pass_validators``.
 
 The published hash values in ``hash_rss``, ``unit_toeplitz`` and
 ``model_selftest`` were typed in from public code that quotes *Verifying
@@ -2377,6 +2379,16 @@ bank-select range assertion of ``rpe_delay_line_checker`` in
 ``small_csum_placement``. Older rows follow their lines, and m177 left
 with its line (``dv/mutants/equivalent.rst``).
 
+In the clean-clone runs of release 1.4 the table held 185 rows, of which
+173 were caught, 10 proved, 2 waived and 0 survived. Of the 20 rows drawn
+in the lines that the validators added or changed (m271 to m290), each
+with its unit testbench, 18 were caught in the first run. m280, which
+fills the lane part of a start without one, survived ``unit_csum_check``
+because its testbench, like the block, always gave a start its part. The
+testbench gained a phase of such starts with assertions off and a reset
+after it, which catches the row. m289 is the default of a structure whose
+every field the same block writes, and it is proved.
+
 The figures below were taken on the shared machine at a load average of
 about 9, with ``/usr/bin/time``, on the rows named on the command line of
 ``dv/mutants/run_mutants.sh`` (``MUTANTS_JOBS=2``,
@@ -2477,6 +2489,43 @@ copy's ``unit_md_assemble`` (310 and 291 s) and ``unit_cfg`` (180 and 230
 s). The test make kept both cores busy for 99 percent of its wall-clock
 time. The last run of the tree before these changes, on 8 cores, took 63
 min 2 s.
+
+Release 1.4 runs
+~~~~~~~~~~~~~~~~
+
+Release 1.4 was measured the same way, on a build machine with eight cores
+whose cores are faster than those of the release 1.3 runs, so the two
+releases' times are not comparable. The full-size testbench build took 926
+CPU s here against 1,929 s there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - step
+     - 2 cores
+     - 8 cores
+   * - whole run, wall-clock
+     - not measured
+     - 12 min 48 s (768 s)
+   * - CPU time of the run
+     - not measured
+     - 98.6 min
+   * - lint, elab, tests and seed 2 (one make)
+     - not measured
+     - 530 s, 4,099 CPU s
+   * - mutant stage
+     - not measured
+     - 234 s, 1,812 CPU s
+   * - result
+     - not measured
+     - 90 passed, 0 failed; seed 2 28 passed; 173 caught, 10 proved,
+       2 waived, 0 survived
+
+On eight cores the largest steps were the full-size testbench build (926
+CPU s), the small-configuration builds of the mutant copy and of the
+product (234 and 217 s), the product's and the copy's ``unit_md_assemble``
+(206 and 172 s), ``unit_cfg`` (159 and 131 s) and ``digest`` (147 s).
 
 Top-level testbench build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2878,7 +2927,7 @@ two job slots. The longest top-level tests (``parity`` alone takes about
 complete mutant stage with proofs took 5,495 CPU seconds in a separate run
 with the same mutant tests, on the tree before the lane delay change, so the 2-core run would have needed well over 120
 minutes, and it was stopped unfinished. That tree missed the 2-core
-target, which the present tree meets (Release 1.3 runs, above).
+target, which release 1.3 met (Release 1.3 runs, above).
 
 .. code-block:: sh
 

@@ -186,18 +186,19 @@ recorded in `doc/verification.rst`.
 | checksum results | every result as the specification gives it | The five `csum_*` tests and every other top-level test compare the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge | `make test` |
 | steering hash | every hash as the specification gives it, and the published receive-side scaling examples | `hash_rss` passes the published key with its five IPv4 and three IPv6 examples (addresses alone and with ports), checked against the published values when the stimulus is made and against the model in simulation. The other `hash_*` tests, `five_tuple` (which hashes its four-tuple) and `random` compare bits 348 to 383 of every status word with the model, and `unit_toeplitz` checks 30,885 packets against a bit-serial model | `make test` |
 | second pass | every result as the specification gives it, latency exactly L2 | The twelve second-pass tests and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model, over 29,000 packets of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window | `make test` |
+| per-layer validators | every result as the specification gives it, no added cycle | The seven validator tests (`valid_rules`, `valid_fragments`, `valid_ip_length`, `valid_ranking`, `pass_validators`, `valid_refusal`, `random_valid`) compare every status word (validator and rule fields), `m_axis_tiplen` and every counter, `IP_LENGTH_BAD` and `EXC[13]` among them, with the model over 4,426 packets, each case built by scapy for the outcome it must give and checked against the model when the stimulus is made. Every rule of every validator fails in `valid_rules`, the outer IP length gives all four results in `valid_ip_length`, and the latency stays 52 (90 with the second pass). `unit_validate` checks 309,866 vectors against a rule model of its own, and `valid_refusal` and `unit_cfg` check the refusal of every validator one byte below its minimum length | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
-| randomized tests over seeds | every seed passes | Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result (known issues). The ten top-level randomized tests, `random_pass` (second pass on) among them, passed on seeds 3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20) | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.3 (tree 343bdd6, which differs from the release only in documents): line points 99.9% (689 of 690) and branches 99.3% (697 of 702), every file at 83.3% or more, with 4 exclusions, 30 of 30 cover points (the four of `rpe_pass_handover_checker` among them) and 433 of 433 covergroup bins (`cg_pass` 22 of 22, `cg_resume` 58 of 58), over every top-level test and all 16 unit testbenches | `make coverage` |
+| randomized tests over seeds | every seed passes | Release 1.4: seed 2 passes 28 of 28 runs in the clean-clone CI run, `random_valid` among them. Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result (known issues). The ten top-level randomized tests, `random_pass` (second pass on) among them, passed on seeds 3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20) | `make regress` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree b87b3cb, before the last stimulus of `valid_ip_length`): line points 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more, `rpe_validate` at 25 of 25 lines and 18 of 18 branches, with 4 exclusions, 30 of 30 cover points and 490 of 491 covergroup bins (`cg_validation` 40 of 40). The missed bin, an unverified IP length result in segment 0, is what the last stimulus of `valid_ip_length` adds (known issues) | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on the final release 1.3 tree in 2,834 s, two at a time, each inside its 900 s limit (the longest, `frame_order_pass`, took 846 s on a loaded machine). The depths and what is not proved are given under known issues | `make formal` |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. Release 1.4 runs: `rpe_parse_stage` with the validator +220.1 ps (105,347 cells), `rpe_egress` +375.8 ps (114,678 cells), `rpe_lane_tail` +366.8 ps and `rpe_cfg` +917.4 ps. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | 2 cores (`taskset -c 0,1`, nothing else running): 89 min 27 s and 177.8 CPU minutes, every check passing. 6 cores: 32 min 13 s and 187.8 CPU minutes. 8 cores: not measured on this tree, whose build machine has 6 cores. Steps in `doc/verification.rst` | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | All 9 RAMs of the full-size top, the deep capture and the long lane delay sections included, are built from 180 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
-| planted faults | every row caught, at most two waived | 165 rows in the clean-clone `.ci/run` of release 1.3: 154 caught, 9 proved equivalent, 2 waived (m232 and m242, reasons in `dv/mutants/waivers.txt`), 0 survived. The 28 rows drawn in the lines that the second pass added or changed (m243 to m270) are all caught | `make mutants` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.4, 8 cores: 12 min 48 s and 98.6 CPU minutes, every check passing (90 passed, seed 2 28 passed, 173 caught, 10 proved, 2 waived). 2 cores: not measured on release 1.4 (known issues). Release 1.3 took 89 min 27 s on 2 cores and 32 min 13 s on 6 on a slower build machine. Steps in `doc/verification.rst` | `.ci/run` |
+| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.3 (not run since the lane output grew by the IP length part): all 9 RAMs of the full-size top, the deep capture and the long lane delay sections included, are built from 180 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
+| planted faults | every row caught, at most two waived | 185 rows in the clean-clone `.ci/run` of release 1.4: 173 caught, 10 proved equivalent, 2 waived (m232 and m242, reasons in `dv/mutants/waivers.txt`), 0 survived. The 20 rows drawn in the lines that the validators added or changed (m271 to m290) are 19 caught and m289 proved, after a new phase of `unit_csum_check` caught m280 (`dv/mutants/equivalent.rst`) | `make mutants` |
 
 ## Known issues
 
@@ -216,7 +217,9 @@ recorded in `doc/verification.rst`.
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
 | coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
 | coverage of the shorter table loads | The coverage figures are of tree 343bdd6. The full-size stimulus has since been given shorter table loads, which leaves every packet and expected result as it was but moves packets in time, and no coverage run has counted the bins since. |
-| CI on 8 cores not measured | The build machine of the present tree has six cores, so the 8-core target is shown only by the 6-core run (32 min 13 s). The last 8-core run, of the tree before the shorter steps, took 63 min 2 s. |
+| proofs not run on release 1.4 | `make formal` last ran on release 1.3. The bounds harnesses instantiate `rpe_parse_stage`, which now holds the validator, and no proof has run on the release 1.4 RTL. |
+| CI on 2 cores not measured on release 1.4 | The 2-core run of release 1.4 did not finish before the tree was handed over. The 8-core run used 98.6 CPU minutes, which two cores would need about 50 minutes of wall-clock time for, against 177.8 CPU minutes and 89 min 27 s for release 1.3 on the slower machine. |
+| validators need the checksum IP layer | The validators take the current IP layer from the checksum state, which only nodes with an IPv4 or IPv6 checksum kind set. A graph that names IP validators without those kinds makes every IP validator node outermost, so an inner layer is checked against the packet end instead of its outer layer (`doc/interface.rst`). |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly, and counter wrap is tested only in `unit_stats`. |
