@@ -2091,22 +2091,26 @@ When any figure of the table above is not reached, it ends with
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 17 17 17 17
+   :widths: 14 14 15 15 14 14 14
 
    * - figure
      - target
+     - release 1.4
      - release 1.3
      - release 1.2
      - release 1.1
      - release 1.0
    * - line points of ``rtl/``
      - 90% in total, 80% in every file
+     - 723 of 724 (99.9%), lowest ``rpe_lane_delay`` at 13 of 14 (92.9%)
      - 689 of 690 (99.9%), lowest ``rpe_lane_delay`` at 13 of 14 (92.9%)
      - 604 of 604 (100.0%), every file at 100%
      - 557 of 557 (100.0%), every file at 100%
      - 429 of 429 (100.0%), every file at 100%
    * - branch points of ``rtl/``
      - 90% in total, 80% in every file
+     - 729 of 734 (99.3%), lowest ``rpe_lane_delay`` at 10 of 12
+       (83.3%)
      - 697 of 702 (99.3%), lowest ``rpe_lane_delay`` at 10 of 12
        (83.3%)
      - 556 of 559 (99.5%), lowest ``rpe_par_capture`` and
@@ -2115,6 +2119,7 @@ When any figure of the table above is not reached, it ends with
      - 408 of 411 (99.3%), the same lowest files
    * - exclusions
      - each with a reason
+     - 4
      - 4
      - 3
      - 3
@@ -2125,14 +2130,17 @@ When any figure of the table above is not reached, it ends with
      - every one
      - every one
      - every one
+     - every one
    * - cover points
      - every one hit
+     - 30 of 30
      - 30 of 30
      - 19 of 19
      - 19 of 19
      - 19 of 19
    * - covergroup bins
      - every one hit
+     - 492 of 492
      - 433 of 433
      - 353 of 353
      - 291 of 291
@@ -2168,6 +2176,16 @@ of ``cg_resume``. Two of its five missed branch points and its one missed
 line are in the function ``section_delay`` of ``rpe_lane_delay``, which
 runs only while the design is elaborated and so is never counted. The
 other three are those described above.
+
+The release 1.4 run (tree 9128508) covered its 65 top-level tests and 17
+unit testbenches, all passing, and took 21 min 31 s and 83.6 CPU minutes
+with ``COV_VERILATOR_JOBS=6 COV_PARALLEL=6 COV_UNIT_PARALLEL=6`` on six
+cores beside a 2-core CI run. ``rpe_validate`` is at 25 of 25 lines and
+18 of 18 branches, ``cg_validation`` at 40 of 40 bins, and the IP length
+bins of ``cg_checksum`` are all hit. An earlier run on tree b87b3cb missed
+the bin of an unverified IP length result in segment 0, which the open
+packets at the end of ``valid_ip_length`` were added to reach. The missed
+points are those of release 1.3.
 
 On the loaded build machine the release 1.0 target took 78 minutes before
 ``exception_lanes`` was added, and the top-level coverage build 1,438 s of

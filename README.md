@@ -190,7 +190,7 @@ recorded in `doc/verification.rst`.
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
 | randomized tests over seeds | every seed passes | Release 1.4: seed 2 passes 28 of 28 runs in the clean-clone CI run, `random_valid` among them. Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result (known issues). The ten top-level randomized tests, `random_pass` (second pass on) among them, passed on seeds 3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20) | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree b87b3cb, before the last stimulus of `valid_ip_length`): line points 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more, `rpe_validate` at 25 of 25 lines and 18 of 18 branches, with 4 exclusions, 30 of 30 cover points and 490 of 491 covergroup bins (`cg_validation` 40 of 40). The missed bin, an unverified IP length result in segment 0, is what the last stimulus of `valid_ip_length` adds (known issues) | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): line points 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more, `rpe_validate` at 25 of 25 lines and 18 of 18 branches, with 4 exclusions, 30 of 30 cover points and 492 of 492 covergroup bins (`cg_validation` 40 of 40, `cg_checksum` 36 of 36 with the IP length results), over every top-level test and all 17 unit testbenches | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on the final release 1.3 tree in 2,834 s, two at a time, each inside its 900 s limit (the longest, `frame_order_pass`, took 846 s on a loaded machine). The depths and what is not proved are given under known issues | `make formal` |
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. Release 1.4 runs: `rpe_parse_stage` with the validator +220.1 ps (105,347 cells), `rpe_egress` +375.8 ps (114,678 cells), `rpe_lane_tail` +366.8 ps and `rpe_cfg` +917.4 ps. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
@@ -216,7 +216,6 @@ recorded in `doc/verification.rst`.
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs seven jobs side by side: the top with `rpe_md_assemble`, `rpe_parse_stage` and `rpe_tlv` as black boxes, `rpe_md_assemble` with `rpe_md_merge` as a black box, `rpe_md_merge` at the two parameter sets in use, `rpe_tlv`, and `rpe_parse_stage` at each of its 24 parameter sets. `make elab ELAB_JOBS=flat` runs the flat check. |
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
 | coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
-| coverage of the shorter table loads | The coverage figures are of tree 343bdd6. The full-size stimulus has since been given shorter table loads, which leaves every packet and expected result as it was but moves packets in time, and no coverage run has counted the bins since. |
 | proofs not run on release 1.4 | `make formal` last ran on release 1.3. The bounds harnesses instantiate `rpe_parse_stage`, which now holds the validator, and no proof has run on the release 1.4 RTL. |
 | CI on 2 cores not measured on release 1.4 | The 2-core run of release 1.4 did not finish before the tree was handed over. The 8-core run used 98.6 CPU minutes, which two cores would need about 50 minutes of wall-clock time for, against 177.8 CPU minutes and 89 min 27 s for release 1.3 on the slower machine. |
 | validators need the checksum IP layer | The validators take the current IP layer from the checksum state, which only nodes with an IPv4 or IPv6 checksum kind set. A graph that names IP validators without those kinds makes every IP validator node outermost, so an inner layer is checked against the packet end instead of its outer layer (`doc/interface.rst`). |
