@@ -2514,7 +2514,9 @@ Release 1.4 runs
 Release 1.4 was measured the same way, on a build machine with eight cores
 whose cores are faster than those of the release 1.3 runs, so the two
 releases' times are not comparable. The full-size testbench build took 926
-CPU s here against 1,929 s there.
+CPU s here against 1,929 s there. During the first 22 minutes of the 2-core run a
+coverage run used the other six cores, and nothing else ran beside the
+8-core run.
 
 .. list-table::
    :header-rows: 1
@@ -2524,19 +2526,19 @@ CPU s here against 1,929 s there.
      - 2 cores
      - 8 cores
    * - whole run, wall-clock
-     - not measured
+     - 46 min 40 s (2,800 s)
      - 12 min 48 s (768 s)
    * - CPU time of the run
-     - not measured
+     - 92.9 min
      - 98.6 min
    * - lint, elab, tests and seed 2 (one make)
-     - not measured
+     - 1,901 s, 3,788 CPU s
      - 530 s, 4,099 CPU s
    * - mutant stage
-     - not measured
+     - 895 s, 1,784 CPU s
      - 234 s, 1,812 CPU s
    * - result
-     - not measured
+     - the same as on 8 cores
      - 90 passed, 0 failed; seed 2 28 passed; 173 caught, 10 proved,
        2 waived, 0 survived
 

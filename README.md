@@ -196,7 +196,7 @@ recorded in `doc/verification.rst`.
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. Release 1.4 runs: `rpe_parse_stage` with the validator +220.1 ps (105,347 cells), `rpe_egress` +375.8 ps (114,678 cells), `rpe_lane_tail` +366.8 ps and `rpe_cfg` +917.4 ps. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.4, 8 cores: 12 min 48 s and 98.6 CPU minutes, every check passing (90 passed, seed 2 28 passed, 173 caught, 10 proved, 2 waived). 2 cores: not measured on release 1.4 (known issues). Release 1.3 took 89 min 27 s on 2 cores and 32 min 13 s on 6 on a slower build machine. Steps in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.4, 8 cores: 12 min 48 s and 98.6 CPU minutes, every check passing (90 passed, seed 2 28 passed, 173 caught, 10 proved, 2 waived). 2 cores (`taskset -c 0,1`, a coverage run on the other six cores for its first 22 minutes): 46 min 40 s and 92.9 CPU minutes, with the same results. Release 1.3 took 89 min 27 s on 2 cores and 32 min 13 s on 6 on a slower build machine. Steps in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.3 (not run since the lane output grew by the IP length part): all 9 RAMs of the full-size top, the deep capture and the long lane delay sections included, are built from 180 `fakeregfile_64x64` models, each checked by name. `five_tuple` passes (240 packets, latency 52) and `pass_ipv6_ext` passes with the second pass on (295 packets, latency 90), every packet as the model gives it | `make macro-test` |
 | planted faults | every row caught, at most two waived | 185 rows in the clean-clone `.ci/run` of release 1.4: 173 caught, 10 proved equivalent, 2 waived (m232 and m242, reasons in `dv/mutants/waivers.txt`), 0 survived. The 20 rows drawn in the lines that the validators added or changed (m271 to m290) are 19 caught and m289 proved, after a new phase of `unit_csum_check` caught m280 (`dv/mutants/equivalent.rst`) | `make mutants` |
 
@@ -217,7 +217,6 @@ recorded in `doc/verification.rst`.
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
 | coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
 | proofs not run on release 1.4 | `make formal` last ran on release 1.3. The bounds harnesses instantiate `rpe_parse_stage`, which now holds the validator, and no proof has run on the release 1.4 RTL. |
-| CI on 2 cores not measured on release 1.4 | The 2-core run of release 1.4 did not finish before the tree was handed over. The 8-core run used 98.6 CPU minutes, which two cores would need about 50 minutes of wall-clock time for, against 177.8 CPU minutes and 89 min 27 s for release 1.3 on the slower machine. |
 | validators need the checksum IP layer | The validators take the current IP layer from the checksum state, which only nodes with an IPv4 or IPv6 checksum kind set. A graph that names IP validators without those kinds makes every IP validator node outermost, so an inner layer is checked against the packet end instead of its outer layer (`doc/interface.rst`). |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
