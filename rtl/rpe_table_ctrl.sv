@@ -112,16 +112,24 @@ module rpe_table_ctrl
   // a validator reads only bytes that the minimum length covers, and the descriptor is the low
   // part of both a match entry and a root entry
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the validator and the minimum length are judged here
+  // only the validator, the checksum kind and the minimum length are judged here
   desc_t staged_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic  validator_short;
+  logic  validator_unopened;
 
   assign staged_desc     = staging_flat[DESC_W-1:0];
   assign validator_short = staged_desc.min_len < validator_min_len(staged_desc.validator);
 
+  // an ip validator needs its own checksum kind, because only that kind opens the ip layer
+  // that bounds the layers inside it
+  assign validator_unopened =
+      ((staged_desc.validator == VALID_IPV4) && (staged_desc.csum_kind != CSUM_IPV4)) ||
+      ((staged_desc.validator == VALID_IPV6) && (staged_desc.csum_kind != CSUM_IPV6));
+
   assign limit_refused = write_code && (((field_table == TBL_HASH) && hash_limit_bad) ||
-      (((field_table == TBL_MATCH) || (field_table == TBL_ROOT)) && validator_short));
+      (((field_table == TBL_MATCH) || (field_table == TBL_ROOT)) &&
+       (validator_short || validator_unopened)));
 
   // the digest owns the read port while it runs, so even a read is refused
   assign accept = code_ok && table_ok && index_ok && !limit_refused &&
