@@ -822,11 +822,19 @@ about 20. A later run of every proof, ``bounds/second`` and
 ``frame/latency_pass`` included, on the tree before the last change to the
 checksum check and the bound checker, passed all 56 runs in 1,992 s, three
 at a time at a load average of about 15, with ``frame/latency_pass`` the
-longest at 727 s. On the final release 1.3 tree (with the lane delay
-chains) all 56 runs passed in 2,834 s, two at a time beside a coverage run,
-a randomized regression and a clean-clone CI run, with
-``frame/order_pass`` the longest at 846 s and ``frame/latency_pass`` at
-839 s, each inside the 900 s limit. The ``bounds/header`` and ``bounds/second`` times are from a later
+longest at 727 s. On the release 1.4 tree (commit 4db37b5), whose parse
+stage holds the validators, all 56 runs passed in 719 s, two at a time at a
+load average of about 2, with ``frame/order_pass`` the longest at 184 s and
+``frame/latency_pass`` at 175 s. The target printed ``bounded, depth 30``
+for ``frame/order``, 28 for ``frame/latency``, 40 for ``frame/order_pass``,
+50 for ``frame/latency_pass``, 16 for ``epoch/epoch``, 6 for
+``bounds/minimum`` and 8 for the TLV ``timing`` task (``cover, depth 8``
+for ``cover``), ``bounded, depth 1`` for every cycle lemma and ``bounded,
+depth 2`` for every carry lemma, and ``unbounded, induction depth 2`` for
+``bounds/window`` and ``ingress/full_head``. The header and minimum
+harnesses leave the descriptor's validator and checksum kind free, so
+these runs also cover descriptors that a table command refuses. No lemma
+states what the validators read or decide. The ``bounds/header`` and ``bounds/second`` times are from a later
 run of ``make formal`` with ``FORMAL_SBY`` set to those two files, in
 which all 33 runs passed in 1,065 s at a load average of 15 to 26. Earlier runs under heavier load took several times as long
 (``records`` 795 s, ``carry_2`` 731 s), and runs at a load average of
