@@ -611,20 +611,7 @@ macro-test:
 	done
 	@timeout $(TOP_BUILD_TIMEOUT) $(MACRO_RUN) build > $(BUILD)/macro/build.out 2>&1 \
 		|| { tail -40 $(BUILD)/macro/build.out; echo "macro-test: build FAILED"; exit 1; }
-	@found=$$({ grep -oh '__DOT__[A-Za-z0-9_]*__DOT__g_column__BRA__0__KET____DOT__u_macro__DOT__' \
-		$(BUILD)/macro/obj/*.h || true; } | sort -u | wc -l); \
-	status=0; \
-	for ram in $(MACRO_RAMS); do \
-		name=$$(echo "$$ram" | sed -e 's/\./__DOT__/g' -e 's/\[/__BRA__/g' -e 's/\]/__KET__/g'); \
-		columns=$$({ grep -oh "__DOT__$${name}__DOT__g_column__BRA__[0-9]*__KET____DOT__u_macro__DOT__" \
-			$(BUILD)/macro/obj/*.h || true; } | sort -u | wc -l); \
-		if [ "$$columns" -gt 0 ]; then echo "macro-test: $$ram, $$columns macro columns"; \
-		else echo "macro-test: $$ram not built from macros"; status=1; fi; \
-	done; \
-	if [ "$$found" -ne $(words $(MACRO_RAMS)) ]; then \
-		echo "macro-test: $$found RAMs built from macros, $(words $(MACRO_RAMS)) expected"; status=1; \
-	fi; \
-	exit $$status
+	@set -f; sh dv/tb/macro_rams.sh $(BUILD)/macro/obj $(MACRO_RAMS)
 	@status=0; \
 	for test in $(MACRO_TEST); do \
 		if timeout $(TOP_TIMEOUT) $(MACRO_RUN) $$test $(SIM_SEED) > /dev/null; then \

@@ -1118,7 +1118,7 @@ Every RAM of the block is at most 64 words deep, so each is one row of
 columns, and the wrapper stops elaboration for a deeper one. The macro
 gives no read value in a cycle without a read, so the wrapper holds the
 last word read. Every other array is at most 4,096 bits and is built from
-flip-flops. The full-size top holds 180 macros:
+flip-flops. The full-size top holds 182 macros:
 
 .. list-table::
    :header-rows: 1
@@ -1147,12 +1147,12 @@ flip-flops. The full-size top holds 180 macros:
    * - lane delay of each head lane, to the tap
      - ``u_lane_delay_0``, ``u_lane_delay_1``, ``g_section[0].g_ring.u_ram``
      - 64 x one entry
-     - 2 x 25
+     - 2 x 26
 
-A lane delay entry is the lane output and its walk trail, which takes 25
+A lane delay entry is the lane output and its walk trail, which takes 26
 columns. The section after the tap spans 4 cycles and is a register chain
 (``g_section[1].g_chain``) with no macro, because a ring of 4 words would
-take the same 25 columns as the long section. Every section of up to
+take the same 26 columns as the long section. Every section of up to
 ``CHAIN_SPAN_MAX`` (4) cycles is built as a chain, whose entries all shift
 together and are not a memory. The handover wait RAM of
 ``rpe_pass_handover`` is not built at full size, because the walk outlasts
@@ -1171,11 +1171,20 @@ pin lists of the macros' LEF and Liberty views. The read data after a
 cycle without ``ren_in``, or after a read of the word written in the same
 cycle, is unknown, so that the design cannot come to rely on either.
 
-With the short lane delay sections as register chains, the check found
-all 9 RAMs of the full-size top in 180 ``fakeregfile_64x64`` macros, and
-both tests passed: ``five_tuple`` with 240 packets at a latency of 52
-cycles, and ``pass_ipv6_ext`` with 295 packets at a latency of 90 cycles
-with the second pass on, each packet as the model gives it.
+The check reads the RAM names from the Verilator headers
+(``dv/tb/macro_rams.sh``). A unit that ``dv/tb/tb_build.vlt`` keeps as its
+own class names its RAMs from the unit, and its instances share that
+class, so the check looks each RAM up under the class of its unit and
+counts a class once per instance. On tree 4db37b5 the ``make macro-test``
+build passed and its earlier check, which searched only for names from
+the top, failed on every RAM. The check above, run on that same build,
+found all 9 RAMs in 182 ``fakeregfile_64x64`` macros, with 26 columns in
+each lane delay since the lane output gained the IP length part. Both
+tests then passed on that build, ``five_tuple`` with 240 of 240 packets at
+a latency of 52 cycles, and ``pass_ipv6_ext`` with 295 of 295 packets at a
+latency of 90 cycles with the second pass on, each packet as the model
+gives it. No full ``make macro-test`` run with the new check has been
+made.
 
 Results
 -------
