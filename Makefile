@@ -137,10 +137,12 @@ lint-lists:
 # job checks, because read_slang and check take minutes over every copy of the merge
 # trees of rpe_md_assemble and of the parse stages, so each parameter set in use is read
 # once: rpe_md_merge at its two sets, rpe_parse_stage at every STAGE of either PASS (24
-# sets for 36 instances) and rpe_tlv once for its three lanes. The cut parse stage and
-# TLV engine must have no combinational path from an input to an output, so that no loop
-# can pass through the cut, and their jobs assert it. "make elab ELAB_JOBS=flat" still
-# reads the whole design in one piece.
+# sets for 36 instances) and rpe_tlv once for its three lanes. No loop may pass through
+# a cut, so the jobs of the cut parse stage, TLV engine and assembler assert that no
+# combinational path runs from an input to an output. The merge tree is combinational
+# throughout, so the assembler job asserts instead that every output of its merge trees
+# is registered before it reaches a merge input or an output. "make elab ELAB_JOBS=flat"
+# still reads the whole design in one piece.
 
 ELAB_STAGES := $(shell sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' rtl/rpe_pkg.sv \
 	| sed -n -E 's/^ *localparam +int +CONFIG_STAGES *= *([0-9]+);.*/\1/p' | head -1 | xargs -r seq 0 1 | head -n -1)
@@ -156,11 +158,14 @@ ELAB_SETS_parse_stage_0 := $(addprefix parse_stage_0_,$(ELAB_STAGES))
 ELAB_SETS_parse_stage_1 := $(addprefix parse_stage_1_,$(ELAB_STAGES))
 $(foreach pass,0 1,$(foreach stage,$(ELAB_STAGES),\
 	$(eval ELAB_parse_stage_$(pass)_$(stage) := --top rpe_parse_stage -G STAGE=$(stage) -G PASS=$(pass))))
-ELAB_NO_PATH := rpe_parse_stage rpe_tlv
+ELAB_NO_PATH := rpe_parse_stage rpe_tlv rpe_md_assemble
+ELAB_REGISTERED_md_assemble := rpe_md_merge
 
 elab_sets = $(or $(ELAB_SETS_$(1)),$(1))
 elab_set = design -reset; read_slang -f $(RTL_F) $(ELAB_$(1)); hierarchy -check -top $(word 2,$(ELAB_$(1))); \
-	script syn/elab.ys;$(if $(filter $(word 2,$(ELAB_$(1))),$(ELAB_NO_PATH)), select -assert-none i:* %coe* o:* %i;)
+	script syn/elab.ys;$(if $(filter $(word 2,$(ELAB_$(1))),$(ELAB_NO_PATH)), select -assert-none i:* %coe* o:* %i;) \
+	$(foreach cut,$(ELAB_REGISTERED_$(1)), \
+		select -assert-none t:$(cut) %co w:* %i %coe* o:* t:$(cut) %ci w:* %i %u %i;)
 elab_script = $(foreach set,$(call elab_sets,$(1)),$(call elab_set,$(set)))
 
 elab:
