@@ -2318,11 +2318,21 @@ TLV engines of one set. The two parse stage jobs read their 12 sets one
 after another, and take the stage count from ``CONFIG_STAGES`` of the full
 configuration in ``rpe_pkg``.
 
-No loop can pass through a cut. ``rpe_md_assemble`` registers every output
-of its merge trees, and the ``tlv`` and parse stage jobs assert with
-``select`` that no output of ``rpe_tlv`` or ``rpe_parse_stage`` lies in the
-combinational cone of an input. ``rpe_lane_tail`` fails that check (its
-``engine_region`` follows its ``slot`` input), so it stays in ``top``.
+No loop can pass through a cut. The ``tlv``, parse stage and
+``md_assemble`` jobs assert with ``select`` that no output of ``rpe_tlv``,
+``rpe_parse_stage`` or ``rpe_md_assemble`` lies in the combinational cone
+of an input. ``rpe_md_merge`` is combinational from every input to both
+outputs, so its own jobs cannot make that check. The ``md_assemble`` job
+asserts instead that the combinational cone of every merge tree output
+holds no merge tree input and no output of ``rpe_md_assemble``, which is to
+say that every output of its merge trees is registered. ``rpe_lane_tail``
+fails the input to output check (its ``engine_region`` follows its
+``slot`` input), so it stays in ``top``.
+
+The cone is taken at wire level through the combinational cells only. A
+module instance is not crossed, which the checks above allow for, and
+neither is an asynchronous memory read. No module that a job cuts out
+holds a memory.
 ``make elab ELAB_JOBS=flat`` still reads the whole design in one run.
 
 Mutant run
