@@ -3731,3 +3731,31 @@ what was run and what was not.
        cores
      - ``make coverage`` after the table loads of the stimulus were
        shortened
+
+Earlier releases
+================
+
+The README gives the latest figure of each result. The figures of release
+1.3 that it gave beside those of release 1.4 are kept below, and the
+sections above hold the full record of each release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - figure
+     - release 1.3
+     - make target
+   * - randomized tests over seeds
+     - Seed 2 passed 26 of 26 runs in the clean-clone CI run. The unit
+       testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and
+       ``unit_csum_window`` failed on seeds 5, 6, 16, 19 and 20 on its own
+       floor, with no mismatch of a result. The ten top-level randomized
+       tests, ``random_pass`` (second pass on) among them, passed on seeds
+       3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20). Details
+       under Seeds.
+     - ``make regress``
+   * - CI run time, clean clone
+     - 89 min 27 s on 2 cores and 32 min 13 s on 6, on a slower build
+       machine than that of release 1.4. Details under Release 1.3 runs.
+     - ``.ci/run``
