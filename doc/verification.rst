@@ -2326,11 +2326,21 @@ TLV engines of one set. The two parse stage jobs read their 12 sets one
 after another, and take the stage count from ``CONFIG_STAGES`` of the full
 configuration in ``rpe_pkg``.
 
-No loop can pass through a cut. ``rpe_md_assemble`` registers every output
-of its merge trees, and the ``tlv`` and parse stage jobs assert with
-``select`` that no output of ``rpe_tlv`` or ``rpe_parse_stage`` lies in the
-combinational cone of an input. ``rpe_lane_tail`` fails that check (its
-``engine_region`` follows its ``slot`` input), so it stays in ``top``.
+No loop can pass through a cut. The ``tlv``, parse stage and
+``md_assemble`` jobs assert with ``select`` that no output of ``rpe_tlv``,
+``rpe_parse_stage`` or ``rpe_md_assemble`` lies in the combinational cone
+of an input. ``rpe_md_merge`` is combinational from every input to both
+outputs, so its own jobs cannot make that check. The ``md_assemble`` job
+asserts instead that the combinational cone of every merge tree output
+holds no merge tree input and no output of ``rpe_md_assemble``, which is to
+say that every output of its merge trees is registered. ``rpe_lane_tail``
+fails the input to output check (its ``engine_region`` follows its
+``slot`` input), so it stays in ``top``.
+
+The cone is taken at wire level through the combinational cells only. A
+module instance is not crossed, which the checks above allow for, and
+neither is an asynchronous memory read. No module that a job cuts out
+holds a memory.
 ``make elab ELAB_JOBS=flat`` still reads the whole design in one run.
 
 Mutant run
@@ -3729,3 +3739,31 @@ what was run and what was not.
        cores
      - ``make coverage`` after the table loads of the stimulus were
        shortened
+
+Earlier releases
+================
+
+The README gives the latest figure of each result. The figures of release
+1.3 that it gave beside those of release 1.4 are kept below, and the
+sections above hold the full record of each release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - figure
+     - release 1.3
+     - make target
+   * - randomized tests over seeds
+     - Seed 2 passed 26 of 26 runs in the clean-clone CI run. The unit
+       testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and
+       ``unit_csum_window`` failed on seeds 5, 6, 16, 19 and 20 on its own
+       floor, with no mismatch of a result. The ten top-level randomized
+       tests, ``random_pass`` (second pass on) among them, passed on seeds
+       3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20). Details
+       under Seeds.
+     - ``make regress``
+   * - CI run time, clean clone
+     - 89 min 27 s on 2 cores and 32 min 13 s on 6, on a slower build
+       machine than that of release 1.4. Details under Release 1.3 runs.
+     - ``.ci/run``
