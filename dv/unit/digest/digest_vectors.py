@@ -38,7 +38,10 @@ HASH = 4
 # descriptor fields at the bottom of match and root images, and the bytes each validator reads
 VALIDATOR_LSB = 316
 MIN_LEN_LSB = 291
+CSUM_LSB = 308
 VALIDATOR_MIN_LEN = [0, 4, 40, 13, 6, 2, 8, 1]
+# the ipv4 and ipv6 validators need the checksum kind of the same number
+IP_VALIDATORS = (1, 2)
 
 # hash profile fields: four of 13 bits from bit 0, each enable, area, offset, len_m1 from the top
 HASH_FIELDS = 4
@@ -65,14 +68,19 @@ def breaks_limit(image):
     return total > HASH_INPUT_LIMIT
 
 
-def reads_past_min_len(image):
+def descriptor_refused(image):
     validator = (image >> VALIDATOR_LSB) & 7
+    kind = (image >> CSUM_LSB) & 15
+    if validator in IP_VALIDATORS and kind != validator:
+        return True
     return (image >> MIN_LEN_LSB) & 0xFF < VALIDATOR_MIN_LEN[validator]
 
 
-def with_descriptor(image, validator, min_len):
-    image &= ~((7 << VALIDATOR_LSB) | (0xFF << MIN_LEN_LSB))
-    return image | (validator << VALIDATOR_LSB) | (min_len << MIN_LEN_LSB)
+def with_descriptor(image, validator, min_len, kind=None):
+    if kind is None:
+        kind = validator if validator in IP_VALIDATORS else (image >> CSUM_LSB) & 15
+    image &= ~((7 << VALIDATOR_LSB) | (0xFF << MIN_LEN_LSB) | (15 << CSUM_LSB))
+    return image | (validator << VALIDATOR_LSB) | (min_len << MIN_LEN_LSB) | (kind << CSUM_LSB)
 
 
 def legal_fields(rng):
@@ -133,7 +141,7 @@ class Image:
         key = (table, stage, index)
         assert not (self.member.get(key, 0) >> self.active) & 1
         assert table != HASH or not breaks_limit(self.staging)
-        assert table not in (MATCH, ROOT) or not reads_past_min_len(self.staging)
+        assert table not in (MATCH, ROOT) or not descriptor_refused(self.staging)
         bits = TABLES[table][3]
         self.image[key] = self.staging & ((1 << bits) - 1)
 
@@ -182,15 +190,15 @@ def image_steps(rng):
         for word in range(2):
             steps.append(f"T {word} {(model.staging >> (32 * word)) & 0xFFFFFFFF:08x}")
 
-    # word 9 holds both the validator and min_len
-    def stage_descriptor(validator, min_len):
-        model.staging = with_descriptor(model.staging, validator, min_len)
+    # word 9 holds the validator, the checksum kind and min_len
+    def stage_descriptor(validator, min_len, kind=None):
+        model.staging = with_descriptor(model.staging, validator, min_len, kind)
         steps.append(f"T 9 {(model.staging >> 288) & 0xFFFFFFFF:08x}")
 
     def write(key):
         if key[0] == HASH and breaks_limit(model.staging):
             stage_fields(legal_fields(rng))
-        if key[0] in (MATCH, ROOT) and reads_past_min_len(model.staging):
+        if key[0] in (MATCH, ROOT) and descriptor_refused(model.staging):
             validator = (model.staging >> VALIDATOR_LSB) & 7
             stage_descriptor(validator, VALIDATOR_MIN_LEN[validator])
         model.write(*key)
@@ -202,10 +210,11 @@ def image_steps(rng):
         assert breaks_limit(model.staging)
         steps.append(f"X {key[0]} {key[1]} {key[2]}")
 
-    # so is a descriptor whose validator reads past its min_len
-    def refused_descriptor(key, validator, min_len):
-        stage_descriptor(validator, min_len)
-        assert reads_past_min_len(model.staging)
+    # so is a descriptor whose validator reads past its min_len, or an ip validator
+    # without its own checksum kind
+    def refused_descriptor(key, validator, min_len, kind=None):
+        stage_descriptor(validator, min_len, kind)
+        assert descriptor_refused(model.staging)
         steps.append(f"X {key[0]} {key[1]} {key[2]}")
 
     def set_idle(key, value):
@@ -250,6 +259,8 @@ def image_steps(rng):
     for validator in range(1, 8):
         key = [(0, 0, 0), (1, 0, 7), (0, 3, 4)][validator % 3]
         refused_descriptor(key, validator, VALIDATOR_MIN_LEN[validator] - 1)
+    for validator, kind in [(1, 0), (1, 2), (2, 0), (2, 1), (2, 3)]:
+        refused_descriptor((validator - 1, 0, 5), validator, VALIDATOR_MIN_LEN[validator], kind)
     digest(0)
     for validator in range(1, 8):
         stage_descriptor(validator, VALIDATOR_MIN_LEN[validator])
