@@ -16,6 +16,8 @@ CSUM_KINDS = ("none", "ipv4", "ipv6", "ipv6-fragment", "ipv6-routing", "tcp", "u
 # validators in descriptor code order, and the header bytes each one reads
 VALIDATORS = ("none", "ipv4", "ipv6", "tcp", "udp", "gre", "vxlan", "geneve")
 VALIDATOR_MIN_LEN = {"none": 0, "ipv4": 4, "ipv6": 40, "tcp": 13, "udp": 6, "gre": 2, "vxlan": 8, "geneve": 1}
+# the checksum kind that an ip validator must come with
+VALIDATOR_CSUM = {"ipv4": "ipv4", "ipv6": "ipv6"}
 
 # hash profile limits, areas in code order
 HASH_PROFILES = 8
@@ -175,6 +177,9 @@ class Node:
         least = VALIDATOR_MIN_LEN[self.validator]
         if self.min_len < least:
             return f"{self.validator} validator reads {least} bytes, min-hdr-length is {self.min_len}"
+        kind = VALIDATOR_CSUM.get(self.validator, self.csum)
+        if self.csum != kind:
+            return f"{self.validator} validator needs checksum kind {kind}, csum is {self.csum}"
         return None
 
 

@@ -4,7 +4,7 @@ import sys
 sys.dont_write_bytecode = True
 
 from cpl import (SOURCES, COUNT_OPS, CSUM_KINDS, HASH_FIELDS, HASH_KEY_BYTES, HASH_PROFILES, STAGES, VALIDATORS,
-                 VALIDATOR_MIN_LEN, hash_profile, load_graph)
+                 VALIDATOR_CSUM, VALIDATOR_MIN_LEN, hash_profile, load_graph)
 from rpe_config import ENTRIES, SMALL
 from rpe_model import Faults
 
@@ -192,9 +192,14 @@ def hash_limit_broken(image):
 
 
 def descriptor_refused(desc):
-    """True when a table write must refuse this descriptor: its validator reads past min_len."""
+    """True when a table write must refuse this descriptor.
+
+    Its validator reads past min_len, or it is an IP validator without the checksum kind of its own IP version.
+    """
     validator = VALIDATORS[desc >> 316 & 7]
-    return (desc >> 291 & 0xFF) < VALIDATOR_MIN_LEN[validator]
+    if (desc >> 291 & 0xFF) < VALIDATOR_MIN_LEN[validator]:
+        return True
+    return validator in VALIDATOR_CSUM and (desc >> 308 & 0xF) != CSUM_KINDS.index(VALIDATOR_CSUM[validator])
 
 
 def entry_refused(table, image):

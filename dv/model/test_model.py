@@ -1486,8 +1486,11 @@ DATA_OFFSET = {"field-off": 12, "field-len": 1, "mask": "0xf0", "multiplier": 4}
 V = rpe_model
 
 
-def stack_graph():
-    """Ethernet, IP, fragment, TCP, UDP and tunnel nodes, every validator on."""
+def stack_graph(bare=False):
+    """Ethernet, IP, fragment, TCP, UDP and tunnel nodes, every validator on.
+
+    With bare, Ethernet type 0x88b5 leads to an IPv4 validator without a checksum kind, which the block refuses.
+    """
     offset = {"ents": [{"type": "offset", "md-off": 0}]}
     nodes = [
         {"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "ether"}},
@@ -1507,26 +1510,27 @@ def stack_graph():
         {"name": "vxlan", "min-hdr-length": 8, "validator": "vxlan", "encap": True,
          "metadata": {"ents": [{"hdr-src-off": 4, "length": 3, "md-off": 8}]}},
         {"name": "geneve", "min-hdr-length": 8, "validator": "geneve"},
-        {"name": "bare", "min-hdr-length": 20, "validator": "ipv4",
-         "next-proto": {"field-off": 9, "field-len": 1, "table": "ip"}},
         {"name": "data", "min-hdr-length": 0},
     ]
-    tables = [{"name": "ether", "ents": [{"key": "0x0800", "node": "ipv4"}, {"key": "0x86dd", "node": "ipv6"},
-                                         {"key": "0x88b5", "node": "bare"}]},
+    tables = [{"name": "ether", "ents": [{"key": "0x0800", "node": "ipv4"}, {"key": "0x86dd", "node": "ipv6"}]},
               {"name": "ip", "ents": [{"key": 6, "node": "tcp"}, {"key": 17, "node": "udp"},
                                       {"key": 47, "node": "gre"}, {"key": 4, "node": "ipv4"},
                                       {"key": 41, "node": "ipv6"}, {"key": 44, "node": "fragment"}]},
               {"name": "udp", "ents": [{"key": 4789, "node": "vxlan"}, {"key": 6081, "node": "geneve"},
                                        {"default": True, "node": "data"}]}]
+    if bare:
+        nodes.append({"name": "bare", "min-hdr-length": 20, "validator": "ipv4",
+                      "next-proto": {"field-off": 9, "field-len": 1, "table": "ip"}})
+        tables[0]["ents"].append({"key": "0x88b5", "node": "bare"})
     return cpl.load_graph({"parsers": [{"name": "stack", "root-node": "ether"}], "parse-nodes": nodes,
-                           "proto-tables": tables}, name="stack")
+                           "proto-tables": tables}, name="stack", strict=not bare)
 
 
 def probe_graph(validator, min_len=None, conditions=()):
     """Ethernet type 0x88b5, then one leaf with the validator and no length function."""
     least = cpl.VALIDATOR_MIN_LEN[validator]
     probe = {"name": "probe", "min-hdr-length": least if min_len is None else min_len, "validator": validator,
-             "conditions": list(conditions), "metadata": {"ents": [{"type": "node", "md-off": 0}]}}
+             "csum": cpl.VALIDATOR_CSUM.get(validator, "none"), "conditions": list(conditions), "metadata": {"ents": [{"type": "node", "md-off": 0}]}}
     nodes = [{"name": "ether", "min-hdr-length": 14, "next-proto": {"field-off": 12, "field-len": 2, "table": "t"}},
              probe]
     return cpl.load_graph({"parsers": [{"name": "p", "root-node": "ether"}], "parse-nodes": nodes,
@@ -1577,7 +1581,8 @@ def validator_layouts():
         except ValueError:
             pass
         spec = {"parsers": [{"name": "p", "root-node": "probe"}],
-                "parse-nodes": [{"name": "probe", "min-hdr-length": least - 1, "validator": name}]}
+                "parse-nodes": [{"name": "probe", "min-hdr-length": least - 1, "validator": name,
+                                 "csum": cpl.VALIDATOR_CSUM.get(name, "none")}]}
         short = cpl.load_graph(spec, strict=False)
         desc = cpl_regs.descriptor(short.nodes["probe"], {}, {}, {})
         assert cpl_regs.descriptor_refused(desc)
@@ -1625,6 +1630,78 @@ def validator_layouts():
     stats.add(rpe_model.run_packet(graph, long_bad))
     assert stats.exc[V.VALIDATION] == 1 and stats.ip_length_bad == 1
     assert ("R 568 1 ffffffff 0" in stats.reads() and "R 4b0 1 ffffffff 0" in stats.reads())
+
+
+def validator_kinds():
+    # every checksum kind code beside each validator: an ip validator takes its own kind only
+    graph = stack_graph()
+    own = {"ipv4": cpl.CSUM_KINDS.index("ipv4"), "ipv6": cpl.CSUM_KINDS.index("ipv6")}
+    assert own == {"ipv4": 1, "ipv6": 2}
+    for name in cpl.VALIDATORS:
+        least = cpl.VALIDATOR_MIN_LEN[name]
+        node = cpl.Node("probe", 9, least, None, 0, 0, None, True, False, False, None, 0, None, [], "none",
+                        0, [], validator=name)
+        base = cpl_regs.descriptor(node, {}, {}, {})
+        assert bits(base, 311, 308) == 0
+        for kind in range(16):
+            desc = base | kind << 308
+            refused = name in own and kind != own[name]
+            assert cpl_regs.descriptor_refused(desc) == refused, (name, kind)
+            root = cpl_regs.root_image(graph.parsers[0], desc)
+            match = cpl_regs.match_image(3, cpl.TableEntry(4, 0xFF, "probe", False), desc)
+            assert cpl_regs.entry_refused(cpl_regs.TBL_ROOT, root) == refused
+            assert cpl_regs.entry_refused(cpl_regs.TBL_MATCH, match) == refused
+            loader = Loader()
+            ops = loader.write_entry_raw(cpl_regs.TBL_MATCH, 5, 9, match, command=cpl_regs.CMD_WRITE_BAD)
+            assert ops[-1] == f"W 020 {cpl_regs.table_command(3, 0, 5, 9):x} {2 if refused else 0}"
+            assert loader.entries[(0, 5, 9)].image == (0 if refused else match)
+        # one byte below the minimum is refused with the right kind too
+        if least:
+            assert cpl_regs.descriptor_refused(base - (1 << 291) + (own.get(name, 0) << 308))
+
+    # the graph check, with every named kind
+    for name in ("ipv4", "ipv6"):
+        for kind in cpl.CSUM_KINDS:
+            spec = {"parsers": [{"name": "p", "root-node": "n"}],
+                    "parse-nodes": [{"name": "n", "min-hdr-length": 40, "validator": name, "csum": kind}]}
+            if kind == name:
+                cpl.load_graph(spec)
+                continue
+            try:
+                cpl.load_graph(spec)
+                raise AssertionError(f"{name} validator with kind {kind} loaded")
+            except ValueError as error:
+                assert "checksum kind" in str(error)
+            kept = cpl.load_graph(spec, strict=False)
+            assert cpl_regs.descriptor_refused(cpl_regs.descriptor(kept.nodes["n"], {}, {}, {}))
+            try:
+                Loader().load(kept)
+                raise AssertionError(f"{name} validator with kind {kind} was written")
+            except ValueError:
+                pass
+    # an ip kind without a validator, or beside another validator, stays legal
+    for kind in ("ipv4", "ipv6"):
+        for name in ("none", "tcp", "udp", "gre", "vxlan", "geneve"):
+            spec = {"parsers": [{"name": "p", "root-node": "n"}],
+                    "parse-nodes": [{"name": "n", "min-hdr-length": 40, "validator": name, "csum": kind}]}
+            graph_ok = cpl.load_graph(spec)
+            assert not cpl_regs.descriptor_refused(cpl_regs.descriptor(graph_ok.nodes["n"], {}, {}, {}))
+
+    # ipv4 in ipv4 in a 200-byte frame: with both kinds the inner end is bounded by the outer one, 14 + 100
+    src, dst = "10.0.0.1", "10.0.0.2"
+    pkt = IP(src=src, dst=dst, len=100) / IP(src=dst, dst=src, len=120) / UDP(sport=1, dport=2)
+    data = stack_packet(pkt, 200)
+    result = rpe_model.run_packet(stack_graph(), data)
+    assert verdict(result) == failed("ipv4", 4)
+    assert bits(result.status, 36, 28) == 34 and bits(result.status, 14, 11) == 2
+    assert result.ip_length_code == V.IPLEN_NONE
+    # without the kinds no layer opens, the inner node is taken as outermost and passes
+    spec = copy.deepcopy(stack_graph().source)
+    for node in spec["parse-nodes"]:
+        if node["name"] == "ipv4":
+            node["csum"] = "none"
+    trap = cpl.load_graph(spec, name="trap", strict=False)
+    assert verdict(rpe_model.run_packet(trap, data)) == PASSED
 
 
 def stack_packet(layers, total=None, ether_type=None):
@@ -1839,13 +1916,14 @@ def outer_ip_length():
     assert ip_length(inner, 1000) == (V.NONE, bad, 1414)
     assert ip_length(IP(src=src, dst=dst, version=5, len=100) / UDP(), 1000) == (V.VALIDATION, V.IPLEN_NONE, None)
 
-    # the first counting node with no ip layer before it sets the check, a later one leaves it
+    # the first counting node with no ip layer before it sets the check, a later one leaves it. Only a node
+    # that the table commands refuse opens no layer, so the walk is modelled on a graph that is never loaded.
     bare = IP(src=src, dst=dst, len=1400) / IP(src=dst, dst=src, len=2000) / UDP(sport=1, dport=2)
-    result = rpe_model.run_packet(stack_graph(), stack_packet(bare, 1428, 0x88B5))
+    result = rpe_model.run_packet(stack_graph(bare=True), stack_packet(bare, 1428, 0x88B5))
     assert result.exception == V.NONE and result.ip_length_code == good and result.outer_end == 1414
     assert [step.node for step in result.trace] == ["ether", "bare", "ipv4", "udp", "data"]
     assert [step.outer for step in result.trace] == [None, 1414, 2034, None, None]
-    result = rpe_model.run_packet(stack_graph(), stack_packet(bare, 1413, 0x88B5))
+    result = rpe_model.run_packet(stack_graph(bare=True), stack_packet(bare, 1413, 0x88B5))
     assert result.exception == V.NONE and result.ip_length_code == bad and result.outer_end == 1414
 
 
@@ -1999,6 +2077,7 @@ def main():
         pass_checksums()
         pass_latency()
         validator_layouts()
+        validator_kinds()
         validator_rules()
         validator_ip_ends()
         outer_ip_length()
