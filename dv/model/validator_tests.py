@@ -1187,9 +1187,24 @@ def test_pass_validators(folder):
 
 # table command refusal
 
+CSUM_BIT = 308
+DESC_MASK = (1 << 319) - 1
+IP_KIND = {name: cpl.CSUM_KINDS.index(kind) for name, kind in cpl.VALIDATOR_CSUM.items()}
+
+
 def descriptor_fields(image):
-    """Validator code and min_len of a descriptor image, at the bit positions of the interface."""
-    return image >> 316 & 7, image >> 291 & 0xFF
+    """Validator code, min_len and checksum kind of a descriptor image, at the bit positions of the interface."""
+    return image >> 316 & 7, image >> 291 & 0xFF, image >> CSUM_BIT & 0xF
+
+
+def with_fields(image, validator, min_len=None, kind=None):
+    """Image with the validator code, and optionally min_len and the checksum kind code, of its descriptor replaced."""
+    image = image & ~(7 << 316) | VALIDATORS[validator] << 316
+    if min_len is not None:
+        image = image & ~(0xFF << 291) | min_len << 291
+    if kind is not None:
+        image = image & ~(0xF << CSUM_BIT) | kind << CSUM_BIT
+    return image
 
 
 def refusal_write(stim, loader, table, stage, index, image, command, expect_refused):
@@ -1208,23 +1223,96 @@ def refusal_write(stim, loader, table, stage, index, image, command, expect_refu
     return refused
 
 
-def refusal_images(node, parser, entry, validator, min_len):
+def refusal_images(node, parser, entry, validator, min_len, kind=None):
+    """Match and root images of node's descriptor with another validator, min_len and checksum kind code.
+
+    Without a kind an IP validator takes its own and the others keep the node's.
+    """
     action = descriptor(dataclasses.replace(node, validator=validator, min_len=min_len), {}, {}, {})
-    assert descriptor_fields(action) == (VALIDATORS[validator], min_len), "descriptor field positions"
+    kind = IP_KIND.get(validator, descriptor_fields(action)[2]) if kind is None else kind
+    action = with_fields(action, validator, kind=kind)
+    assert descriptor_fields(action) == (VALIDATORS[validator], min_len, kind), "descriptor field positions"
     return match_image(7, entry, action), root_image(parser, action)
 
 
 REFUSAL_LAYERS = ("ipv4", "ipv6", "tcp", "udp")
+# receive ports of the spare graph's roots
+ETHER_PORTS = range(12)
+IPV4_PORTS = (12, 13)
+IPV6_PORTS = (14, 15)
 
 
-def refusal_graph(spare=False):
-    """validators with its ip and l4 layers only, and in the spare copy one more record at ether and at ipv4."""
+def refusal_graph(spare=False, ip_validators=True):
+    """validators with its ip and l4 layers only.
+
+    The spare copy has one more record at ether and at ipv4 and two more roots, ipv4 on ports 12 and 13 and ipv6 on
+    ports 14 and 15, and without ip_validators its ipv4 and ipv6 nodes keep their checksum kinds but no validator.
+    """
     source = without(cpl.case("validators").source, ("ext", "frag", "gre", "vxlan", "geneve"))
+    name = "valid_refusal"
     if spare:
+        name += "_spare"
         for node in source["parse-nodes"]:
             if node["name"] in ("ether", "ipv4"):
                 node["metadata"]["ents"].append({"name": "node", "type": "node", "md-off": 31, "length": 1})
-    return cpl.load_graph(source, "valid_refusal_spare" if spare else "valid_refusal")
+            if node["name"] in ("ipv4", "ipv6") and not ip_validators:
+                del node["validator"]
+        source["parsers"][0]["ports"] = list(ETHER_PORTS)
+        source["parsers"] += [{"name": "ipv4_root", "root-node": "ipv4", "ports": list(IPV4_PORTS)},
+                              {"name": "ipv6_root", "root-node": "ipv6", "ports": list(IPV6_PORTS)}]
+    return cpl.load_graph(source, name)
+
+
+def nested_ipv4(rng, head, at):
+    """IPv4 with total length 100 holding an IPv4 with total length 120 and TCP, in a frame of at + 186 bytes."""
+    data = pad_to(rng, head / ipv4(rng, len=100) / ipv4(rng, len=120) / tcp(rng, []), at + 186)
+    assert len(data) == at + 186 and data[at + 9] == 4 and data[at + 20] == 0x45
+    return data
+
+
+def nested_cases(rng):
+    """IPv4 in IPv4 behind Ethernet in a 200-byte frame: the inner end 34 + 120 passes the outer end 14 + 100."""
+    return [failing("ipv4 in ipv4, total lengths 100 and 120, 200-byte frame",
+                    nested_ipv4(rng, ether(rng), IP_AT), "ipv4", 4)]
+
+
+def send_nested(sender, cases, at, port=None):
+    for case in cases:
+        case.port = port
+        result = sender.send(case)
+        status = result.status
+        headers = 2 if at else 1
+        assert (status >> 28 & 0x1FF, status >> 11 & 0xF) == (at + 20, headers), "nested stop cursor and header count"
+
+
+def root_cases(rng):
+    """IP packets without Ethernet for the spare graph's ipv4 and ipv6 roots."""
+    cases = []
+    for size in (60, 200):
+        data = pad_to(rng, ipv4(rng) / tcp(rng, []) / payload(rng, 8), size)
+        cases.append(passing(f"ipv4 root, {size}-byte packet", data))
+        cases.append(failing(f"ipv4 root, version 6, {size}-byte packet", fix_ipv4(put(data, 0, 0x65), 0),
+                             "ipv4", 1))
+        cases.append(failing(f"ipv4 root, ihl 4, {size}-byte packet", fix_ipv4(put(data, 0, 0x44), 0), "ipv4", 2))
+        cases.append(failing(f"ipv4 root, total length 19, {size}-byte packet", total_length(data, 19, 0),
+                             "ipv4", 3))
+        cases.append(failing(f"ipv4 root, total length one past the packet, {size}-byte packet",
+                             total_length(data, size + 1, 0), "ipv4", 4))
+        cases.append(passing(f"ipv4 root, total length at the packet end, {size}-byte packet",
+                             total_length(data, size, 0)))
+        data = pad_to(rng, ipv6(rng) / tcp(rng, []) / payload(rng, 8), size)
+        cases.append(passing(f"ipv6 root, {len(data)}-byte packet", data))
+        cases.append(failing(f"ipv6 root, version 4, {size}-byte packet", put(data, 0, 0x40 | data[0] & 0xF),
+                             "ipv6", 1))
+        cases.append(failing(f"ipv6 root, multicast source, {size}-byte packet",
+                             put(data, 8, 0xFF02 << 112 | 1, 16), "ipv6", 2))
+        cases.append(failing(f"ipv6 root, loopback destination, {size}-byte packet", put(data, 24, 1, 16),
+                             "ipv6", 3))
+        cases.append(failing(f"ipv6 root, payload length one past the packet, {len(data)}-byte packet",
+                             payload_length(data, len(data) - 39, 0), "ipv6", 4))
+    for case in cases:
+        case.port = IPV4_PORTS if case.label.startswith("ipv4") else IPV6_PORTS
+    return cases
 
 
 def test_valid_refusal(folder):
@@ -1238,6 +1326,7 @@ def test_valid_refusal(folder):
     parser = graph.parsers[0]
     entry = graph.entries(graph.nodes["ether"])[0]
     results = Counter()
+    kinds = Counter()
     stim.read(REG_VERSION, VERSION_VALUE)
 
     stim.comment("writes to entries of no epoch, at each validator's smallest min_len and one byte below")
@@ -1250,13 +1339,25 @@ def test_valid_refusal(folder):
             match, root = refusal_images(node, parser, entry, name, min_len)
             for table, stage, index, image in ((TBL_MATCH, rng.choice([0, 5, 11]), 30, match),
                                                (TBL_ROOT, 0, 7, root)):
-                writes.append((min_len >= least, name, min_len, table, stage, index, image))
+                writes.append((min_len >= least, f"{name} validator, min_len {min_len}", table, stage, index, image))
+    # every checksum kind code beside the two ip validators, only their own accepted
+    for name, own in IP_KIND.items():
+        least = VALIDATOR_MIN_LEN[name]
+        for kind in range(16):
+            min_len = rng.choice([least, least, 60, 255])
+            match, root = refusal_images(node, parser, entry, name, min_len, kind)
+            for table, stage, index, image in ((TBL_MATCH, rng.choice([0, 7, 11]), 31, match),
+                                               (TBL_ROOT, 0, 6, root)):
+                writes.append((kind == own, f"{name} validator, checksum kind {kind}, min_len {min_len}",
+                               table, stage, index, image))
+                kinds[(name, kind, table)] += 1
+    assert len(kinds) == 2 * 16 * 2
     # a refused write stores nothing, so the digest stays valid until the first accepted one
     words = digest_run(stim, loader)
     for accepted in (False, True):
-        for _, name, min_len, table, stage, index, image in [write for write in writes if write[0] == accepted]:
+        for _, label, table, stage, index, image in [write for write in writes if write[0] == accepted]:
             command = rng.choice([CMD_WRITE, CMD_WRITE, CMD_WRITE_BAD])
-            stim.comment(f"{name} validator, min_len {min_len}, table {table}, command {command}")
+            stim.comment(f"{label}, table {table}, command {command}")
             results[(table, refusal_write(stim, loader, table, stage, index, image, command, not accepted))] += 1
         if not accepted:
             stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_VALID, 3)
@@ -1267,39 +1368,78 @@ def test_valid_refusal(folder):
     sender = Sender(stim, graph, epoch)
     cases = rule_cases(rng, REFUSAL_LAYERS)[::2]
     sender.send_all(cases)
+    send_nested(sender, nested_cases(rng), IP_AT)
     stim.drain()
 
-    stim.comment("a second graph in the idle epoch, refused writes to its root and match entries, then commit")
+    stim.comment("a second graph in the idle epoch, its ip nodes without validators, then refused writes")
+    bare = refusal_graph(spare=True, ip_validators=False)
     spare = refusal_graph(spare=True)
-    stim.ops(loader.load(spare))
-    # the root entry and the match entries of stages 0 and 1 of the idle epoch, none of them active
-    targets = [key for key, item in sorted(loader.entries.items())
-               if (key[0] == TBL_ROOT or key[0] == TBL_MATCH and key[1] < 2) and item.member[loader.idle]]
-    assert all(not loader.entries[key].member[loader.active] for key in targets)
-    assert sum(key[0] == TBL_ROOT for key in targets) == 1 and len(targets) >= 6, targets
+    stim.ops(loader.load(bare))
+    ip_ids = {spare.nodes[name].node_id: name for name in IP_KIND}
+    live = sorted(key for key, item in loader.entries.items() if key[0] in (TBL_ROOT, TBL_MATCH) and item.member[loader.idle])
+    assert all(not loader.entries[key].member[loader.active] for key in live)
+    ip_entries = [key for key in live if loader.entries[key].image >> 302 & 0x3F in ip_ids]
+    # the root entry and the match entries of stages 0 and 1 of the idle epoch
+    targets = [key for key in live if key[0] == TBL_ROOT or key[1] < 2]
+    assert sum(key[0] == TBL_ROOT for key in targets) == 3 and len(targets) >= 6, targets
+    assert sum(key[0] == TBL_ROOT for key in ip_entries) == 2 and len(ip_entries) >= 20, ip_entries
     words = digest_run(stim, loader)
+    for table, stage, index in ip_entries:
+        image = loader.entries[(table, stage, index)].image
+        name = ip_ids[image >> 302 & 0x3F]
+        others = [kind for kind in range(16) if kind != IP_KIND[name]]
+        if table == TBL_MATCH and stage > 1:
+            others = rng.sample(others, 3)
+        for kind in others:
+            command = rng.choice([CMD_WRITE, CMD_WRITE_BAD])
+            stim.comment(f"{name} validator with checksum kind {kind} on live entry {table}.{stage}.{index}")
+            refused = refusal_write(stim, loader, table, stage, index, with_fields(image, name, kind=kind), command,
+                                    True)
+            results[(table, refused)] += 1
+            kinds[(name, kind, table, "live")] += 1
     for table, stage, index in targets:
-        live = loader.entries[(table, stage, index)].image
-        desc_mask = (1 << 319) - 1
+        image = loader.entries[(table, stage, index)].image
         for name, least in VALIDATOR_MIN_LEN.items():
             if not least:
                 continue
-            action = live & desc_mask & ~(7 << 316 | 0xFF << 291) | VALIDATORS[name] << 316 | (least - 1) << 291
-            image = live & ~desc_mask | action
-            command = rng.choice([CMD_WRITE, CMD_WRITE_BAD])
+            kind = IP_KIND.get(name)
             stim.comment(f"{name} validator with min_len {least - 1} on live entry {table}.{stage}.{index}")
-            results[(table, refusal_write(stim, loader, table, stage, index, image, command, True))] += 1
+            refused = refusal_write(stim, loader, table, stage, index, with_fields(image, name, least - 1, kind),
+                                    rng.choice([CMD_WRITE, CMD_WRITE_BAD]), True)
+            results[(table, refused)] += 1
     stim.read(digest.REG_DIGEST_STATUS, digest.DIGEST_VALID, 3)
     stim.ops(digest.reads(words))
+
+    stim.comment("the ip validators written with their own checksum kinds, then commit")
+    for table, stage, index in ip_entries:
+        image = loader.entries[(table, stage, index)].image
+        name = ip_ids[image >> 302 & 0x3F]
+        image = with_fields(image, name)
+        assert image & DESC_MASK == descriptor(spare.nodes[name], {}, {}, {}), "descriptor of the spare graph"
+        stim.comment(f"{name} validator with its own checksum kind on live entry {table}.{stage}.{index}")
+        results[(table, refusal_write(stim, loader, table, stage, index, image, CMD_WRITE, False))] += 1
     stim.ops(loader.commit())
     stim.wait(8)
     sender = Sender(stim, spare, loader.active)
+    for case in cases:
+        case.port = rng.choice(ETHER_PORTS)
     sender.send_all(cases)
+    send_nested(sender, nested_cases(rng), IP_AT, rng.choice(ETHER_PORTS))
+    for case in root_cases(rng):
+        case.port = rng.choice(case.port)
+        sender.send(case)
+    send_nested(sender, [failing("ipv4 root, ipv4 in ipv4, total lengths 100 and 120, 186-byte packet",
+                                 nested_ipv4(rng, Raw(b""), 0), "ipv4", 4)], 0, rng.choice(IPV4_PORTS))
     stim.drain()
     stim.check_stats()
     for key in ((TBL_MATCH, True), (TBL_MATCH, False), (TBL_ROOT, True), (TBL_ROOT, False)):
         assert results[key] >= 8, f"table writes {key}: {results[key]}"
+    for name, own in IP_KIND.items():
+        for kind in range(16):
+            if kind != own:
+                assert kinds[(name, kind, TBL_ROOT, "live")] >= 1, (name, kind)
     sender.tally.need_exceptions([NONE, VALIDATION], 5)
+    sender.tally.need_failures([("ipv4", rule) for rule in range(1, 5)] + [("ipv6", rule) for rule in range(1, 5)], 2)
     return stim.save(folder)
 
 
@@ -1317,9 +1457,10 @@ def random_valid_graph(rng):
         if name in LAYER_VALIDATORS and rng.randrange(6):
             node["validator"] = LAYER_VALIDATORS[name]
         elif name not in ("ether", "vlan") and rng.randrange(4) == 0:
-            # a validator of another layer, reading this header
+            # a validator of another layer, reading this header, and an ip validator only beside its own kind
             fits = [kind for kind, least in VALIDATOR_MIN_LEN.items()
-                    if kind not in ("none", LAYER_VALIDATORS.get(name)) and least <= node["min-hdr-length"]]
+                    if kind not in ("none", LAYER_VALIDATORS.get(name)) and least <= node["min-hdr-length"]
+                    and cpl.VALIDATOR_CSUM.get(kind, node.get("csum", "none")) == node.get("csum", "none")]
             node["validator"] = rng.choice(fits)
     return cpl.load_graph(source, "random_valid")
 
