@@ -1656,11 +1656,18 @@ and end with the statistics check.
      - ``WRITE`` and ``WRITE_BAD`` of match and root entries whose
        ``min_len`` lies one below, at and above each validator's minimum,
        checking ``SLVERR`` from cycle c+1, the stored image by ``READ``,
-       the digest's valid bit and ``VERSION`` (0x00010004)
+       the digest's valid bit and ``VERSION`` (0x00010004). Each IP
+       validator is written with every checksum kind code from 0 to 15, on
+       entries of no epoch and on the idle-epoch entries of a second graph,
+       and only its own kind is accepted. After a commit that graph parses
+       through the accepted entries, with IPv4 and IPv6 roots on ports 12
+       to 15 and IPv4 in IPv4 (total lengths 100 and 120 in a 200-byte
+       frame) failing rule 4 at the inner node
    * - ``random_valid``
      - like ``random`` with validators on random nodes, the fields that the
        rules read spoiled at random, IP and L4 lengths drawn around the
-       enclosing ends, fragments and cuts, with backpressure
+       enclosing ends, fragments and cuts, with backpressure. An IPv4 or
+       IPv6 validator is drawn only on a node of its own checksum kind
 
 The seven validator tests and ``unit_validate`` are new in release 1.4.
 All of them pass in the clean-clone runs of release 1.4 (Release 1.4 runs,
