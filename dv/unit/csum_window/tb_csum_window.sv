@@ -892,6 +892,7 @@ module tb_csum_window;
   int             second_minus_zero;
   int             second_finished[4];
   int             second_outer;
+  int             second_topped_up;
   deep_t          second_shadow_packet[OUT_AT];
 
   // the egress rule: the sums complete to 0xffff and, for a range given by its start, some byte
@@ -1122,6 +1123,14 @@ module tb_csum_window;
       $display("second-pass outputs not cleared by reset");
     end
     for (int n = 0; n < 500; n++) second_step(second_packet(), 1'b1);
+
+    // About one packet in 160 is good with its addresses before the base, too few on some
+    // seeds, so packets are drawn on until the floor is met.
+    second_topped_up = 0;
+    while (second_before_base < MIN_SEEN) begin
+      second_step(second_packet(), 1'b1);
+      second_topped_up++;
+    end
     for (int n = 0; n < OUT_AT + 1; n++) second_step(idle, 1'b1);
     run_second_directed();
 
@@ -1130,7 +1139,8 @@ module tb_csum_window;
              second_finished[3]);
     $display("second pass: pending from below 256 %0d, from 256 on %0d, completing good %0d",
              second_pending_low, second_pending_high, second_pending_good);
-    $display("second pass: good with the addresses before the base %0d", second_before_base);
+    $display("second pass: good with the addresses before the base %0d, %0d packets drawn on",
+             second_before_base, second_topped_up);
     $display("second pass: ranges past byte 256 without a pseudo-header, all zero %0d, good %0d",
              second_zero, second_minus_zero);
     $display("second pass: outer ip ends pending %0d", second_outer);
