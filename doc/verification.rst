@@ -390,11 +390,23 @@ ends with ``N passed, N failed``. A run passes only with a
 test on every seed (``random``). A failing seed is kept with the known
 issues of the README, never dropped from the list.
 
+On release 1.4 (tree 64e5f5f) the 17 unit testbenches ran on seeds 1 to
+20, through ``make`` of the ``regress`` run logs with ``SEEDS="1 ... 20"
+REGRESS_TOP=``, two at a time, in 836 s of wall-clock time with the unit
+builds. 300 of the 340 runs passed. ``unit_cfg`` and ``unit_digest``
+failed on every seed because their stimulus writes match and root entries
+that name an IP validator without its own checksum kind, which the table
+commands now refuse. Both passed on seed 2 on the tree before that
+refusal. ``unit_csum_window`` passed on all 20 seeds and now draws
+second-pass packets on until 40 are good with their addresses before the
+base, which took up to 2,443 more packets (seed 20) and left 40 as the
+smallest count.
+
 On release 1.3 the unit testbenches of ``make regress`` ran on seeds 1 and
 3 to 20, 304 runs in all. 299 passed, and ``unit_csum_window`` failed on
 seeds 5, 6, 16, 19 and 20 with no mismatch of a result. Its stimulus there
 drew 29 to 39 second-pass packets that are good with their addresses
-before the base, under the testbench's own floor of 40, so the runs are
+before the base, under the testbench's own floor of 40, so the runs were
 listed in ``dv/known_failures.txt``. The unit builds took 35 min of
 wall-clock time (18.6 min of user CPU time), and the runs 30 min for
 seeds 1 and 3 to 10 and 12 min for seeds 11 to 20, at most two jobs at a

@@ -189,7 +189,7 @@ recorded in `doc/verification.rst`.
 | per-layer validators | every result as the specification gives it, no added cycle | The seven validator tests (`valid_rules`, `valid_fragments`, `valid_ip_length`, `valid_ranking`, `pass_validators`, `valid_refusal`, `random_valid`) compare every status word (validator and rule fields), `m_axis_tiplen` and every counter, `IP_LENGTH_BAD` and `EXC[13]` among them, with the model over 4,426 packets, each case built by scapy for the outcome it must give and checked against the model when the stimulus is made. Every rule of every validator fails in `valid_rules`, the outer IP length gives all four results in `valid_ip_length`, and the latency stays 52 (90 with the second pass). `unit_validate` checks 309,866 vectors against a rule model of its own, and `valid_refusal` and `unit_cfg` check the refusal of every validator one byte below its minimum length | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles, 768.0 Mpps at 384 MHz, no drop, about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` (`throughput`, `pass_throughput`) |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s, no drop, half of them with an L4 range to the frame's end (`linerate`). With the second pass on, 600 packets offered at 400.0 Gb/s, no drop (`pass_throughput`) | `make test` (`linerate`, `pass_throughput`) |
-| randomized tests over seeds | every seed passes | Release 1.4: seed 2 passes 28 of 28 runs in the clean-clone CI run, `random_valid` among them. Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result (known issues). The ten top-level randomized tests, `random_pass` (second pass on) among them, passed on seeds 3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20) | `make regress` |
+| randomized tests over seeds | every seed passes | Release 1.4: seed 2 passes 28 of 28 runs in the clean-clone CI run, `random_valid` among them. The unit testbenches passed 300 of 340 runs on seeds 1 to 20 (tree 64e5f5f), and `unit_cfg` and `unit_digest` failed on every seed on writes that the new refusal of an IP validator without its own checksum kind turns away (known issues). Release 1.3: seed 2 passes 26 of 26 runs in the clean-clone CI run. The unit testbenches passed 299 of 304 runs on seeds 1 and 3 to 20, and `unit_csum_window` failed on seeds 5, 6, 16, 19 and 20 on its own floor, with no mismatch of a result. The ten top-level randomized tests, `random_pass` (second pass on) among them, passed on seeds 3 to 20 (180 of 180 runs, tree 343bdd6 for seeds 6 to 20) | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): line points 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more, `rpe_validate` at 25 of 25 lines and 18 of 18 branches, with 4 exclusions, 30 of 30 cover points and 492 of 492 covergroup bins (`cg_validation` 40 of 40, `cg_checksum` 36 of 36 with the IP length results), over every top-level test and all 17 unit testbenches | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on the final release 1.3 tree in 2,834 s, two at a time, each inside its 900 s limit (the longest, `frame_order_pass`, took 846 s on a loaded machine). The depths and what is not proved are given under known issues | `make formal` |
@@ -214,7 +214,7 @@ recorded in `doc/verification.rst`.
 | port delays in layout | The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
 | elab splits the design | A fully flat Yosys check takes over ten minutes, so `make elab` runs seven jobs side by side: the top with `rpe_md_assemble`, `rpe_parse_stage` and `rpe_tlv` as black boxes, `rpe_md_assemble` with `rpe_md_merge` as a black box, `rpe_md_merge` at the two parameter sets in use, `rpe_tlv`, and `rpe_parse_stage` at each of its 24 parameter sets. `make elab ELAB_JOBS=flat` runs the flat check. |
-| `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
+| `unit_cfg` and `unit_digest` refused writes | The table commands now refuse a match or root entry that names an IP validator without its own checksum kind, and the random stimulus of both testbenches still writes such entries, so both fail on every seed of `make regress` with SLVERR where their models expect OKAY. |
 | coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
 | proofs not run on release 1.4 | `make formal` last ran on release 1.3. The bounds harnesses instantiate `rpe_parse_stage`, which now holds the validator, and no proof has run on the release 1.4 RTL. |
 | validators need the checksum IP layer | The validators take the current IP layer from the checksum state, which only nodes with an IPv4 or IPv6 checksum kind set. A graph that names IP validators without those kinds makes every IP validator node outermost, so an inner layer is checked against the packet end instead of its outer layer (`doc/interface.rst`). |
