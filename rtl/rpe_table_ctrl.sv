@@ -115,21 +115,26 @@ module rpe_table_ctrl
   // only the validator, the checksum kind and the minimum length are judged here
   desc_t staged_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  validator_short;
-  logic  validator_unopened;
+  csum_kind_e staged_kind;
+  logic       validator_short;
+  logic       ipv4_unopened;
+  logic       ipv6_unopened;
+  logic       validator_unopened;
+  logic       descriptor_bad;
 
   assign staged_desc     = staging_flat[DESC_W-1:0];
+  assign staged_kind     = staged_desc.csum_kind;
   assign validator_short = staged_desc.min_len < validator_min_len(staged_desc.validator);
 
   // an ip validator needs its own checksum kind, because only that kind opens the ip layer
   // that bounds the layers inside it
-  assign validator_unopened =
-      ((staged_desc.validator == VALID_IPV4) && (staged_desc.csum_kind != CSUM_IPV4)) ||
-      ((staged_desc.validator == VALID_IPV6) && (staged_desc.csum_kind != CSUM_IPV6));
+  assign ipv4_unopened = (staged_desc.validator == VALID_IPV4) && (staged_kind != CSUM_IPV4);
+  assign ipv6_unopened = (staged_desc.validator == VALID_IPV6) && (staged_kind != CSUM_IPV6);
+  assign validator_unopened = ipv4_unopened || ipv6_unopened;
+  assign descriptor_bad = validator_short || validator_unopened;
 
   assign limit_refused = write_code && (((field_table == TBL_HASH) && hash_limit_bad) ||
-      (((field_table == TBL_MATCH) || (field_table == TBL_ROOT)) &&
-       (validator_short || validator_unopened)));
+      (((field_table == TBL_MATCH) || (field_table == TBL_ROOT)) && descriptor_bad));
 
   // the digest owns the read port while it runs, so even a read is refused
   assign accept = code_ok && table_ok && index_ok && !limit_refused &&
