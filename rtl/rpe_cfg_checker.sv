@@ -245,6 +245,30 @@ module rpe_cfg_checker
     end
   end
 
+  // descriptors: the validator minimum, and an ip validator only with its own checksum kind
+  function automatic logic descriptor_legal(input desc_t desc);
+    int minimum;
+    unique case (desc.validator)
+      VALID_IPV4:   minimum = 4;
+      VALID_IPV6:   minimum = 40;
+      VALID_TCP:    minimum = 13;
+      VALID_UDP:    minimum = 6;
+      VALID_GRE:    minimum = 2;
+      VALID_VXLAN:  minimum = 8;
+      VALID_GENEVE: minimum = 1;
+      default:      minimum = 0;
+    endcase
+    return (int'(desc.min_len) >= minimum) &&
+        !((desc.validator == VALID_IPV4) && (desc.csum_kind != CSUM_IPV4)) &&
+        !((desc.validator == VALID_IPV6) && (desc.csum_kind != CSUM_IPV6));
+  endfunction
+
+  logic [ROOTS-1:0] root_legal;
+
+  always_comb begin
+    for (int i = 0; i < ROOTS; i++) root_legal[i] = descriptor_legal(root[i].entry.root);
+  end
+
   // reset
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid);
@@ -307,6 +331,12 @@ module rpe_cfg_checker
   assert property (@(posedge clk) disable iff (!rst_n) hash_good == hash_good_expected);
   a_hash_limits :
   assert property (@(posedge clk) disable iff (!rst_n) hash_in_limits == '1);
+
+  // the match bank and the roots start from zero, so only a refused write could store a
+  // descriptor that breaks its limits
+  a_descriptor_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (root_legal == '1) && (!table_write || descriptor_legal(table_store.entry.action)));
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) commit_taken);

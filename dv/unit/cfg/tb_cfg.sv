@@ -43,11 +43,21 @@ module tb_cfg;
   localparam int IMAGE_BITS[TABLES] = '{395, 373, 310, 490, 372};
   localparam int TABLE_SIZE[TABLES] = '{32, 8, 8, 4, 8};
 
-  // descriptor at the bottom of match and root images: validator in bits 318:316 and min_len in
-  // bits 298:291, with the smallest min_len that a write accepts for each validator
+  // descriptor at the bottom of match and root images: validator in bits 318:316, csum_kind in
+  // bits 311:308 and min_len in bits 298:291, with the smallest min_len that a write accepts for
+  // each validator
   localparam int VALIDATOR_LSB = 316;
+  localparam int CSUM_KIND_LSB = 308;
   localparam int MIN_LEN_LSB = 291;
   localparam int VALIDATOR_MIN_LEN[8] = '{0, 4, 40, 13, 6, 2, 8, 1};
+
+  // the ip validators and the checksum kind that each one needs
+  localparam int V_IPV4 = 1;
+  localparam int V_IPV6 = 2;
+  localparam int K_NONE = 0;
+  localparam int K_IPV4 = 1;
+  localparam int K_IPV6 = 2;
+  localparam int KINDS = 16;
 
   // hash profile fields, 13 bits each from bit 0, and their limits
   localparam int HASH_FIELD_BITS = 13;
@@ -514,11 +524,36 @@ module tb_cfg;
     return int'(image[MIN_LEN_LSB+:8]) < VALIDATOR_MIN_LEN[validator];
   endfunction
 
+  function automatic logic validator_unopened(logic [511:0] image);
+    int validator = int'(image[VALIDATOR_LSB+:3]);
+    int kind = int'(image[CSUM_KIND_LSB+:4]);
+    return (validator == V_IPV4 && kind != K_IPV4) || (validator == V_IPV6 && kind != K_IPV6);
+  endfunction
+
+  function automatic logic [511:0] with_kind(logic [511:0] image, int kind);
+    image[CSUM_KIND_LSB+:4] = 4'(kind);
+    return image;
+  endfunction
+
+  // an ip validator gets its own checksum kind, other kinds are left as they are
+  function automatic logic [511:0] own_kind(logic [511:0] image);
+    int validator = int'(image[VALIDATOR_LSB+:3]);
+    if (validator == V_IPV4) return with_kind(image, K_IPV4);
+    if (validator == V_IPV6) return with_kind(image, K_IPV6);
+    return image;
+  endfunction
+
   function automatic logic [511:0] with_descriptor(logic [511:0] image, int validator,
                                                    int min_len);
     image[VALIDATOR_LSB+:3] = 3'(validator);
     image[MIN_LEN_LSB+:8]   = 8'(min_len);
-    return image;
+    return own_kind(image);
+  endfunction
+
+  // random image whose descriptor keeps the checksum kind rule, so that only the other
+  // conditions decide a write of it
+  function automatic logic [511:0] kind_image();
+    return own_kind(random_image());
   endfunction
 
   // random key and fields that keep every limit, with disabled fields left random
@@ -540,7 +575,7 @@ module tb_cfg;
   endfunction
 
   function automatic logic [511:0] image_for(int table_id);
-    return (table_id == T_HASH) ? legal_hash_image() : random_image();
+    return (table_id == T_HASH) ? legal_hash_image() : kind_image();
   endfunction
 
   // table model, image and tag of every entry
@@ -579,7 +614,7 @@ module tb_cfg;
     if (table_id == T_HASH && (code == C_WRITE || code == C_WRITE_BAD) && hash_breaks_limit(staging))
       return SLVERR;
     if ((table_id == T_MATCH || table_id == T_ROOT) && (code == C_WRITE || code == C_WRITE_BAD) &&
-        validator_short(staging))
+        (validator_short(staging) || validator_unopened(staging)))
       return SLVERR;
     if (code != C_READ && busy) return SLVERR;
     k   = key(table_id, stage, index);
@@ -999,7 +1034,7 @@ module tb_cfg;
     // field placement against the image tables
     begin
       // a min_len of 255 satisfies every validator
-      logic [511:0] image = random_image();
+      logic [511:0] image = kind_image();
       image[298:291] = 8'hff;
       set_staging(image);
       run_command(C_WRITE, T_ROOT, 0, 6);
@@ -1035,7 +1070,7 @@ module tb_cfg;
     end
 
     // out-of-range fields
-    set_staging(random_image());
+    set_staging(kind_image());
     foreach (bad_codes[i]) run_command(bad_codes[i], T_ROOT, 0, 1);
     run_command(C_WRITE, 5, 0, 0);
     run_command(C_WRITE, 15, 0, 0);
@@ -1295,6 +1330,97 @@ module tb_cfg;
     end
   endtask
 
+  // an ip validator with every checksum kind but its own, in both tables that hold descriptors:
+  // refused in cycle c like a short min_len, with neither the entry nor the staging changed
+  task automatic test_validator_kinds();
+    logic [511:0] image;
+    logic [511:0] kept;
+    int tables[2] = '{T_MATCH, T_ROOT};
+    int validators[2] = '{V_IPV4, V_IPV6};
+    int kinds[2] = '{K_IPV4, K_IPV6};
+    wait_drain();
+    b_delay = 0;
+    foreach (tables[n]) begin
+      int t = tables[n];
+      foreach (validators[m]) begin
+        int v = validators[m];
+        int stage = (t == T_MATCH) ? 7 + m : 0;
+        int index = free_index(t, stage, (t == T_MATCH) ? 5 + m : 2 + m);
+        string name = $sformatf("table %0d validator %0d", t, v);
+        if (index < 0) begin
+          fail({name, ": no entry outside both epochs"});
+          continue;
+        end
+        kept = with_kind(with_descriptor(random_image(), v, 255), kinds[m]);
+        desc_command(C_WRITE, t, stage, index, kept, 1'b0, {name, " with its own kind"});
+        if (walk_image(t, stage, index) !== mask_image(kept, t)) fail({name, " not stored"});
+
+        for (int k = 0; k < KINDS; k++) begin
+          string with_k = $sformatf("%s kind %0d", name, k);
+          if (k == kinds[m]) continue;
+          image = with_kind(with_descriptor(random_image(), v, 255), k);
+          desc_command(C_WRITE, t, stage, index, image, 1'b1, with_k);
+          if (walk_image(t, stage, index) !== mask_image(kept, t)) fail({with_k, ": entry changed"});
+          check_staging();
+          desc_command(C_WRITE_BAD, t, stage, index, image, 1'b1, {with_k, ", bad parity"});
+          if (walk_image(t, stage, index) !== mask_image(kept, t)) fail({with_k, ": entry changed"});
+          check_staging();
+        end
+
+        // both conditions at once
+        image = with_kind(with_descriptor(random_image(), v, VALIDATOR_MIN_LEN[v] - 1), K_NONE);
+        desc_command(C_WRITE, t, stage, index, image, 1'b1, {name, " short and without its kind"});
+        if (walk_image(t, stage, index) !== mask_image(kept, t)) fail({name, ": entry changed"});
+
+        // only writes are judged
+        image = with_kind(with_descriptor(random_image(), v, 255), K_NONE);
+        desc_command(C_SET_IDLE, t, stage, index, image, 1'b0, {name, " set"});
+        desc_command(C_CLEAR_IDLE, t, stage, index, image, 1'b0, {name, " clear"});
+        desc_command(C_READ, t, stage, index, image, 1'b0, {name, " read"});
+        model_staging = image_of(t, stage, index);
+        model_tbl_tag = tag_of(t, stage, index);
+        check_staging();
+        if (model_staging !== mask_image(kept, t)) fail({name, ": read back another image"});
+
+        // own kind at the smallest min_len
+        image = with_kind(with_descriptor(random_image(), v, VALIDATOR_MIN_LEN[v]), kinds[m]);
+        desc_command(C_WRITE_BAD, t, stage, index, image, 1'b0, {name, " at its minimum"});
+        if (walk_image(t, stage, index) !== mask_image(image, t)) fail({name, " not stored"});
+      end
+
+      // an ip checksum kind without an ip validator
+      foreach (kinds[m]) begin
+        int stage = (t == T_MATCH) ? 9 : 0;
+        int index = free_index(t, stage, (t == T_MATCH) ? 12 : 4);
+        if (index < 0) begin
+          fail($sformatf("table %0d: no entry outside both epochs", t));
+          continue;
+        end
+        for (int v = 0; v < 8; v++) begin
+          string name = $sformatf("table %0d kind %0d validator %0d", t, kinds[m], v);
+          if (v == V_IPV4 || v == V_IPV6) continue;
+          image = with_kind(with_descriptor(random_image(), v, 255), kinds[m]);
+          desc_command((v % 2) ? C_WRITE_BAD : C_WRITE, t, stage, index, image, 1'b0, name);
+          if (walk_image(t, stage, index) !== mask_image(image, t)) fail({name, " not stored"});
+        end
+      end
+    end
+
+    // the same bits mean nothing in the profile tables
+    for (int t = T_FLAG; t <= T_TLV; t++) begin
+      int index = free_index(t, 0, 2);
+      if (index < 0) begin
+        fail($sformatf("table %0d: no entry outside both epochs", t));
+        continue;
+      end
+      image = random_image();
+      image[VALIDATOR_LSB+:3] = 3'(V_IPV6);
+      image = with_kind(image, K_NONE);
+      desc_command(C_WRITE, t, 0, index, image, 1'b0, $sformatf("table %0d with ip bits", t));
+      if (walk_image(t, 0, index) !== mask_image(image, t)) fail("profile not stored");
+    end
+  endtask
+
   // commit reaches admissions exactly four cycles on
   task automatic test_commit_timing();
     logic [1:0] resp;
@@ -1407,7 +1533,7 @@ module tb_cfg;
   task automatic test_active_member();
     logic [1:0] resp;
     longint c;
-    logic [511:0] image = random_image();
+    logic [511:0] image = kind_image();
     wait_drain();
     set_staging(image);
     run_command(C_WRITE, T_ROOT, 0, 4);
@@ -1415,7 +1541,7 @@ module tb_cfg;
     run_command(C_WRITE, T_ROOT, 0, 4);
     commit_write(32'h1, resp, c);
     wait_drain();
-    set_staging(random_image());
+    set_staging(kind_image());
     run_command(C_WRITE, T_ROOT, 0, 4);
     run_command(C_WRITE_BAD, T_ROOT, 0, 4);
     check_entry(T_ROOT, 0, 4);
@@ -1474,7 +1600,7 @@ module tb_cfg;
     longint c;
     traffic = 1'b1;
     flight  = 40;
-    set_staging(random_image());
+    set_staging(kind_image());
     run_command(C_WRITE, T_ROOT, 0, 1);
     commit_write(32'h1, resp, c);
     awvalid = 1'b1;
@@ -1497,7 +1623,7 @@ module tb_cfg;
     end
     if (prof_if.hash_good !== '1) fail("hash good bits after reset");
     if (epoch_if.active !== 1'b0) fail("epoch survived reset");
-    set_staging(random_image());
+    set_staging(kind_image());
     run_command(C_WRITE, T_ROOT, 0, 1);
     check_entry(T_ROOT, 0, 1);
   endtask
@@ -1601,6 +1727,8 @@ module tb_cfg;
     test_hash_profiles();
     $display("[%0d] validators", cycle);
     test_validators();
+    $display("[%0d] validator_kinds", cycle);
+    test_validator_kinds();
     $display("[%0d] random", cycle);
     test_random(400);
     $display("[%0d] reset_midway", cycle);
