@@ -1018,6 +1018,14 @@ the eight minimums of ``validator_min_len``, which is compared with
 ``min_len`` (bits 10:3 of the same word). Both images hold the descriptor
 from bit 0, so one compare serves both tables.
 
+The checksum kind rule is judged beside it from the same word. Two 3-bit
+compares of ``validator`` with 1 and 2 and two 4-bit compares of
+``csum_kind`` (bits 23:20) with its own IP kind give ``ipv4_unopened`` and
+``ipv6_unopened``, whose OR (``validator_unopened``) joins the short
+minimum in ``descriptor_bad`` and so in ``limit_refused``. A node with an
+IP validator therefore always opens the current IP layer that bounds the
+layers inside it.
+
 ``rpe_hash_check`` is the one parity check of the hash profiles. It takes
 the value that every profile will hold after the next edge (``hash_next``
 in the controller), forms the parity of the 372-bit image against the

@@ -9,7 +9,8 @@ reviewed the same way, and its cases follow as rows 17 to 23. Rows 24
 to 26 come from the review of the checksum validation plan, rows 27 and
 28 from the review of the steering hash plan, rows 29 to 31 from the
 review of the second pass plan, and rows 32 and 33 from the same review's
-cases for the per-layer validators. The
+cases for the per-layer validators. Row 34 comes from a review of the
+validators as built. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. A run that covers only part of a case
@@ -367,3 +368,22 @@ says which part.
      - ``valid_ip_length`` (outer IPv4 and IPv6 lengths above, equal to
        and below the frame, in packets held whole and longer than the
        window, and an inner layer longer than its outer one)
+   * - 34
+     - A 200-byte frame holds Ethernet, IPv4 with total length 100 and an
+       inner IPv4 with total length 120, both nodes with the IPv4 validator
+       and no checksum kind. Only the IP checksum kinds open the current IP
+       layer, so no layer existed at the inner node. It was taken as the
+       outermost IP layer, compared with the packet end and passed, where
+       the kernel drops the packet.
+     - high
+     - A ``WRITE`` or ``WRITE_BAD`` of a match or root entry whose
+       descriptor names the IPv4 validator with any checksum kind but IPv4,
+       or the IPv6 validator with any checksum kind but IPv6, is refused
+       with ``SLVERR`` in cycle c, beside the validator minimum. An IP
+       checksum kind without a validator stays legal.
+     - ``unit_cfg`` (each IP validator with all 15 other checksum kinds on
+       a match and a root entry, by ``WRITE`` and ``WRITE_BAD``, refused
+       with the entry unchanged, and accepted with its own kind, at and
+       above its minimum), ``valid_refusal`` (the refusal at the ports,
+       and the case above with both checksum kinds set, ending at the inner
+       IPv4 with rule 4)

@@ -1069,15 +1069,23 @@ a smaller ``min_len`` than its validator's minimum is refused (see `Table
 commands`_). Every byte a validator reads has therefore passed the minimum
 bound of step 3.
 
+The same commands are refused when the descriptor names validator 1
+(IPv4) with any checksum kind but 1 (IPv4), or validator 2 (IPv6) with any
+checksum kind but 2 (IPv6). Kind 0 and kinds 9 to 15 are refused beside an
+IP validator like every other kind. A descriptor with checksum kind IPv4
+or IPv6 and validator 0, or a validator that is not an IP validator, is
+accepted.
+
 Validator rules
 ---------------
 
 Let a be the node's cursor as a packet offset, in either pass. The rules
 that compare lengths use the current IP layer of `Checksum validation`_ as
 the walk left it before this node, with its IP end e. That layer is made
-only by nodes of checksum kind IPv4 and IPv6, so an IP node whose end must
-bound later layers needs the checksum kind as well as the validator. The
-layer is usable when it exists, is not fragmented and its end is known.
+only by nodes of checksum kind IPv4 and IPv6. A table can hold an IP
+validator only with its own checksum kind (see `Validator codes`_), so
+every IP validator node that counts makes the current IP layer for the
+nodes after it. The layer is usable when it exists, is not fragmented and its end is known.
 Its end is unknown when an IPv6 node with payload length 0 (a jumbogram)
 made it. The unverifiable mark of an IPv6 routing node does not change
 this. A rule that uses e does not apply while the layer is not usable,
@@ -1248,6 +1256,17 @@ E = 38 + 120 = 158 passes it. The walk ends at the inner IPv4 with
 ``VALIDATION`` and rule 4, stop cursor 38 and header count 3. The outer
 node's IPv4 header check is reported as usual, and the outer IP length
 result is none.
+
+IP in IP. A 200-byte frame holds Ethernet, IPv4 at c = 14 with total
+length 100 and an inner IPv4 at 34 with total length 120, both nodes with
+checksum kind and validator IPv4. The outer node passes with E = 114, below
+the packet end, and makes the current IP layer with e = 114. At the inner
+node E = 34 + 120 = 154 passes e, so the walk ends there with
+``VALIDATION`` and rule 4, stop cursor 34 and header count 2. Without the
+checksum kind the outer node would make no IP layer, and the inner node
+would be compared with the packet end and pass, where the kernel drops the
+packet. Such descriptors are refused by the table write, so the graph
+cannot be loaded that way.
 
 Tables
 ======
@@ -1673,20 +1692,22 @@ enabled field has an area code above 4 or ends past its area
 (``offset`` + ``len_m1`` + 1 > 32). Fields that are not enabled are not
 checked. A match or root image breaks the validator minimum when the
 ``min_len`` of its descriptor is below the minimum of its ``validator``
-(see `Validator codes`_). A
+(see `Validator codes`_). It breaks the checksum kind rule when its
+``validator`` is 1 and its ``csum_kind`` (``TBL_DATA9`` bits 23:20) is not
+1, or its ``validator`` is 2 and its ``csum_kind`` is not 2. A
 command responds with ``SLVERR`` and changes nothing when its code, table,
 stage or index is out of range, when it is ``WRITE`` or ``WRITE_BAD`` of a
 hash profile that breaks a profile limit, when it is ``WRITE`` or
 ``WRITE_BAD`` of a match or root entry whose image breaks the validator
-minimum, when it is ``WRITE`` or
+minimum or the checksum kind rule, when it is ``WRITE`` or
 ``WRITE_BAD`` on an entry that is a member of the active epoch, when it is any command but
 ``READ`` while the drain is busy, or when it is any command at all while the
 digest is busy. The parity bit is the XOR of every bit of the entry's image.
 
 A command is timed from its cycle c, the cycle in which both the address
 and the data of its ``TBL_CMD`` write have been received. The range, hash
-profile limit, validator minimum, drain and digest conditions are decided
-in cycle c, and a command refused by them
+profile limit, validator minimum, checksum kind rule, drain and digest
+conditions are decided in cycle c, and a command refused by them
 responds from cycle c+1 like any other register write. Every other command
 runs as the table below shows and responds from cycle c+3.
 
@@ -1698,7 +1719,8 @@ runs as the table below shows and responds from cycle c+3.
      - command not refused in cycle c
    * - c
      - the code, table, stage and index, the hash profile limits, the
-       validator minimum, the drain and the digest are checked
+       validator minimum, the checksum kind rule, the drain and the digest
+       are checked
    * - c+1
      - the entry is read, and the port accepts no read
    * - c+2

@@ -1215,7 +1215,10 @@ and end with the statistics check.
        without traffic, a read and a write in one cycle, an access in
        the first cycle after reset, and ``PKT_IN`` read as a low and a high
        word across the carry into bit 32 with the address left on the bus
-       between the two reads
+       between the two reads, and each IP validator written with all 15
+       other checksum kinds into a match and a root entry, refused in cycle
+       c with the entry and the staging unchanged, beside its own kind and
+       IP kinds without an IP validator, which are accepted
    * - ``unit_egress``
      - delay, order and pairing of metadata under random and
        ``tvalid``-waiting receivers, and reset in mid-traffic
@@ -2406,6 +2409,16 @@ because its testbench, like the block, always gave a start its part. The
 testbench gained a phase of such starts with assertions off and a reset
 after it, which catches the row. m289 is the default of a structure whose
 every field the same block writes, and it is proved.
+
+The refusal of an IP validator without its own checksum kind added four
+rows (m291 to m294), on the lines of ``ipv4_unopened``, ``ipv6_unopened``,
+``validator_unopened`` and ``descriptor_bad`` in ``rpe_table_ctrl``, drawn
+with ``--added-since 9e8f747 --units rpe_table_ctrl.sv --grep
+'unopened|descriptor_bad'``. All four were caught by ``unit_cfg`` in a run
+of ``dv/mutants/run_mutants.sh m291 m292 m293 m294``, m291 and m294 by the
+testbench and m292 and m293 by ``a_descriptor_limits`` of
+``rpe_cfg_checker``. With that assertion removed from a copy, the
+testbench alone catches all four.
 
 The figures below were taken on the shared machine at a load average of
 about 9, with ``/usr/bin/time``, on the rows named on the command line of

@@ -395,6 +395,13 @@
 #define RPE_VALID_VXLAN_MIN_LEN 8u
 #define RPE_VALID_GENEVE_MIN_LEN 1u
 
+/* an IP validator needs its own checksum kind, a table WRITE with any other kind is refused */
+#define RPE_VALID_IPV4_CSUM_KIND RPE_CSUM_IPV4
+#define RPE_VALID_IPV6_CSUM_KIND RPE_CSUM_IPV6
+#define RPE_VALID_KIND_OK(validator, kind) \
+  (((validator) != RPE_VALID_IPV4 || (kind) == RPE_VALID_IPV4_CSUM_KIND) && \
+   ((validator) != RPE_VALID_IPV6 || (kind) == RPE_VALID_IPV6_CSUM_KIND))
+
 /* failing rule in the status word, numbered per validator */
 #define RPE_RULE_NONE 0u
 #define RPE_RULE_IPV4_VERSION 1u

@@ -114,7 +114,8 @@ parses as the kernel would.
   end of a packet not held whole in its window is compared with the packet
   length at egress, reported on `m_axis_tiplen` with the end segment and
   counted in `IP_LENGTH_BAD`. A table write whose minimum length does not
-  cover the bytes its validator reads is refused.
+  cover the bytes its validator reads is refused, and so is one that names
+  an IP validator without its own IP checksum kind.
 - `ID` and `VERSION` registers, with `VERSION` reading 1.4 (0x00010004).
 
 The specification is `doc/interface.rst`, the unit structure and timing
@@ -217,7 +218,6 @@ recorded in `doc/verification.rst`.
 | `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 the stimulus draws 29 to 39 second-pass packets that are good with their addresses before the base, under the testbench's own floor of 40, so the run fails with no mismatch of a result. The runs are listed in `dv/known_failures.txt`. |
 | coverage points not reached | `make coverage` leaves one line and five branch points of `rtl/` unreached and keeps them in the figures as missed. The saturation of `PAR_COUNT` in `rpe_par_capture` needs 2^32 parity reports. The `return` arms of `ptr_next` in `rpe_skid_fifo` and `normalised_count` in `rpe_rx_normalise` are taken but not counted by Verilator 5.052, and the function `section_delay` of `rpe_lane_delay` (a line and two branches) runs only while the design is elaborated. |
 | proofs not run on release 1.4 | `make formal` last ran on release 1.3. The bounds harnesses instantiate `rpe_parse_stage`, which now holds the validator, and no proof has run on the release 1.4 RTL. |
-| validators need the checksum IP layer | The validators take the current IP layer from the checksum state, which only nodes with an IPv4 or IPv6 checksum kind set. A graph that names IP validators without those kinds makes every IP validator node outermost, so an inner layer is checked against the packet end instead of its outer layer (`doc/interface.rst`). |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
 | overflow test weakness | The `overflow` test checks that a cut packet holds a prefix of its data and the counters, but not that it ends exactly at its last written segment. The ingress unit test checks that. |
 | statistics clear under traffic | The report cycle of a packet is not visible at the ports, so after a `STATS_CTRL` clear under traffic the `stats` test checks `PKT_IN` and `PKT_OUT` exactly and the exception and node counters against a range. A clear on an idle link is checked exactly, and counter wrap is tested only in `unit_stats`. |
