@@ -246,9 +246,10 @@ module rpe_cfg_checker
   end
 
   // descriptors: the validator minimum, and an ip validator only with its own checksum kind
-  function automatic logic descriptor_legal(input desc_t desc);
+  function automatic logic descriptor_legal(input validator_e validator, input csum_kind_e kind,
+                                            input logic [7:0] min_len);
     int minimum;
-    unique case (desc.validator)
+    unique case (validator)
       VALID_IPV4:   minimum = 4;
       VALID_IPV6:   minimum = 40;
       VALID_TCP:    minimum = 13;
@@ -258,15 +259,24 @@ module rpe_cfg_checker
       VALID_GENEVE: minimum = 1;
       default:      minimum = 0;
     endcase
-    return (int'(desc.min_len) >= minimum) &&
-        !((desc.validator == VALID_IPV4) && (desc.csum_kind != CSUM_IPV4)) &&
-        !((desc.validator == VALID_IPV6) && (desc.csum_kind != CSUM_IPV6));
+    return (int'(min_len) >= minimum) && !((validator == VALID_IPV4) && (kind != CSUM_IPV4)) &&
+        !((validator == VALID_IPV6) && (kind != CSUM_IPV6));
   endfunction
 
   logic [ROOTS-1:0] root_legal;
+  logic             action_legal;
 
   always_comb begin
-    for (int i = 0; i < ROOTS; i++) root_legal[i] = descriptor_legal(root[i].entry.root);
+    for (int i = 0; i < ROOTS; i++) begin
+      root_legal[i] = descriptor_legal(
+          root[i].entry.root.validator, root[i].entry.root.csum_kind, root[i].entry.root.min_len
+      );
+    end
+    action_legal = descriptor_legal(
+        table_store.entry.action.validator,
+        table_store.entry.action.csum_kind,
+        table_store.entry.action.min_len
+    );
   end
 
   // reset
@@ -336,7 +346,7 @@ module rpe_cfg_checker
   // descriptor that breaks its limits
   a_descriptor_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (root_legal == '1) && (!table_write || descriptor_legal(table_store.entry.action)));
+      (root_legal == '1) && (!table_write || action_legal));
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) commit_taken);
