@@ -245,6 +245,40 @@ module rpe_cfg_checker
     end
   end
 
+  // descriptors: the validator minimum, and an ip validator only with its own checksum kind
+  function automatic logic descriptor_legal(input validator_e validator, input csum_kind_e kind,
+                                            input logic [7:0] min_len);
+    int minimum;
+    unique case (validator)
+      VALID_IPV4:   minimum = 4;
+      VALID_IPV6:   minimum = 40;
+      VALID_TCP:    minimum = 13;
+      VALID_UDP:    minimum = 6;
+      VALID_GRE:    minimum = 2;
+      VALID_VXLAN:  minimum = 8;
+      VALID_GENEVE: minimum = 1;
+      default:      minimum = 0;
+    endcase
+    return (int'(min_len) >= minimum) && !((validator == VALID_IPV4) && (kind != CSUM_IPV4)) &&
+        !((validator == VALID_IPV6) && (kind != CSUM_IPV6));
+  endfunction
+
+  logic [ROOTS-1:0] root_legal;
+  logic             action_legal;
+
+  always_comb begin
+    for (int i = 0; i < ROOTS; i++) begin
+      root_legal[i] = descriptor_legal(
+          root[i].entry.root.validator, root[i].entry.root.csum_kind, root[i].entry.root.min_len
+      );
+    end
+    action_legal = descriptor_legal(
+        table_store.entry.action.validator,
+        table_store.entry.action.csum_kind,
+        table_store.entry.action.min_len
+    );
+  end
+
   // reset
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid);
@@ -307,6 +341,12 @@ module rpe_cfg_checker
   assert property (@(posedge clk) disable iff (!rst_n) hash_good == hash_good_expected);
   a_hash_limits :
   assert property (@(posedge clk) disable iff (!rst_n) hash_in_limits == '1);
+
+  // the match bank and the roots start from zero, so only a refused write could store a
+  // descriptor that breaks its limits
+  a_descriptor_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (root_legal == '1) && (!table_write || action_legal));
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) commit_taken);
