@@ -1180,21 +1180,24 @@ with the second pass on, each packet as the model gives it.
 Results
 -------
 
-Figures from ``make synth``, one unit at a time. Cells
-include the buffers that ABC inserts. Slack is the worst setup slack of
-the unit at 2,604 ps, and depth counts the cells on that path after the
-launching register, buffers included. Register to
-register is the worst path that starts and ends on registers of the unit,
-and it leaves out the port budgets.
+Every unit was measured on one tree (commit 4db37b5) with ``make synth
+SYNTH_UNITS=<unit>``, one unit at a time, and the figures were gathered
+into one report by ``syn/run_synth.sh --report-only``. Cells include the
+buffers that ABC inserts, and macros counts the ``fakeregfile_64x64``
+instances. Slack is the worst setup slack of the unit at 2,604 ps, and
+depth counts the cells on that path after the launching register, buffers
+included. Register to register is the worst path that starts and ends on
+registers of the unit, and it leaves out the port budgets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 9 8 9 8 6 26 18
+   :widths: 15 9 8 8 7 8 6 24 15
 
    * - unit
      - cells
      - buffers
      - flip-flops
+     - macros
      - slack (ps)
      - depth
      - worst path
@@ -1203,32 +1206,36 @@ and it leaves out the port budgets.
      - 105,347
      - 11,136
      - 15,654
+     - none
      - 220.1
      - 14
      - ``slot_1`` to the key on ``match_req``, within its 900 ps budget
      - 1,354.6, depth 23 (flag-field profile to the cycle 2 flag offsets)
    * - ``rpe_xmatch``
-     - 160,561
-     - 21,449
-     - 12,704
-     - 297.2
-     - 17
+     - 161,908
+     - 21,730
+     - 12,800
+     - none
+     - 280.4
+     - 16
      - key on ``req`` to the hit index on ``rsp``, within the 1,000 ps
        compare budget, with three comparator sets
-     - 2,377.6, depth 4 (stored entry hold)
+     - 2,375.8, depth 4 (stored entry hold)
    * - ``rpe_tlv``
-     - 401,227
-     - 62,932
-     - 9,156
-     - 1,010.4
-     - 20
-     - ``advance`` through the buffer tree of its enable to the cycle 2
-       pointer registers
-     - 1,212.9, depth 26 (cycle 1 profile to the cycle 2 records)
+     - 416,021
+     - 64,132
+     - 9,300
+     - none
+     - 1,005.4
+     - 18
+     - ``advance`` through the buffer tree of its enable to the doubling
+       step registers ``jump_4``
+     - 1,216.8, depth 27 (cycle 1 profile to the cycle 2 records)
    * - ``rpe_lane_tail``
      - 171,170
      - 14,172
      - 28,978
+     - none
      - 366.8
      - 25
      - ``slot`` through the region pick and mux to ``engine_region``, port
@@ -1237,132 +1244,149 @@ and it leaves out the port budgets.
      - 1,423.4, depth 23 (end-around carry add of an IPv4 header range in
        ``rpe_csum_window``)
    * - ``rpe_csum_window``
-     - 72,505
-     - 3,333
-     - 1,966
-     - 718.8
-     - 26
-     - ``range_end`` of an L4 check through the capacity compare, the stop
-       select and a byte mask into the cycle 1 carry-save registers, within
-       its 651 ps input budget
-     - 1,459.8, depth 23 (end-around carry add of an IPv4 header range)
+     - 73,182
+     - 3,366
+     - 2,196
+     - none
+     - 720.8
+     - 27
+     - ``l4_check`` through the range select into the cycle 1 registers of
+       an L4 range, within its 651 ps input budget
+     - 1,368.1, depth 24 (end-around carry add of an IPv4 header range)
    * - ``rpe_md_extract``
      - 498,288
      - 80,189
      - 20,816
+     - none
      - 1,430.9
      - 11
      - ``records`` to the coarse shift data registers
      - 1,941.7, depth 11 (coarse shift to the area data registers)
    * - ``rpe_md_assemble``
-     - 192,065
-     - 21,400
-     - 10,947
-     - 1,456.2
-     - 10
+     - 200,176
+     - 21,937
+     - 12,163
+     - none
+     - 1,452.0
+     - 11
      - ``engine_keep`` to the region data registers
-     - 2,189.6, depth 7 (``block_valid`` to the output registers)
+     - 2,187.1, depth 7 (``block_valid`` to the output registers)
    * - ``rpe_toeplitz``
      - 60,066
      - 6,072
      - 766
+     - none
      - 1,003.1
      - 22
      - ``md`` through the area select, the offset shift and a product
        tree to the hash register, within its 651 ps input budget
      - 1,468.0, depth 26 (``field_area`` to the hash register)
    * - ``rpe_ingress``
-     - 68,182
-     - 9,599
-     - 15,802
-     - 166.9
-     - 11
+     - 68,189
+     - 9,645
+     - 15,808
+     - 64
+     - 196.3
+     - 10
      - ``advance`` through the deep capture write select to the entry byte
        counts ``u_deep.count_q``, within its 651 ps input budget, through
        one unbuffered macro enable net
-     - 605.5, depth 14 (head capture ``p2_end`` to the same counts)
+     - 659.6, depth 13 (head capture ``p2_end`` to the same counts)
    * - ``rpe_egress``
      - 114,678
      - 10,513
      - 21,896
+     - 66
      - 375.8
      - 7
      - ``advance`` register to the write enable of a delay line macro,
        through one unbuffered macro enable net
      - the same path
    * - ``rpe_cfg``
-     - 145,127
-     - 23,692
+     - 145,050
+     - 23,620
      - 18,615
-     - 917.4
-     - 26
+     - none
+     - 850.2
+     - 25
      - ``s_axil_araddr`` through the statistics read decode to the high
        half hold register
-     - 1,478.3, depth 21 (digest chaining value to the partial sum of the
-       SHA-256 core)
+     - 1,377.6, depth 25 (SHA-256 round register ``e`` to ``a``)
    * - ``rpe_deep_capture``
      - 17,030
      - 1,415
      - 2,426
+     - 32
      - 786.1
      - 9
      - ``deep.index`` through the entry select to the read byte count,
        within its 651 ps input budget
      - 1,232.4, depth 15 (``current_index`` to the entry byte counts)
    * - ``rpe_pass_handover``
-     - 126,826
-     - 14,383
-     - 9,494
-     - 551.3
-     - 17
-     - ``lane_1_slot`` through 13 buffers of its fanout tree and the
-       handover select to ``deep.index``, port to port, with
-       ``rpe_window_shift`` inside
-     - 1,675.9, depth 19 (built slot to the resume registers)
+     - 130,991
+     - 15,061
+     - 9,560
+     - none
+     - 396.1
+     - 21
+     - ``lane_1_slot`` through its fanout tree and the handover select to
+       ``deep.index``, port to port, with ``rpe_window_shift`` inside
+     - 1,659.8, depth 20 (built slot to the resume registers)
    * - ``rpe_pass_merge``
-     - 2,445
-     - 230
-     - 249
-     - 941.3
+     - 2,943
+     - 279
+     - 354
+     - none
+     - 934.5
      - 8
      - ``walk_status`` to ``status``, port to port
-     - 2,375.6, depth 3 (held result)
+     - 2,365.5, depth 3 (held result)
    * - ``rpe_lane_delay``
-     - 9,647
-     - 781
-     - 1,668
-     - 482.1
+     - 9,733
+     - 792
+     - 1,686
+     - 26
+     - 424.4
      - 2
      - ``advance`` to the write enable of the section RAM, through one
        unbuffered macro enable net
-     - 931.2, depth 4 (write row to the macro read address)
+     - 876.1, depth 6 (write address to the ring valid bit)
    * - ``rpe_top``
-     - 397,364
-     - 44,737
-     - 93,855
-     - 600.4
-     - 14
-     - receive normaliser state to the skid FIFO error flags in
-       ``rpe_ingress``, with the leaf units as black boxes
+     - 1,073,207
+     - 114,265
+     - 169,566
+     - 182
+     - -558.0
+     - 11
+     - ``advance`` register through two unbuffered macro enable nets to
+       the deep capture byte counts ``u_ingress.u_deep.count_q``, with the
+       leaf units as black boxes
      - the same path
 
-The rows of ``rpe_parse_stage``, ``rpe_lane_tail``, ``rpe_egress`` and
-``rpe_cfg`` were measured on release 1.4 with ``make synth
-SYNTH_UNITS=<units>``, and those of ``rpe_xmatch``, ``rpe_csum_window``,
-``rpe_ingress`` and the four second-pass units on release 1.3. The row of
-``rpe_toeplitz`` is from release 1.2.
-The other rows are from release 1.0 and were not run again. The window is
-timed alone and inside the tail, and ``make synth`` without
+The window is timed alone and inside the tail, and ``make synth`` without
 ``SYNTH_UNITS`` reaches it only through the tail. The second-pass variants
-(``PASS`` = 1) were timed from a copy of ``syn/synth.tcl`` with the
-parameter set: ``rpe_lane_tail`` +226.6 ps (187,190 cells) and
+(``PASS`` = 1) were timed on an earlier tree from a copy of
+``syn/synth.tcl`` with the parameter set: ``rpe_lane_tail`` +226.6 ps (187,190 cells) and
 ``rpe_csum_window`` +349.7 ps (86,715 cells).
 
-The ``rpe_lane_delay`` row was measured again after its short section
-became a register chain. At its defaults the unit is one ring and a wire,
-which that change leaves as they were. At the parameters of the top
-(``DELAY`` = 38, ``TAP_DELAY`` = 34) it was timed from a copy of
-``syn/synth.tcl`` with the parameters set, and gives +236.4 ps with 30,244
+The top misses setup by 558.0 ps, so ``make synth`` fails on this tree.
+Its worst path is the worst path of ``rpe_ingress``, but it starts at the
+``advance`` register instead of a port with a 651 ps budget. That register
+drives 124 loads (593 fF, most of them macro pins) with a slew of 2.1 ns
+and takes 1,055 ps, and the deep capture write select then drives 37
+macro enables and takes another 1,059 ps. The path is 11 cells deep. The
+top has grown from 397,364 cells on release 1.0 to 1,073,207, and it was
+not run in between.
+
+The top holds 182 macros, two more than the memory table above, because
+each lane delay ring takes 26 columns on this tree (the ``rpe_lane_delay``
+row) where that table gives 25. ``make macro-test`` counted those columns
+on an earlier tree of release 1.4 and was not run on this one.
+
+At its defaults ``rpe_lane_delay`` is one ring and a wire. At the
+parameters of the top (``DELAY`` = 38, ``TAP_DELAY`` = 34) it was timed on an earlier tree of
+release 1.4 from a copy of ``syn/synth.tcl`` with the parameters set, after
+its short section became a register chain, and gave +236.4 ps with 30,244
 cells, 8,056 flip-flops and 25 macros, 10,579.8 um\ :sup:`2` in all. Its
 worst path runs from ``advance`` through the unbuffered enable net of the
 ring to one of its valid bits. With both sections as rings the unit held
@@ -1370,11 +1394,13 @@ ring to one of its valid bits. With both sections as rings the unit held
 macro enable net.
 
 In ``rpe_ingress``, ``rpe_egress`` and ``rpe_lane_delay`` the worst path
-passes one small cell that drives 25 to 37 loads, most of them macro
-write enables, with a slew near 2 ns, and that cell alone takes 846 to 1,066 ps. ABC
-buffers a net for the loads it sees, and the macro pins lie outside its
-netlist, so these nets stay unbuffered until the repair step of layout.
-The slack of these three rows is therefore pessimistic.
+passes one small cell that drives 26 to 37 loads, most of them macro
+write enables, with a slew near 2 ns, and that cell alone takes 878 to
+1,063 ps. ABC buffers a net for the loads it sees, and the macro pins lie
+outside its netlist, so these nets stay unbuffered until the repair step
+of layout. The slack of these three rows and of the top is therefore
+pessimistic, but the top has not been laid out, so its path is not known
+to close.
 
 The ``rpe_parse_stage`` row includes the hash profile check, the
 second-pass inputs and the layer validator. Release 1.3 gave +201.6 ps on
@@ -1389,81 +1415,116 @@ least 1,522.6 ps of slack.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 20 20 20 15
+   :widths: 24 18 16 14 14 14
 
    * - unit
      - cell area (um\ :sup:`2`)
      - whole run (s)
      - Yosys (s)
      - ABC pass (s)
+     - Yosys peak (MB)
    * - ``rpe_parse_stage``
      - 13,933.4
-     - 86
-     - 64
-     - 39
+     - 61
+     - 46
+     - 28
+     - 400
    * - ``rpe_xmatch``
-     - 19,126.3
-     - 121
-     - 103
-     - 67
+     - 19,243.8
+     - 87
+     - 73
+     - 54
+     - 556
+   * - ``rpe_tlv``
+     - 44,171.7
+     - 976
+     - 919
+     - 809
+     - 1,590
    * - ``rpe_lane_tail``
      - 25,335.6
-     - 408
-     - 382
-     - 200
+     - 257
+     - 236
+     - 123
+     - 1,927
    * - ``rpe_csum_window``
-     - 9,313.0
-     - 474
-     - 466
-     - 131
+     - 9,430.3
+     - 189
+     - 182
+     - 112
+     - 1,647
+   * - ``rpe_md_extract``
+     - 54,398.4
+     - 392
+     - 346
+     - 256
+     - 1,997
+   * - ``rpe_md_assemble``
+     - 24,049.6
+     - 442
+     - 375
+     - 103
+     - 1,415
    * - ``rpe_toeplitz``
      - 7,132.4
-     - 195
-     - 170
-     - 138
+     - 66
+     - 58
+     - 50
+     - 246
    * - ``rpe_ingress``
-     - 25,558.5
-     - 658
-     - 609
-     - 31
+     - 25,560.3
+     - 55
+     - 43
+     - 21
+     - 486
    * - ``rpe_egress``
      - 31,847.9
-     - 130
-     - 103
-     - 51
+     - 78
+     - 58
+     - 34
+     - 451
    * - ``rpe_cfg``
-     - 19,249.3
-     - 198
-     - 171
-     - 95
+     - 19,226.6
+     - 121
+     - 104
+     - 66
+     - 599
    * - ``rpe_deep_capture``
      - 9,497.1
-     - 25
-     - 17
-     - 6
-   * - ``rpe_pass_handover``
-     - 14,492.4
-     - 1,346
-     - 1,018
-     - 85
-   * - ``rpe_pass_merge``
-     - 308.0
-     - 5
-     - 3
-     - 0
-   * - ``rpe_lane_delay``
-     - 7,038.7
-     - 21
-     - 11
+     - 12
+     - 9
      - 4
+     - 180
+   * - ``rpe_pass_handover``
+     - 14,907.2
+     - 96
+     - 74
+     - 54
+     - 513
+   * - ``rpe_pass_merge``
+     - 377.7
+     - 3
+     - 2
+     - 0
+     - 103
+   * - ``rpe_lane_delay``
+     - 7,282.1
+     - 6
+     - 3
+     - 1
+     - 120
+   * - ``rpe_top``
+     - 192,485.3
+     - 1,444
+     - 1,348
+     - 645
+     - 6,396
 
 The cell area includes the macros, 229.3 um\ :sup:`2` each. The times are
-wall-clock, with the ABC pass as Yosys reports it. The runs shared the 8
-cores with other builds at load averages of 12 to 50, and at times the
-machine had no free memory, which is where most of the time went. The
-``rpe_pass_handover`` run, for example, spent 39 s of user and 214 s of
-system time in Yosys over 1,018 s. The peak memory of every release 1.3
-and 1.4 run in this table was under 2 GB.
+wall-clock, with the ABC pass and the peak memory as Yosys reports them.
+The runs were niced and shared the 8 cores with other builds at load
+averages of about 5 to 9, with at least 11 GB of memory free. Every run
+stayed under its 8 GB cap, and the top peaked at 6.4 GB.
 
 The paths below are named in ``syn/named_paths.tcl`` and reported by
 ``make synth`` whether or not they are the worst of their unit.
@@ -1479,18 +1540,18 @@ The paths below are named in ``syn/named_paths.tcl`` and reported by
      - start and end
    * - SHA-256 round, one per cycle
      - ``rpe_cfg``
-     - 1,493.7
-     - 22
-     - ``u_core`` round register ``e`` to ``e``
+     - 1,377.6
+     - 25
+     - ``u_core`` round register ``e`` to ``a``
    * - statistics counters, 48 bits, two packets per cycle
      - ``rpe_cfg``
-     - 1,664.3
-     - 17
-     - low word of ``PKT_OUT`` to the registered carry of ``u_pkt_out``
+     - 1,626.4
+     - 19
+     - a low word to the registered carry of ``u_pkt_in``
    * - statistics node counters, up to 24 visits per cycle
      - ``rpe_cfg``
-     - 1,542.2
-     - 21
+     - 1,519.4
+     - 23
      - low word bit 0 to bit 31 of a node counter
    * - Toeplitz product, four fields of 16 bytes
      - ``rpe_toeplitz``
@@ -1499,21 +1560,21 @@ The paths below are named in ``syn/named_paths.tcl`` and reported by
      - ``field_area`` to the hash register
    * - TLV doubling steps of 1 and 2
      - ``rpe_tlv``
-     - 1,460.9
-     - 20
-     - ``jump_2`` to ``reached_3``
+     - 1,466.3
+     - 22
+     - ``jump_2`` to ``jump_3``
    * - TLV doubling steps of 4 and 8
      - ``rpe_tlv``
-     - 1,426.7
-     - 20
+     - 1,378.4
+     - 21
      - ``jump_3`` to ``reached_4``
    * - TLV doubling steps of 16 and 32
      - ``rpe_tlv``
-     - 1,425.4
-     - 21
+     - 1,433.0
+     - 22
      - ``jump_4`` to ``reached_5``
 
-Every figure above meets 2,604 ps. The lane tail was run first with its
+Every figure above meets 2,604 ps except that of the top. The lane tail was run first with its
 extractor and assembler inside it, and that run was stopped after 15
 minutes in the frontend on a loaded machine. They and the hash unit are
 therefore synthesized separately (``SYNTH_TAIL_BLACKBOXES``), and the paths

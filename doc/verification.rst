@@ -3543,6 +3543,31 @@ unit that a release does not list kept its earlier figure.
      - +166.9
      - 68,182
      - 64 macros, through an unbuffered macro write-enable net
+   * - 1.4
+     - ``rpe_parse_stage`` with the layer validator
+     - +220.1
+     - 105,347
+     -
+   * - 1.4
+     - ``rpe_lane_tail``
+     - +366.8
+     - 171,170
+     -
+   * - 1.4
+     - ``rpe_egress``
+     - +375.8
+     - 114,678
+     - on a macro write-enable net that layout buffers
+   * - 1.4
+     - ``rpe_cfg``
+     - +917.4
+     - 145,127
+     -
+
+On commit 4db37b5 of release 1.4 every unit of ``SYNTH_UNITS``, the top
+included, and ``rpe_csum_window`` were run again on one tree, and their
+figures replace the older ones in the design manual. The top missed setup there by 558.0 ps, on two
+unbuffered macro enable nets.
 
 The second-pass variants (``PASS`` = 1) were run from a copy of
 ``syn/synth.tcl`` with the parameter set, because ``make synth`` builds

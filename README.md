@@ -193,7 +193,7 @@ recorded in `doc/verification.rst`.
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): line points 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more, `rpe_validate` at 25 of 25 lines and 18 of 18 branches, with 4 exclusions, 30 of 30 cover points and 492 of 492 covergroup bins (`cg_validation` 40 of 40, `cg_checksum` 36 of 36 with the IP length results), over every top-level test and all 17 unit testbenches | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on the final release 1.3 tree in 2,834 s, two at a time, each inside its 900 s limit (the longest, `frame_order_pass`, took 846 s on a loaded machine). The depths and what is not proved are given under known issues | `make formal` |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run. The worst is `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, 68,182 cells, 64 macros), through an unbuffered macro write-enable net. Release 1.4 runs: `rpe_parse_stage` with the validator +220.1 ps (105,347 cells), `rpe_egress` +375.8 ps (114,678 cells), `rpe_lane_tail` +366.8 ps and `rpe_cfg` +917.4 ps. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2. Per unit in `doc/design.rst` | `make synth` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Not met by the top on commit 4db37b5: -558.0 ps (1,073,207 cells, 182 macros), on two macro enable nets that stay unbuffered before layout. Met by every unit run alone on that tree. The worst is `rpe_ingress` with the deep capture at +196.3 ps (68,189 cells, 64 macros), on the same kind of net, then `rpe_parse_stage` at +220.1 ps (105,347 cells). Per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.4, 8 cores: 12 min 48 s and 98.6 CPU minutes, every check passing (90 passed, seed 2 28 passed, 173 caught, 10 proved, 2 waived). 2 cores (`taskset -c 0,1`, a coverage run on the other six cores for its first 22 minutes): 46 min 40 s and 92.9 CPU minutes, with the same results. Release 1.3 took 89 min 27 s on 2 cores and 32 min 13 s on 6 on a slower build machine. Steps in `doc/verification.rst` | `.ci/run` |
@@ -209,7 +209,7 @@ recorded in `doc/verification.rst`.
 | waived mutants | m232 (the area select of `rpe_toeplitz`) and m242 (the read select of `rpe_match_bank`) change an output only for an area index or a stage that other units never pass to them. The unit's own ports take those values, so the module proof of `make mutants` cannot show them equivalent, and both are waived. |
 | sixth doubling step | With at most 16 TLVs per region only the first 17 starts matter, so the sixth pointer-doubling step cannot change an output. It is kept because the specification asks for six steps, and a planted fault in it cannot be caught. |
 | one small configuration | The sizes are chosen per build by `RPE_CONFIG_SMALL`, not by parameters, and only `five_tuple` runs at the small configuration. The window stays at 256 bytes and the rules per node at four in both configurations. |
-| synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble` and `rpe_tlv` as black boxes, and `rpe_lane_tail` with its extractor and assembler as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. |
+| synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the top is timed with `rpe_parse_stage`, `rpe_xmatch`, `rpe_md_extract`, `rpe_md_assemble`, `rpe_tlv` and `rpe_toeplitz` as black boxes, and `rpe_lane_tail` with its extractor, assembler and hash unit as black boxes. The paths between these units are covered only by the port budgets in `syn/rpe.sdc`. |
 | layout of one unit only | `make pnr` lays out `rpe_xmatch` at the small configuration and `rpe_ingress` at full size, and only `rpe_xmatch` has been routed, because detailed routing of `rpe_ingress` needs more than the 24 GB of the build machine. `rpe_ingress` with the deep capture RAMs has not been laid out, and the full-size `rpe_xmatch`, `rpe_egress` and `rpe_parse_stage` were not tried, because they are larger than one run on the build machine can take. |
 | port delays in layout | The layout constraint file measures port delays from the clock at one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four corner checks. |
