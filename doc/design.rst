@@ -1198,7 +1198,11 @@ Results
 -------
 
 Every unit was measured on one tree (commit 4db37b5) with ``make synth
-SYNTH_UNITS=<unit>``, one unit at a time, and the figures were gathered
+SYNTH_UNITS=<unit>``, one unit at a time, except ``rpe_cfg``. Its table
+command refusal was then rewritten as one named term per line with the same
+logic, so ``rpe_cfg`` was measured again on the final tree (commit
+b841f71), whose RTL differs from 4db37b5 in ``rpe_table_ctrl`` alone. The
+figures were gathered
 into one report by ``syn/run_synth.sh --report-only``. Cells include the
 buffers that ABC inserts, and macros counts the ``fakeregfile_64x64``
 instances. Slack is the worst setup slack of the unit at 2,604 ps, and
@@ -1320,15 +1324,15 @@ registers of the unit, and it leaves out the port budgets.
        through one unbuffered macro enable net
      - the same path
    * - ``rpe_cfg``
-     - 145,050
-     - 23,620
+     - 144,200
+     - 23,691
      - 18,615
      - none
-     - 850.2
+     - 927.7
      - 25
      - ``s_axil_araddr`` through the statistics read decode to the high
        half hold register
-     - 1,377.6, depth 25 (SHA-256 round register ``e`` to ``a``)
+     - 1,455.5, depth 23 (SHA-256 round register to ``partial``)
    * - ``rpe_deep_capture``
      - 17,030
      - 1,415

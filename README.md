@@ -89,18 +89,18 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | checksum results | every result as the specification gives it | Every top-level test, the five `csum_*` tests among them, compares the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge | `make test` |
 | steering hash | every hash as the specification gives it, and the published receive-side scaling examples | `hash_rss` passes the published key with its five IPv4 and three IPv6 examples, against the published values and the model. The other `hash_*` tests, `five_tuple` and `random` compare bits 348 to 383 of every status word with the model, and `unit_toeplitz` checks 30,885 packets against a bit-serial model | `make test` |
 | second pass | every result as the specification gives it, latency exactly L2 | The twelve second-pass tests and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model over 29,000 packets, of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window | `make test` |
-| per-layer validators | every result as the specification gives it, no added cycle | The seven validator tests compare every status word, `m_axis_tiplen` and every counter with the model over 4,426 packets built by scapy for their outcomes, with every rule of every validator failing in `valid_rules`, all four IP length results in `valid_ip_length` and the latency still 52 (90 with the second pass). `unit_validate` checks 309,866 vectors against a rule model of its own, and `valid_refusal` and `unit_cfg` check the refusal of every validator one byte below its minimum length | `make test` |
+| per-layer validators | every result as the specification gives it, no added cycle | The seven validator tests compare every status word, `m_axis_tiplen` and every counter with the model over 4,426 packets built by scapy for their outcomes, with every rule of every validator failing in `valid_rules`, all four IP length results in `valid_ip_length` and the latency still 52 (90 with the second pass). `unit_validate` checks 309,866 vectors against a rule model of its own, and `valid_refusal` and `unit_cfg` check the refusal of every validator one byte below its minimum length and of each IP validator with every other checksum kind, and `valid_refusal` runs an IPv4 in IPv4 packet whose inner layer fails rule 4 against its outer one | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles (768.0 Mpps) with no drop and about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s with no drop, half of them with an L4 range to the frame's end (`linerate`), and 600 packets at 400.0 Gb/s with the second pass on, no drop (`pass_throughput`) | `make test` |
-| randomized tests over seeds | every seed passes | Release 1.4: seed 2 passes 28 of 28 runs in the clean-clone CI run, `random_valid` among them. The runs on other seeds are those of release 1.3 (`doc/verification.rst`) | `make regress` |
+| randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, 30 of 30 cover points and 492 of 492 bins (`cg_checksum` 36 of 36), over every top-level test and all 17 unit testbenches. `rpe_validate` is at 25 of 25 lines and 18 of 18 branches, and `cg_validation` at 40 of 40 bins | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on the final release 1.3 tree in 2,834 s, two at a time, each inside its 900 s limit (the longest, `frame_order_pass`, 846 s on a loaded machine). Depths and gaps are under known issues | `make formal` |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met in every unit at its latest run, the worst being `rpe_ingress` with the deep capture at +166.9 ps (release 1.3, through an unbuffered macro write-enable net), and on release 1.4 `rpe_parse_stage` with the validator at +220.1 ps, `rpe_egress` +375.8 ps, `rpe_lane_tail` +366.8 ps and `rpe_cfg` +917.4 ps. `rpe_tlv`, `rpe_md_extract`, `rpe_md_assemble` and the top were last run on release 1.0 and `rpe_toeplitz` on release 1.2 (per unit in `doc/design.rst`) | `make synth` |
+| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on release 1.4 (tree 4db37b5, the validator inside the bounds harnesses) in 719 s, two at a time, each inside its 900 s limit, the longest `frame_order_pass` at 184 s. Depths and gaps are under known issues | `make formal` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by every unit run alone, the worst being `rpe_ingress` at +196.3 ps (68,189 cells, 64 macros) and `rpe_parse_stage` at +220.1 ps (105,347 cells). Not met by the top: -558.0 ps (1,073,207 cells, 182 macros) on the `advance` register's unbuffered macro enable nets (known issues). Every unit on tree 4db37b5, and `rpe_cfg` (+927.7 ps) on the final tree, per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.4 took 12 min 48 s and 98.6 CPU minutes on 8 cores, and 46 min 40 s and 92.9 CPU minutes on 2 (`taskset -c 0,1`, with a coverage run on the other six cores for its first 22 minutes), every check passing in both. Steps in `doc/verification.rst` | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.3, not run since the lane output grew by the IP length part: all 9 RAMs of the full-size top are built from 180 `fakeregfile_64x64` models, each checked by name. `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it | `make macro-test` |
+| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.4 (tree 4db37b5): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name. `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. The RAM check was rewritten for the testbench's unit classes and run on that build, not in a whole new run of the target | `make macro-test` |
 | planted faults | every row caught, at most two waived | 185 rows in the clean-clone `.ci/run` of release 1.4: 173 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. Of the 20 rows in the lines the validators added or changed (m271 to m290), 19 are caught, m280 among them by a new phase of `unit_csum_check`, and m289 is proved | `make mutants` |
 
 ## Known issues
@@ -109,7 +109,8 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 |---|---|
 | proofs bounded or at the small configuration | The framing, epoch, minimum-length and TLV timing proofs are bounded (order 30 cycles or 40 with the second pass, latency 28, L2 50, epochs 16, minimum length 6, TLV timing 8), every proof but the window and full-window head proofs runs at the small configuration, and the chain of header and TLV lemmas is checked by reading. |
 | gaps in the proofs | The read side of the epochs, the handover wait RAM returning each slot unchanged, a TLV feed lemma of the second-pass lane, a mode switch between packets and L2 past 15 cycles or with the full ingress are not proved, and an unbounded `abc pdr` run of L2 gave no result in 18 minutes. |
-| proofs not run on release 1.4 | `make formal` last ran on release 1.3, and the bounds harnesses instantiate `rpe_parse_stage`, which now holds the validator. |
+| top misses setup before placement | At 2,604 ps the top fails by 558.0 ps: the `advance` register drives 124 loads, most of them macro pins that synthesis does not buffer, and a deep capture write select drives 37 macro enables. Each unit alone meets timing. The RTL fix (a copy of `advance` per macro group) was not made, and the top has never been laid out. |
+| no proof of the validators | No harness proves what the validators read or decide, or the table command refusals. They rest on simulation, and the bounds harnesses leave the validator and checksum kind fields free. |
 | waived mutants | m232 (`rpe_toeplitz` area select) and m242 (`rpe_match_bank` read select) change an output only for values that other units never pass, so the module proof cannot show them equivalent. |
 | sixth doubling step | With at most 16 TLVs per region the sixth pointer-doubling step, which the specification asks for, cannot change an output, so a fault in it cannot be caught. |
 | one small configuration | Sizes are chosen per build by `RPE_CONFIG_SMALL`, only `five_tuple` runs small, and the window and the four rules per node are the same in both. |
@@ -118,7 +119,9 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | port delays in layout | The layout constraints time ports from one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four checks. |
 | elab splits the design | `make elab` cuts out `rpe_md_assemble`, `rpe_md_merge`, `rpe_parse_stage` and `rpe_tlv`, because a flat check takes over ten minutes, and `make elab ELAB_JOBS=flat` runs it. |
-| `unit_csum_window` on five seeds | On seeds 5, 6, 16, 19 and 20 it draws 29 to 39 second-pass packets that are good with their addresses before the base, under its own floor of 40, and fails with no mismatch of a result (`dv/known_failures.txt`). |
+| mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
+| 800GbE build not built | The four-segment build of the architecture is not started, so the block has the 400GbE ports only. |
+| elab path check and memories | The input to output path check of `make elab` follows combinational cells only, not an asynchronous memory read. None of the cut modules holds a memory. |
 | coverage points not reached | One line and five branches of `rtl/` stay missed: the `PAR_COUNT` saturation (2^32 reports), two `return` arms Verilator does not count, and `section_delay` of `rpe_lane_delay`, which runs only at elaboration. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
 | overflow test weakness | The `overflow` test does not check that a cut packet ends exactly at its last written segment, which the ingress unit test checks. |
