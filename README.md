@@ -99,9 +99,9 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by every unit run alone, the worst being `rpe_ingress` at +196.3 ps (68,189 cells, 64 macros) and `rpe_parse_stage` at +220.1 ps (105,347 cells). Not met by the top: -558.0 ps (1,073,207 cells, 182 macros) on the `advance` register's unbuffered macro enable nets (known issues). Every unit on tree 4db37b5, and `rpe_cfg` (+927.7 ps) on the final tree, per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.4 took 12 min 48 s and 98.6 CPU minutes on 8 cores, and 46 min 40 s and 92.9 CPU minutes on 2 (`taskset -c 0,1`, with a coverage run on the other six cores for its first 22 minutes), every check passing in both. Steps in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | The release 1.4 review tree (b841f71) took 14 min 51 s and 95.7 CPU minutes on 8 cores with an empty HOME, beside one synthesis run, every check passing (90 tests, seed 2 28 of 28). Release 1.4 took 46 min 40 s and 92.9 CPU minutes on 2 cores (`taskset -c 0,1`), not measured again. Steps in `doc/verification.rst` | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Release 1.4 (tree 4db37b5): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name. `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. The RAM check was rewritten for the testbench's unit classes and run on that build, not in a whole new run of the target | `make macro-test` |
-| planted faults | every row caught, at most two waived | 185 rows in the clean-clone `.ci/run` of release 1.4: 173 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. Of the 20 rows in the lines the validators added or changed (m271 to m290), 19 are caught, m280 among them by a new phase of `unit_csum_check`, and m289 is proved | `make mutants` |
+| planted faults | every row caught, at most two waived | 189 rows in the clean-clone `.ci/run` of tree b841f71: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. The four rows in the checksum kind refusal (m291 to m294) are caught by `unit_cfg` | `make mutants` |
 
 ## Known issues
 
