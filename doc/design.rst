@@ -1391,6 +1391,8 @@ The window is timed alone and inside the tail, and ``make synth`` without
 ``rpe_csum_window`` +349.7 ps (86,715 cells).
 
 The top misses setup by 558.0 ps, so ``make synth`` fails on this tree.
+On the final tree (commit b841f71) it misses by 554.7 ps with 1,075,485
+cells, on the same path to the deep capture's ``trunc_q``.
 Its worst path is the worst path of ``rpe_ingress``, but it starts at the
 ``advance`` register instead of a port with a 651 ps budget. That register
 drives 124 loads (593 fF, most of them macro pins) with a slew of 2.1 ns

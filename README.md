@@ -96,7 +96,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, 30 of 30 cover points and 492 of 492 bins (`cg_checksum` 36 of 36), over every top-level test and all 17 unit testbenches. `rpe_validate` is at 25 of 25 lines and 18 of 18 branches, and `cg_validation` at 40 of 40 bins | `make coverage` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on release 1.4 (tree 4db37b5, the validator inside the bounds harnesses) in 719 s, two at a time, each inside its 900 s limit, the longest `frame_order_pass` at 184 s. Depths and gaps are under known issues | `make formal` |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by every unit run alone, the worst being `rpe_ingress` at +196.3 ps (68,189 cells, 64 macros) and `rpe_parse_stage` at +220.1 ps (105,347 cells). Not met by the top: -558.0 ps (1,073,207 cells, 182 macros) on the `advance` register's unbuffered macro enable nets (known issues). Every unit on tree 4db37b5, and `rpe_cfg` (+927.7 ps) on the final tree, per unit in `doc/design.rst` | `make synth` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by every unit run alone, the worst being `rpe_ingress` at +196.3 ps (68,189 cells, 64 macros) and `rpe_parse_stage` at +220.1 ps (105,347 cells). Not met by the top: -554.7 ps on the final tree b841f71 (1,075,485 cells, 182 macros) and -558.0 ps on 4db37b5, on the `advance` register's unbuffered macro enable nets (known issues). Every other unit on tree 4db37b5, and `rpe_cfg` (+927.7 ps) on the final tree, per unit in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | The release 1.4 review tree (b841f71) took 14 min 51 s and 95.7 CPU minutes on 8 cores with an empty HOME, beside one synthesis run, every check passing (90 tests, seed 2 28 of 28). Release 1.4 took 46 min 40 s and 92.9 CPU minutes on 2 cores (`taskset -c 0,1`), not measured again. Steps in `doc/verification.rst` | `.ci/run` |
@@ -109,7 +109,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 |---|---|
 | proofs bounded or at the small configuration | The framing, epoch, minimum-length and TLV timing proofs are bounded (order 30 cycles or 40 with the second pass, latency 28, L2 50, epochs 16, minimum length 6, TLV timing 8), every proof but the window and full-window head proofs runs at the small configuration, and the chain of header and TLV lemmas is checked by reading. |
 | gaps in the proofs | The read side of the epochs, the handover wait RAM returning each slot unchanged, a TLV feed lemma of the second-pass lane, a mode switch between packets and L2 past 15 cycles or with the full ingress are not proved, and an unbounded `abc pdr` run of L2 gave no result in 18 minutes. |
-| top misses setup before placement | At 2,604 ps the top fails by 558.0 ps: the `advance` register drives 124 loads, most of them macro pins that synthesis does not buffer, and a deep capture write select drives 37 macro enables. Each unit alone meets timing. The RTL fix (a copy of `advance` per macro group) was not made, and the top has never been laid out. |
+| top misses setup before placement | At 2,604 ps the top fails by 554.7 ps on the final tree: the `advance` register drives 124 loads, most of them macro pins that synthesis does not buffer, and a deep capture write select drives 37 macro enables. Each unit alone meets timing. The RTL fix (a copy of `advance` per macro group) was not made, and the top has never been laid out. |
 | no proof of the validators | No harness proves what the validators read or decide, or the table command refusals. They rest on simulation, and the bounds harnesses leave the validator and checksum kind fields free. |
 | waived mutants | m232 (`rpe_toeplitz` area select) and m242 (`rpe_match_bank` read select) change an output only for values that other units never pass, so the module proof cannot show them equivalent. |
 | sixth doubling step | With at most 16 TLVs per region the sixth pointer-doubling step, which the specification asks for, cannot change an output, so a fault in it cannot be caught. |
