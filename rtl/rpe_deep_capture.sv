@@ -148,8 +148,9 @@ module rpe_deep_capture
 
   // the first deep segment leaves no earlier than the allocation cycle of its packet, and the next
   // packet with the full flag is allocated only after its own start, so every write goes to the
-  // newest entry
-  assign write_index  = allocate_now ? next_index : current_index;
+  // newest entry. a write needs advance, so the index leaves advance out: the RAM address pins
+  // and the entry state decode then hang on no path from the advance register
+  assign write_index  = allocate ? next_index : current_index;
 
   // entry state
   logic [DEEP_ENTRIES-1:0][DEEP_LEN_W-1:0] count_q;
@@ -161,7 +162,7 @@ module rpe_deep_capture
   logic                                    end_trunc;
 
   always_comb begin
-    count_base    = allocate_now ? '0 : count_q[current_index];
+    count_base    = allocate ? '0 : count_q[current_index];
     count_written = count_base;
     if (take_a) begin
       count_written = count_written + (end_a ? DEEP_LEN_W'(count_a) : SEG_LEN);

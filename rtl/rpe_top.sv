@@ -90,6 +90,31 @@ module rpe_top
   lane_out_t tap_1;
   lane_out_t partial;
 
+  // copies of the advance register of rpe_egress, one per unit it enables. Each is kept apart
+  // in synthesis, so that no copy drives the RAM macro pins of more than one unit, and each equals
+  // advance in every cycle (rpe_top_checker)
+  localparam int ADV_INGRESS = 0;
+  localparam int ADV_LANE_0 = 1;
+  localparam int ADV_LANE_1 = 2;
+  localparam int ADV_LANE_2 = 3;
+  localparam int ADV_HANDOVER = 4;
+  localparam int ADV_DELAY_0 = 5;
+  localparam int ADV_DELAY_1 = 6;
+  localparam int ADV_CFG = 7;
+  localparam int ADVANCE_COPIES = 8;
+
+  logic [ADVANCE_COPIES-1:0] advance_copy;
+
+  for (genvar c = 0; c < ADVANCE_COPIES; c++) begin : g_advance
+    (* keep *) always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        advance_copy[c] <= 1'b1;
+      end else begin
+        advance_copy[c] <= m_axis_tready || !m_axis_tvalid;
+      end
+    end
+  end
+
   rpe_beat_if beat_if ();
   rpe_head_if head_if_0 ();
   rpe_head_if head_if_1 ();
@@ -120,7 +145,7 @@ module rpe_top
   ) u_ingress (
       .clk          (clk),
       .rst_n        (rst_n),
-      .advance      (advance),
+      .advance      (advance_copy[ADV_INGRESS]),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
@@ -149,7 +174,7 @@ module rpe_top
   ) u_lane_0 (
       .clk        (clk),
       .rst_n      (rst_n),
-      .advance    (advance),
+      .advance    (advance_copy[ADV_LANE_0]),
       .pass_enable(pass_enable),
       .head       (head_if_0.sink),
       .resume_slot('0),
@@ -167,7 +192,7 @@ module rpe_top
   ) u_lane_1 (
       .clk        (clk),
       .rst_n      (rst_n),
-      .advance    (advance),
+      .advance    (advance_copy[ADV_LANE_1]),
       .pass_enable(pass_enable),
       .head       (head_if_1.sink),
       .resume_slot('0),
@@ -185,7 +210,7 @@ module rpe_top
   ) u_handover (
       .clk        (clk),
       .rst_n      (rst_n),
-      .advance    (advance),
+      .advance    (advance_copy[ADV_HANDOVER]),
       .lane_0_slot(lane_0_pass_slot),
       .lane_1_slot(lane_1_pass_slot),
       .deep       (deep_if.handover),
@@ -204,7 +229,7 @@ module rpe_top
   ) u_lane_2 (
       .clk        (clk),
       .rst_n      (rst_n),
-      .advance    (advance),
+      .advance    (advance_copy[ADV_LANE_2]),
       .pass_enable(pass_enable),
       .head       (head_if_2.sink),
       .resume_slot(resume_slot),
@@ -232,7 +257,7 @@ module rpe_top
   ) u_lane_delay_0 (
       .clk        (clk),
       .rst_n      (rst_n),
-      .advance    (advance),
+      .advance    (advance_copy[ADV_DELAY_0]),
       .pass_enable(pass_enable),
       .pass_clear (pass_clear),
       .lane_in    (head_out_0.sink),
@@ -248,7 +273,7 @@ module rpe_top
   ) u_lane_delay_1 (
       .clk        (clk),
       .rst_n      (rst_n),
-      .advance    (advance),
+      .advance    (advance_copy[ADV_DELAY_1]),
       .pass_enable(pass_enable),
       .pass_clear (pass_clear),
       .lane_in    (head_out_1.sink),
@@ -331,7 +356,7 @@ module rpe_top
       .tbl           (tbl_if.cfg),
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
-      .advance       (advance),
+      .advance       (advance_copy[ADV_CFG]),
       .report_0      (packet_report_0.sink),
       .report_1      (packet_report_1.sink),
       .tx_start      (tx_start),

@@ -6,6 +6,7 @@ module rpe_top_checker
     input logic clk,
     input logic rst_n,
     input logic advance,
+    input logic [7:0] advance_copy,
 
     // second pass mode
     input logic pass_enable,
@@ -193,6 +194,10 @@ module rpe_top_checker
     assert property (@(posedge clk) disable iff (!rst_n) pass_clear |-> !lane_out[lane].valid);
   end
 
+  // every copy of the advance register equals it
+  a_advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) advance_copy == {$bits(advance_copy){advance}});
+
   a_second_lane_off :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pass_enable |-> !lane_out[SEGMENTS].valid);
@@ -205,6 +210,7 @@ bind rpe_top rpe_top_checker #(
     .clk                (clk),
     .rst_n              (rst_n),
     .advance            (advance),
+    .advance_copy       (advance_copy),
     .pass_enable        (pass_enable),
     .pass_clear         (pass_clear),
     .lane_out           ({lane_out_2.out, head_out_1.out, head_out_0.out}),
