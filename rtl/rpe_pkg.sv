@@ -1,13 +1,23 @@
 package rpe_pkg;
 
-  // stream
+  // stream, two segments per beat for 400GbE and four for 800GbE
+`ifdef RPE_CONFIG_800G
+  localparam int SEGMENTS = 4;
+`else
   localparam int SEGMENTS = 2;
+`endif
   localparam int SEG_BYTES = 128;
   localparam int BEAT_BYTES = SEGMENTS * SEG_BYTES;
   localparam int BEAT_W = BEAT_BYTES * 8;
   localparam int PORT_W = 4;
   localparam int PORTS = 1 << PORT_W;
   localparam int SEG_COUNT_W = 8;
+
+  // one head lane per start segment and one second-pass lane per pair of segments, whose match
+  // ports follow the head lanes' in every rpe_xmatch
+  localparam int LANES = SEGMENTS;
+  localparam int PASS_LANES = SEGMENTS / 2;
+  localparam int MATCH_LANES = LANES + PASS_LANES;
 
   // build configuration
   // the window stays two segments wide in every configuration, because capture builds it from
