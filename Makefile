@@ -249,7 +249,7 @@ $(RESULTS)/regs_header.log: FORCE | $(RESULTS)
 
 $(RESULTS)/regs_pkg.log: FORCE | $(RESULTS)
 	@mkdir -p $(BUILD)/sw
-	@sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' rtl/rpe_pkg.sv | sed -n -E \
+	@sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' -e '/^`ifdef RPE_CONFIG_800G/,/^`else/d' rtl/rpe_pkg.sv | sed -n -E \
 		-e "s/^ *localparam +logic +\[[0-9]+:0\] +([A-Z_0-9]+) *= *[0-9]+'h([0-9a-fA-F_]+);.*/#define PKG_\1 0x\2/p" \
 		-e "s/^ *localparam +int +([A-Z_0-9]+) *= *([0-9]+);.*/#define PKG_\1 \2/p" \
 		-e "s/^ *localparam +int +([A-Z_0-9]+) *= *(CONFIG_[A-Z_0-9]+);.*/#define PKG_\1 PKG_\2/p" \
@@ -267,6 +267,8 @@ $(RESULTS)/regs_pkg.log: FORCE | $(RESULTS)
 
 # package constant and header macro that must agree
 REGS_PKG_PAIRS := REG_ID:RPE_REG_ID REG_PARAMS:RPE_REG_PARAMS REG_VERSION:RPE_REG_VERSION \
+	REG_CAPS:RPE_REG_CAPS CAPS_SEGMENTS_SHIFT:RPE_CAPS_SEGMENTS_SHIFT CAPS_LANES_SHIFT:RPE_CAPS_LANES_SHIFT \
+	CAPS_PASS_LANES_SHIFT:RPE_CAPS_PASS_LANES_SHIFT \
 	VERSION_VALUE:RPE_VERSION_VALUE REG_EPOCH:RPE_REG_EPOCH \
 	REG_COMMIT:RPE_REG_COMMIT REG_TBL_CMD:RPE_REG_TBL_CMD REG_TBL_TAG:RPE_REG_TBL_TAG \
 	REG_TBL_DATA:RPE_REG_TBL_DATA0 REG_PAR_STATUS:RPE_REG_PAR_STATUS \

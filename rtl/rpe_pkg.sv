@@ -783,6 +783,7 @@ package rpe_pkg;
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_PARAMS = 12'h004;
   localparam logic [11:0] REG_VERSION = 12'h008;
+  localparam logic [11:0] REG_CAPS = 12'h00c;
   localparam logic [11:0] REG_EPOCH = 12'h010;
   localparam logic [11:0] REG_COMMIT = 12'h014;
   localparam logic [11:0] REG_PASS_CTRL = 12'h018;
@@ -821,6 +822,13 @@ package rpe_pkg;
 
   // release 1.4, major in bits 31:16 and minor in bits 15:0
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
+
+  // segments per beat, head lanes and second-pass lanes of this build
+  localparam int CAPS_SEGMENTS_SHIFT = 0;
+  localparam int CAPS_LANES_SHIFT = 8;
+  localparam int CAPS_PASS_LANES_SHIFT = 12;
+  localparam logic [31:0] CAPS_VALUE = (32'(SEGMENTS) << CAPS_SEGMENTS_SHIFT) |
+      (32'(LANES) << CAPS_LANES_SHIFT) | (32'(PASS_LANES) << CAPS_PASS_LANES_SHIFT);
 
   function automatic logic [31:0] params_value(logic [7:0] skid_depth);
     return {8'(LATENCY), 8'(ENTRIES), 4'(STAGES), 4'(ROOTS), skid_depth};

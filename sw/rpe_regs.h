@@ -7,6 +7,7 @@
 #define RPE_REG_ID 0x000u
 #define RPE_REG_PARAMS 0x004u
 #define RPE_REG_VERSION 0x008u
+#define RPE_REG_CAPS 0x00cu
 #define RPE_REG_EPOCH 0x010u
 #define RPE_REG_COMMIT 0x014u
 #define RPE_REG_PASS_CTRL 0x018u
@@ -65,6 +66,14 @@
 #define RPE_VERSION_MAJOR_MASK 0xffffu
 #define RPE_VERSION_MINOR_SHIFT 0u
 #define RPE_VERSION_MINOR_MASK 0xffffu
+
+/* CAPS, 2 or 4 segments per beat */
+#define RPE_CAPS_SEGMENTS_SHIFT 0u
+#define RPE_CAPS_SEGMENTS_MASK 0xffu
+#define RPE_CAPS_LANES_SHIFT 8u
+#define RPE_CAPS_LANES_MASK 0xfu
+#define RPE_CAPS_PASS_LANES_SHIFT 12u
+#define RPE_CAPS_PASS_LANES_MASK 0xfu
 
 /* EPOCH and COMMIT */
 #define RPE_EPOCH_ACTIVE_SHIFT 0u

@@ -8,6 +8,10 @@ from cpl import (SOURCES, COUNT_OPS, CSUM_KINDS, HASH_FIELDS, HASH_KEY_BYTES, HA
 from rpe_config import ENTRIES, SMALL
 from rpe_model import Faults
 
+REG_CAPS = 0x00C
+CAPS_SEGMENTS_SHIFT = 0
+CAPS_LANES_SHIFT = 8
+CAPS_PASS_LANES_SHIFT = 12
 REG_COMMIT = 0x014
 REG_PASS_CTRL = 0x018
 REG_PASS_STATUS = 0x01C
@@ -36,6 +40,15 @@ RESP_SLVERR = 2
 DESC_BITS = 319
 MATCH_BITS = 395
 ROOT_BITS = 373
+
+
+def caps_value(segments):
+    """CAPS of a build with this many segments per beat: one head lane per segment, one
+    second-pass lane per pair."""
+    if segments not in (2, 4):
+        raise ValueError(f"{segments} segments per beat, expected 2 or 4")
+    return (segments << CAPS_SEGMENTS_SHIFT | segments << CAPS_LANES_SHIFT
+            | (segments // 2) << CAPS_PASS_LANES_SHIFT)
 
 
 class Image:
