@@ -32,8 +32,7 @@ module rpe_cfg
     rpe_epoch_if.cfg epoch,
 
     input logic advance,
-    rpe_report_if.sink report_0,
-    rpe_report_if.sink report_1,
+    rpe_report_if.sink report[LANES],
     input logic [SEGMENTS-1:0] tx_start,
     input logic [SEGMENTS-1:0] tx_end,
     input logic [SEGMENTS*L4_CHECKS*$bits(l4_result_e)-1:0] tx_l4,
@@ -49,14 +48,14 @@ module rpe_cfg
     output logic pass_clear
 );
 
-  localparam int INFLIGHT_W = 8;
+  localparam int INFLIGHT_W = $clog2(SEGMENTS * 128);
 
   if (SKID_DEPTH > 255) begin : g_depth_check
     $error("rpe_cfg: skid depth does not fit its PARAMS field");
   end
 
-  // two admissions per cycle for the longest latency must fit the in-flight counts
-  if (PASS_LATENCY > 255 || 2 * (PASS_LATENCY + 1) >= (1 << INFLIGHT_W)) begin : g_pass_check
+  // a full beat of admissions per cycle for the longest latency must fit the in-flight counts
+  if (PASS_LATENCY > 255 || SEGMENTS * (PASS_LATENCY + 1) >= (1 << INFLIGHT_W)) begin : g_pass_check
     $error("rpe_cfg: second pass latency does not fit PASS_STATUS or the in-flight counts");
   end
 
@@ -64,6 +63,7 @@ module rpe_cfg
   localparam logic [REG_WORD_W-1:0] WORD_ID = REG_ID[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_PARAMS = REG_PARAMS[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_VERSION = REG_VERSION[11:2];
+  localparam logic [REG_WORD_W-1:0] WORD_CAPS = REG_CAPS[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_EPOCH = REG_EPOCH[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_COMMIT = REG_COMMIT[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_PASS_CTRL = REG_PASS_CTRL[11:2];
@@ -280,8 +280,7 @@ module rpe_cfg
       .clk     (clk),
       .rst_n   (rst_n),
       .advance (advance),
-      .report_0(report_0),
-      .report_1(report_1),
+      .report  (report),
       .regs    (block_regs[BLOCK_PAR]),
       .irq     (irq)
   );
@@ -307,8 +306,7 @@ module rpe_cfg
       .clk         (clk),
       .rst_n       (rst_n),
       .advance     (advance),
-      .report_0    (report_0),
-      .report_1    (report_1),
+      .report      (report),
       .admit       (epoch.admit),
       .tx_start    (tx_start),
       .tx_end      (tx_end),
@@ -339,6 +337,7 @@ module rpe_cfg
         WORD_ID: rd_data = ID_VALUE;
         WORD_PARAMS: rd_data = params_value(8'(SKID_DEPTH));
         WORD_VERSION: rd_data = VERSION_VALUE;
+        WORD_CAPS: rd_data = CAPS_VALUE;
         WORD_EPOCH: rd_data = {29'd0, digest_busy, drain_busy, active};
         WORD_COMMIT: rd_data = '0;
         WORD_PASS_CTRL: rd_data = {31'd0, pass_enable};

@@ -98,8 +98,8 @@ module rpe_cfg_checker
   logic                              drain_q;
   logic                              drain;
   logic [EPOCHS-1:0][INFLIGHT_W-1:0] count;
-  logic [EPOCHS-1:0][           1:0] admits;
-  logic [EPOCHS-1:0][           1:0] departs;
+  logic [EPOCHS-1:0][INFLIGHT_W-1:0] admits;
+  logic [EPOCHS-1:0][INFLIGHT_W-1:0] departs;
 
   assign commit_write = write_effect && (write_word == WORD_COMMIT) && write_commit;
   assign commit_taken = commit_write && !drain && !digest_busy;
@@ -126,15 +126,14 @@ module rpe_cfg_checker
   end
 
   for (genvar e = 0; e < EPOCHS; e++) begin : g_count
-    assign admits[e] = (stamp_epoch == 1'(e)) ? 2'(admit[0]) + 2'(admit[1]) : 2'd0;
-    assign departs[e] = 2'(depart[0] && (depart_epoch[0] == 1'(e)))
-                      + 2'(depart[1] && (depart_epoch[1] == 1'(e)));
+    assign admits[e] = (stamp_epoch == 1'(e)) ? INFLIGHT_W'($countones(admit)) : '0;
+    assign departs[e] = INFLIGHT_W'($countones(depart & ~(depart_epoch ^ {SEGMENTS{1'(e)}})));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         count[e] <= '0;
       end else begin
-        count[e] <= count[e] + INFLIGHT_W'(admits[e]) - INFLIGHT_W'(departs[e]);
+        count[e] <= count[e] + admits[e] - departs[e];
       end
     end
   end
@@ -321,7 +320,7 @@ module rpe_cfg_checker
     a_inflight_count :
     assert property (@(posedge clk) disable iff (!rst_n) inflight[e] == count[e]);
     a_depart_admitted :
-    assert property (@(posedge clk) disable iff (!rst_n) INFLIGHT_W'(departs[e]) <= count[e]);
+    assert property (@(posedge clk) disable iff (!rst_n) departs[e] <= count[e]);
   end
 
   a_drain_held :

@@ -21,6 +21,7 @@ module rpe_epoch_ctrl
 
   // cycles from the commit to the first admission it governs, minus one
   localparam int FLIP_DELAY = 3;
+  localparam int COUNT_W = $clog2(SEGMENTS + 1);
 
   logic [FLIP_DELAY-1:0] flip;
   logic                  drain_q;
@@ -44,12 +45,17 @@ module rpe_epoch_ctrl
 
   // in-flight packets per epoch
   for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
-    logic [1:0] admits;
-    logic [1:0] departs;
+    logic [COUNT_W-1:0] admits;
+    logic [COUNT_W-1:0] departs;
 
-    assign admits = (admit_epoch == 1'(e)) ? 2'(admit[0]) + 2'(admit[1]) : 2'd0;
-    assign departs = 2'(depart[0] && (depart_epoch[0] == 1'(e)))
-                   + 2'(depart[1] && (depart_epoch[1] == 1'(e)));
+    always_comb begin
+      admits  = '0;
+      departs = '0;
+      for (int s = 0; s < SEGMENTS; s++) begin
+        admits  = admits + COUNT_W'(admit[s] && (admit_epoch == 1'(e)));
+        departs = departs + COUNT_W'(depart[s] && (depart_epoch[s] == 1'(e)));
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

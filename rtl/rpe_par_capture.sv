@@ -5,8 +5,7 @@ module rpe_par_capture
     input logic rst_n,
     input logic advance,
 
-    rpe_report_if.sink report_0,
-    rpe_report_if.sink report_1,
+    rpe_report_if.sink report[LANES],
 
     rpe_reg_if.block regs,
 
@@ -17,9 +16,10 @@ module rpe_par_capture
   localparam logic [REG_WORD_W-1:0] WORD_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_PAR_COUNT = REG_PAR_COUNT[11:2];
   localparam int COUNT_W = 32;
+  localparam int EVENTS_W = $clog2(LANES + 1);
 
-  par_report_t [   SEGMENTS-1:0] report;
-  logic        [   SEGMENTS-1:0] event_seen;
+  par_report_t [      LANES-1:0] par;
+  logic        [      LANES-1:0] event_seen;
   logic                          clear_error;
   logic                          clear_overflow;
   logic                          clear_count;
@@ -35,14 +35,32 @@ module rpe_par_capture
   logic                          error_base;
   logic                          overflow_base;
   logic        [    COUNT_W-1:0] count_base;
-  logic        [            1:0] events;
+  logic        [   EVENTS_W-1:0] events;
+  logic                          several;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the lowest report seen, whose valid bit is already in event_seen
+  par_report_t                   first_par;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [      COUNT_W:0] count_sum;
 
-  // reports of this cycle, lane 0 is the older
-  assign report[0] = report_0.report.par;
-  assign report[1] = report_1.report.par;
-  assign event_seen[0] = advance && report_0.report.valid && report[0].valid;
-  assign event_seen[1] = advance && report_1.report.valid && report[1].valid;
+  // reports of this cycle, a lower lane is the older
+  for (genvar s = 0; s < LANES; s++) begin : g_report
+    assign par[s] = report[s].report.par;
+    assign event_seen[s] = advance && report[s].report.valid && par[s].valid;
+  end
+
+  always_comb begin
+    events = '0;
+    first_par = '0;
+    for (int s = LANES - 1; s >= 0; s--) begin
+      events = events + EVENTS_W'(event_seen[s]);
+      if (event_seen[s]) begin
+        first_par = par[s];
+      end
+    end
+  end
+
+  assign several = (events > EVENTS_W'(1));
 
   // clears act ahead of the reports of their own cycle
   assign clear_error = regs.wr_en && (regs.wr_word == WORD_PAR_STATUS) && regs.wr_data[0];
@@ -51,7 +69,6 @@ module rpe_par_capture
   assign error_base = error && !clear_error;
   assign overflow_base = overflow && !clear_overflow;
   assign count_base = clear_count ? '0 : count;
-  assign events = 2'(event_seen[0]) + 2'(event_seen[1]);
   assign count_sum = {1'b0, count_base} + (COUNT_W + 1)'(events);
 
   always_ff @(posedge clk) begin
@@ -65,22 +82,16 @@ module rpe_par_capture
       irq_enable  <= 1'b0;
     end else begin
       error <= error_base || (|event_seen);
-      overflow <= overflow_base || (error_base && (|event_seen)) || (&event_seen);
+      overflow <= overflow_base || (error_base && (|event_seen)) || several;
       if (clear_error) begin
         first_table <= TBL_MATCH;
         first_stage <= '0;
         first_index <= '0;
       end
-      if (!error_base) begin
-        if (event_seen[0]) begin
-          first_table <= report[0].table_id;
-          first_stage <= report[0].stage;
-          first_index <= report[0].index;
-        end else if (event_seen[1]) begin
-          first_table <= report[1].table_id;
-          first_stage <= report[1].stage;
-          first_index <= report[1].index;
-        end
+      if (!error_base && (|event_seen)) begin
+        first_table <= first_par.table_id;
+        first_stage <= first_par.stage;
+        first_index <= first_par.index;
       end
       count <= count_sum[COUNT_W] ? '1 : count_sum[COUNT_W-1:0];
       if (regs.wr_en && (regs.wr_word == WORD_IRQ_ENABLE)) begin

@@ -8,8 +8,8 @@ module rpe_par_capture_checker
     input logic                          clear_error,
     input logic                          clear_overflow,
     input logic                          clear_count,
-    input logic        [   SEGMENTS-1:0] event_seen,
-    input par_report_t [   SEGMENTS-1:0] report,
+    input logic        [      LANES-1:0] event_seen,
+    input par_report_t [      LANES-1:0] report,
     input logic                          error,
     input logic                          overflow,
     input table_e                        first_table,
@@ -21,18 +21,19 @@ module rpe_par_capture_checker
 );
 
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int EVENTS_W = 4;
 
-  logic [1:0] events;
-  logic       error_kept;
-  logic       error_next;
-  logic       overflow_next;
+  logic [EVENTS_W-1:0] events;
+  logic                error_kept;
+  logic                error_next;
+  logic                overflow_next;
 
   // each clear acts first, then the reports of the same cycle
-  assign events = 2'(event_seen[0]) + 2'(event_seen[1]);
+  assign events = EVENTS_W'($countones(event_seen));
   assign error_kept = error && !clear_error;
-  assign error_next = error_kept || (events != 2'd0);
-  assign overflow_next = (overflow && !clear_overflow) || (error_kept && (events != 2'd0)) ||
-      (events == 2'd2);
+  assign error_next = error_kept || (events != '0);
+  assign overflow_next = (overflow && !clear_overflow) || (error_kept && (events != '0)) ||
+      (events >= EVENTS_W'(2));
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == ((error || overflow) && irq_enable));
@@ -45,31 +46,30 @@ module rpe_par_capture_checker
 
   a_cleared_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_error && (events == 2'd0) |=>
+      clear_error && (events == '0) |=>
       (first_table == TBL_MATCH) && (first_stage == '0) && (first_index == '0));
 
-  // lane 0 is older, so it wins when both lanes report
-  a_first_lane_0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !error_kept && event_seen[0] |=>
-      error && first_table == $past(
-      report[0].table_id
-  ) && first_stage == $past(
-      report[0].stage
-  ) && first_index == $past(
-      report[0].index
-  ));
+  // the lowest lane that reports is the older and wins
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_first
+    logic lower_seen;
 
-  a_first_lane_1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !error_kept && !event_seen[0] && event_seen[1] |=>
-      error && first_table == $past(
-      report[1].table_id
-  ) && first_stage == $past(
-      report[1].stage
-  ) && first_index == $past(
-      report[1].index
-  ));
+    if (lane == 0) begin : g_none
+      assign lower_seen = 1'b0;
+    end else begin : g_lower
+      assign lower_seen = |event_seen[lane-1:0];
+    end
+
+    a_first_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !error_kept && !lower_seen && event_seen[lane] |=>
+        error && first_table == $past(
+        report[lane].table_id
+    ) && first_stage == $past(
+        report[lane].stage
+    ) && first_index == $past(
+        report[lane].index
+    ));
+  end
 
   a_first_held :
   assert property (@(posedge clk) disable iff (!rst_n) error_kept |=> $stable(
@@ -96,20 +96,20 @@ module rpe_par_capture_checker
 
   a_count_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !clear_count && (count >= COUNT_MAX - 1) && (events != 2'd0) |=> count == COUNT_MAX);
+      !clear_count && (count >= COUNT_MAX - 1) && (events != '0) |=> count == COUNT_MAX);
 
   c_two_reports :
-  cover property (@(posedge clk) disable iff (!rst_n) events == 2'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) events >= EVENTS_W'(2));
 
   c_clear_error_with_report :
-  cover property (@(posedge clk) disable iff (!rst_n) clear_error && (events != 2'd0));
+  cover property (@(posedge clk) disable iff (!rst_n) clear_error && (events != '0));
 
   c_clear_overflow_with_report :
   cover property (@(posedge clk) disable iff (!rst_n)
-      clear_overflow && !clear_error && error && (events != 2'd0));
+      clear_overflow && !clear_error && error && (events != '0));
 
   c_clear_count_with_report :
-  cover property (@(posedge clk) disable iff (!rst_n) clear_count && (events != 2'd0));
+  cover property (@(posedge clk) disable iff (!rst_n) clear_count && (events != '0));
 
   c_overflow_alone :
   cover property (@(posedge clk) disable iff (!rst_n) overflow && !error && irq);
@@ -125,7 +125,7 @@ bind rpe_par_capture rpe_par_capture_checker #(
     .clear_overflow(clear_overflow),
     .clear_count   (clear_count),
     .event_seen    (event_seen),
-    .report        (report),
+    .report        (par),
     .error         (error),
     .overflow      (overflow),
     .first_table   (first_table),

@@ -5,8 +5,7 @@ module rpe_stats
     input logic rst_n,
     input logic advance,
 
-    rpe_report_if.sink report_0,
-    rpe_report_if.sink report_1,
+    rpe_report_if.sink report[LANES],
 
     input logic [SEGMENTS-1:0] admit,
     input logic [SEGMENTS-1:0] tx_start,
@@ -50,11 +49,12 @@ module rpe_stats
   localparam logic [REG_WORD_W-1:0] WORD_EXC = REG_STATS_EXC[11:2];
   localparam logic [REG_WORD_W-1:0] WORD_NODE = REG_STATS_NODE[11:2];
 
-  walk_report_t [SEGMENTS-1:0] report;
+  walk_report_t [SEGMENTS-1:0] walk;
   logic                        clear;
 
-  assign report[0] = report_0.report;
-  assign report[1] = report_1.report;
+  for (genvar s = 0; s < SEGMENTS; s++) begin : g_report
+    assign walk[s] = report[s].report;
+  end
 
   // a clear also empties the pipeline registers, because the events of the clear cycle and of
   // the two cycles before it are still in flight and must be dropped
@@ -83,13 +83,13 @@ module rpe_stats
 
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
-      resumed[s]       = advance && report[s].valid && report[s].status.resumed;
+      resumed[s]       = advance && walk[s].valid && walk[s].status.resumed;
       ip4_bad[s]       = 1'b0;
       l4_bad[s]        = 1'b0;
       l4_unverified[s] = 1'b0;
       for (int k = 0; k < IP4_CHECKS; k++) begin
-        if (report[s].status.ext.ip4[k] == IP4_BAD) begin
-          ip4_bad[s] = advance && report[s].valid;
+        if (walk[s].status.ext.ip4[k] == IP4_BAD) begin
+          ip4_bad[s] = advance && walk[s].valid;
         end
       end
       for (int k = 0; k < L4_CHECKS; k++) begin
@@ -119,9 +119,9 @@ module rpe_stats
     end else begin
       for (int s = 0; s < SEGMENTS; s++) begin
         for (int k = 0; k < STAGES; k++) begin
-          visit_valid[s*STAGES+k] <= advance && report[s].valid && report[s].node_valid[k];
+          visit_valid[s*STAGES+k] <= advance && walk[s].valid && walk[s].node_valid[k];
         end
-        walk_valid[s] <= advance && report[s].valid;
+        walk_valid[s] <= advance && walk[s].valid;
       end
       admit_seen <= admit;
       start_seen <= tx_start;
@@ -136,13 +136,22 @@ module rpe_stats
   always_ff @(posedge clk) begin
     for (int s = 0; s < SEGMENTS; s++) begin
       for (int k = 0; k < STAGES; k++) begin
-        visit_node[s*STAGES+k] <= report[s].node_trail[k];
+        visit_node[s*STAGES+k] <= walk[s].node_trail[k];
       end
-      walk_exc[s] <= report[s].status.exc;
+      walk_exc[s] <= walk[s].status.exc;
     end
   end
 
   // per-cycle increments
+  function automatic logic [PACKET_W-1:0] packets(input logic [SEGMENTS-1:0] bits);
+    logic [PACKET_W-1:0] sum;
+    sum = '0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      sum = sum + PACKET_W'(bits[s]);
+    end
+    return sum;
+  endfunction
+
   function automatic logic [VISIT_COUNT_W-1:0] tally(input logic [VISITS-1:0] bits);
     logic [TREE_LEVELS:0][TREE_LEAVES-1:0][VISIT_COUNT_W-1:0] level_sum;
     level_sum = '0;
@@ -207,13 +216,13 @@ module rpe_stats
     end else begin
       node_inc <= node_inc_next;
       exc_inc  <= exc_inc_next;
-      in_inc   <= PACKET_W'(admit_seen[0]) + PACKET_W'(admit_seen[1]);
-      out_inc  <= PACKET_W'(start_seen[0]) + PACKET_W'(start_seen[1]);
-      ip4_bad_inc <= PACKET_W'(ip4_bad_seen[0]) + PACKET_W'(ip4_bad_seen[1]);
-      l4_bad_inc <= PACKET_W'(l4_bad_seen[0]) + PACKET_W'(l4_bad_seen[1]);
-      l4_unverified_inc <= PACKET_W'(l4_unverified_seen[0]) + PACKET_W'(l4_unverified_seen[1]);
-      resumed_inc <= PACKET_W'(resumed_seen[0]) + PACKET_W'(resumed_seen[1]);
-      ip_length_bad_inc <= PACKET_W'(ip_length_bad_seen[0]) + PACKET_W'(ip_length_bad_seen[1]);
+      in_inc   <= packets(admit_seen);
+      out_inc  <= packets(start_seen);
+      ip4_bad_inc <= packets(ip4_bad_seen);
+      l4_bad_inc <= packets(l4_bad_seen);
+      l4_unverified_inc <= packets(l4_unverified_seen);
+      resumed_inc <= packets(resumed_seen);
+      ip_length_bad_inc <= packets(ip_length_bad_seen);
     end
   end
 

@@ -63,11 +63,8 @@ module rpe_epoch_formal
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_match_if match_if_0 ();
-  rpe_match_if match_if_1 ();
-  rpe_match_if match_if_2 ();
-  rpe_report_if report_if_0 ();
-  rpe_report_if report_if_1 ();
+  rpe_match_if match_if[MATCH_LANES] ();
+  rpe_report_if report_if[LANES] ();
 
   flight_t [LANE_EXIT-1:0] flight;
 
@@ -84,11 +81,13 @@ module rpe_epoch_formal
   assign epoch_if.depart       = advance ? flight[LANE_EXIT-1].valid : '0;
   assign epoch_if.depart_epoch = {SEGMENTS{flight[LANE_EXIT-1].epoch}};
 
-  assign match_if_0.req        = '0;
-  assign match_if_1.req        = '0;
-  assign match_if_2.req        = '0;
-  assign report_if_0.report    = '0;
-  assign report_if_1.report    = '0;
+  for (genvar i = 0; i < MATCH_LANES; i++) begin : g_match
+    assign match_if[i].req = '0;
+  end
+
+  for (genvar i = 0; i < LANES; i++) begin : g_report
+    assign report_if[i].report = '0;
+  end
 
   logic        arready;
   logic        rvalid;
@@ -122,8 +121,7 @@ module rpe_epoch_formal
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
       .advance       (advance),
-      .report_0      (report_if_0.sink),
-      .report_1      (report_if_1.sink),
+      .report        (report_if),
       .tx_start      ('0),
       .rx_dropped    ('0),
       .rx_truncated  ('0),
@@ -131,12 +129,10 @@ module rpe_epoch_formal
   );
 
   rpe_match_bank u_match_bank (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .tbl   (tbl_if.bank),
-      .lane_0(match_if_0.bank),
-      .lane_1(match_if_1.bank),
-      .lane_2(match_if_2.bank)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tbl  (tbl_if.bank),
+      .lane (match_if)
   );
 
   // an epoch is in use while it has packets in the lanes, admits or is about to admit

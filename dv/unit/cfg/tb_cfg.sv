@@ -5,6 +5,7 @@ module tb_cfg;
   localparam logic [11:0] A_ID = 12'h000;
   localparam logic [11:0] A_PARAMS = 12'h004;
   localparam logic [11:0] A_VERSION = 12'h008;
+  localparam logic [11:0] A_CAPS = 12'h00c;
   localparam logic [11:0] A_EPOCH = 12'h010;
   localparam logic [11:0] A_COMMIT = 12'h014;
   localparam logic [11:0] A_PASS_CTRL = 12'h018;
@@ -21,6 +22,12 @@ module tb_cfg;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
   localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0004;
+  // segments per beat in 7:0, head lanes in 11:8, second-pass lanes in 15:12
+`ifdef RPE_CONFIG_800G
+  localparam logic [31:0] CAPS_EXPECTED = 32'h0000_2404;
+`else
+  localparam logic [31:0] CAPS_EXPECTED = 32'h0000_1202;
+`endif
   localparam logic [31:0] PARAMS_EXPECTED = {8'd52, 8'd32, 4'd12, 4'd8, 8'd64};
   localparam logic [7:0] PASS_LATENCY_EXPECTED = 8'd90;
 
@@ -117,11 +124,11 @@ module tb_cfg;
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_report_if report_if_0 ();
-  rpe_report_if report_if_1 ();
+  rpe_report_if report_if[LANES] ();
 
-  assign report_if_0.report = '0;
-  assign report_if_1.report = '0;
+  for (genvar s = 0; s < LANES; s++) begin : g_report
+    assign report_if[s].report = '0;
+  end
 
   rpe_cfg u_dut (
       .clk           (clk),
@@ -148,12 +155,11 @@ module tb_cfg;
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
       .advance       (1'b1),
-      .report_0      (report_if_0.sink),
-      .report_1      (report_if_1.sink),
-      .tx_start      (2'b00),
-      .tx_end        (2'b00),
-      .tx_l4         (8'h00),
-      .tx_ip_length  (4'h0),
+      .report        (report_if),
+      .tx_start      ('0),
+      .tx_end        ('0),
+      .tx_l4         ('0),
+      .tx_ip_length  ('0),
       .rx_dropped    (RX_DROPPED_VALUE),
       .rx_truncated  (RX_TRUNCATED_VALUE),
       .rx_stray      (RX_STRAY_VALUE),
@@ -801,7 +807,7 @@ module tb_cfg;
   task automatic test_registers();
     logic [31:0] value;
     logic [11:0] unmapped[12] = '{
-        12'h00c,
+        12'h030,
         12'h02c,
         12'h038,
         12'h028,
@@ -817,6 +823,7 @@ module tb_cfg;
     expect_read(A_ID, ID_EXPECTED);
     expect_read(A_PARAMS, PARAMS_EXPECTED);
     expect_read(A_VERSION, VERSION_EXPECTED);
+    expect_read(A_CAPS, CAPS_EXPECTED);
     expect_read(A_EPOCH, 32'h0);
     expect_read(A_COMMIT, 32'h0);
     expect_read(A_TBL_CMD, 32'h0);
@@ -839,6 +846,7 @@ module tb_cfg;
     expect_write(A_ID, 32'h0, SLVERR);
     expect_write(A_PARAMS, 32'h0, SLVERR);
     expect_write(A_VERSION, 32'h0, SLVERR);
+    expect_write(A_CAPS, 32'hffff_ffff, SLVERR);
     expect_write(A_EPOCH, 32'h1, SLVERR);
     expect_write(A_TBL_TAG, 32'h1f, SLVERR);
     expect_write(A_RX_DROPPED, 32'h0, SLVERR);
@@ -846,6 +854,7 @@ module tb_cfg;
     expect_write(A_RX_STRAY, 32'h0, SLVERR);
     expect_read(A_ID, ID_EXPECTED);
     expect_read(A_VERSION, VERSION_EXPECTED);
+    expect_read(A_CAPS, CAPS_EXPECTED);
     expect_read(A_EPOCH, 32'h0);
     expect_read(A_TBL_TAG, 32'h0);
     expect_read(A_RX_DROPPED, RX_DROPPED_VALUE);

@@ -256,11 +256,11 @@ module tb_digest;
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_report_if report_if_0 ();
-  rpe_report_if report_if_1 ();
+  rpe_report_if report_if[LANES] ();
 
-  assign report_if_0.report = '0;
-  assign report_if_1.report = '0;
+  for (genvar s = 0; s < LANES; s++) begin : g_report
+    assign report_if[s].report = '0;
+  end
 
   // match storage in place of the bank, read the way the bank reads it
   match_store_t bank[12][32];
@@ -302,12 +302,11 @@ module tb_digest;
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
       .advance       (1'b1),
-      .report_0      (report_if_0.sink),
-      .report_1      (report_if_1.sink),
-      .tx_start      (2'b00),
-      .tx_end        (2'b00),
-      .tx_l4         (8'h00),
-      .tx_ip_length  (4'h0),
+      .report        (report_if),
+      .tx_start      ('0),
+      .tx_end        ('0),
+      .tx_l4         ('0),
+      .tx_ip_length  ('0),
       .rx_dropped    (32'd0),
       .rx_truncated  (32'd0),
       .rx_stray      (32'd0)

@@ -33,30 +33,35 @@ module tb_stats;
   localparam int CYCLES = 40000;
   localparam int SEED = 17;
   localparam longint VALUE_MOD = 64'h1_0000_0000_0000;
+  // one report and one packet per segment and cycle, four in the 800GbE build
+  localparam int TB_SEGMENTS = SEGMENTS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic advance;
-  logic [1:0] admit;
-  logic [1:0] tx_start;
-  logic [1:0] tx_end;
-  logic [7:0] tx_l4;
-  logic [3:0] tx_iplen;
+  logic [TB_SEGMENTS-1:0] admit;
+  logic [TB_SEGMENTS-1:0] tx_start;
+  logic [TB_SEGMENTS-1:0] tx_end;
+  logic [4*TB_SEGMENTS-1:0] tx_l4;
+  logic [2*TB_SEGMENTS-1:0] tx_iplen;
   logic irq;
+  walk_report_t drive[TB_SEGMENTS];
 
   always #5 clk = !clk;
 
-  rpe_report_if report_0 ();
-  rpe_report_if report_1 ();
+  rpe_report_if report_if[TB_SEGMENTS] ();
   rpe_reg_if stats_regs ();
   rpe_reg_if par_regs ();
+
+  for (genvar s = 0; s < TB_SEGMENTS; s++) begin : g_report
+    assign report_if[s].report = drive[s];
+  end
 
   rpe_stats u_stats (
       .clk     (clk),
       .rst_n   (rst_n),
       .advance (advance),
-      .report_0(report_0.sink),
-      .report_1(report_1.sink),
+      .report  (report_if),
       .admit   (admit),
       .tx_start(tx_start),
       .tx_end  (tx_end),
@@ -69,8 +74,7 @@ module tb_stats;
       .clk     (clk),
       .rst_n   (rst_n),
       .advance (advance),
-      .report_0(report_0.sink),
-      .report_1(report_1.sink),
+      .report  (report_if),
       .regs    (par_regs.block),
       .irq     (irq)
   );
@@ -152,15 +156,14 @@ module tb_stats;
 
   // events of this cycle into the reference
   task automatic account(input logic clear);
-    walk_report_t report[2];
-    report[0] = report_0.report;
-    report[1] = report_1.report;
+    walk_report_t report[TB_SEGMENTS];
+    report = drive;
     if (clear) begin
       for (int i = 0; i < COUNTERS; i++) count_after[cycle][i] = 0;
       clear_cycle = cycle;
     end else begin
       for (int i = 0; i < COUNTERS; i++) count_after[cycle][i] = count_after[cycle-1][i];
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < TB_SEGMENTS; s++) begin
         if (advance && report[s].valid) begin
           count_after[cycle][TB_NODES+int'(report[s].status.exc)]++;
           for (int k = 0; k < TB_STAGES; k++) begin
@@ -199,7 +202,7 @@ module tb_stats;
       if (par_regs.wr_data[1]) par_overflow = 1'b0;
     end
     if (par_regs.wr_en && par_regs.wr_word == A_PAR_COUNT[11:2]) par_count = 0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < TB_SEGMENTS; s++) begin
       if (advance && report[s].valid && report[s].par.valid) begin
         par_reports++;
         if (par_error) begin
@@ -381,17 +384,16 @@ module tb_stats;
                              input logic [3:0] iplen);
     @(negedge clk);
     advance = step;
-    report_0.report = '0;
-    report_1.report = '0;
-    report_0.report.valid = valid_0;
-    report_0.report.status.exc = exc_e'(exc_0);
-    report_1.report.valid = valid_1;
-    report_1.report.status.exc = exc_e'(exc_1);
+    foreach (drive[s]) drive[s] = '0;
+    drive[0].valid = valid_0;
+    drive[0].status.exc = exc_e'(exc_0);
+    drive[1].valid = valid_1;
+    drive[1].status.exc = exc_e'(exc_1);
     admit = '0;
     tx_start = '0;
-    tx_end = ends;
+    tx_end = TB_SEGMENTS'(ends);
     tx_l4 = '0;
-    tx_iplen = iplen;
+    tx_iplen = (2 * TB_SEGMENTS)'(iplen);
     stats_regs.wr_en = 1'b0;
     stats_regs.rd_en = 1'b0;
     par_regs.wr_en = 1'b0;
@@ -419,8 +421,7 @@ module tb_stats;
 
   function automatic void event_quiet();
     advance = 1'b1;
-    report_0.report = '0;
-    report_1.report = '0;
+    foreach (drive[s]) drive[s] = '0;
     admit = '0;
     tx_start = '0;
     tx_end = '0;
@@ -439,6 +440,8 @@ module tb_stats;
                      want));
     end
   endtask
+
+  localparam int WIDE_EVENTS = (TB_SEGMENTS > 2) ? TB_SEGMENTS : 0;
 
   // After a clear, walks ending with the validation code and end segments with every ip length
   // result, each counted as the interface document gives it: a walk when it leaves in an
@@ -469,14 +472,26 @@ module tb_stats;
     event_cycle(1'b1, 1'b0, 0, 1'b0, 0, 2'b11, {2'd0, 2'd3});
     event_cycle(1'b1, 1'b0, 0, 1'b0, 0, 2'b11, {2'd1, 2'd2});
     event_cycle(1'b0, 1'b0, 0, 1'b0, 0, 2'b00, {2'd2, 2'd2});
+
+    // with four segments, every lane and every segment in one cycle
+    if (TB_SEGMENTS > 2) begin
+      @(negedge clk);
+      event_quiet();
+      foreach (drive[s]) begin
+        drive[s].valid = 1'b1;
+        drive[s].status.exc = exc_e'(VALIDATION_CODE);
+      end
+      tx_end = '1;
+      tx_iplen = {TB_SEGMENTS{2'd2}};
+    end
     @(negedge clk);
     event_quiet();
     repeat (4) @(negedge clk);
 
-    expect_counter(A_EXC + 12'(8 * VALIDATION_CODE), 4, "validation walks");
+    expect_counter(A_EXC + 12'(8 * VALIDATION_CODE), longint'(4 + WIDE_EVENTS), "validation walks");
     expect_counter(A_EXC + 12'(8 * 12), 1, "TLV limit walks");
     expect_counter(A_EXC + 12'(8 * 14), 0, "code 14");
-    expect_counter(A_IP_LENGTH_BAD, 3, "bad ip lengths");
+    expect_counter(A_IP_LENGTH_BAD, longint'(3 + WIDE_EVENTS), "bad ip lengths");
     expect_counter(A_L4_BAD, 0, "bad L4 checks");
     expect_counter(A_RESUMED, 0, "resumed walks");
   endtask
@@ -507,8 +522,7 @@ module tb_stats;
     tx_end = '0;
     tx_l4 = '0;
     tx_iplen = '0;
-    report_0.report = '0;
-    report_1.report = '0;
+    foreach (drive[s]) drive[s] = '0;
     stats_regs.wr_en = 1'b0;
     stats_regs.rd_en = 1'b0;
     stats_regs.wr_word = '0;
@@ -539,13 +553,14 @@ module tb_stats;
       // bursts at the full rate, then quiet stretches where reads are exact
       busy = (cycle % 400) < 150;
       advance = busy || ($urandom % 4 != 0);
-      report_0.report = ((cycle % 400) < 300) ? random_report(busy) : '0;
-      report_1.report = ((cycle % 400) < 300) ? random_report(busy) : '0;
-      admit = ((cycle % 400) < 300) ? 2'($urandom) & {2{advance}} : '0;
-      tx_start = ((cycle % 400) < 300) ? 2'($urandom) : '0;
-      tx_end = ((cycle % 400) < 300) ? 2'($urandom) : '0;
-      tx_l4 = 8'($urandom);
-      tx_iplen = 4'(iplen_draw());
+      for (int s = 0; s < TB_SEGMENTS; s++) begin
+        drive[s] = ((cycle % 400) < 300) ? random_report(busy) : '0;
+      end
+      admit = ((cycle % 400) < 300) ? TB_SEGMENTS'($urandom) & {TB_SEGMENTS{advance}} : '0;
+      tx_start = ((cycle % 400) < 300) ? TB_SEGMENTS'($urandom) : '0;
+      tx_end = ((cycle % 400) < 300) ? TB_SEGMENTS'($urandom) : '0;
+      tx_l4 = (4 * TB_SEGMENTS)'($urandom);
+      tx_iplen = (2 * TB_SEGMENTS)'(iplen_draw());
       if (busy && advance) full_rate_cycles++;
 
       // statistics port
@@ -574,12 +589,13 @@ module tb_stats;
         par_regs.wr_data = step.wr_data;
         par_regs.rd_en = 1'b1;
         par_regs.rd_word = step.rd_word;
-        report_0.report.valid = report_0.report.valid || step.reports[0];
-        report_1.report.valid = report_1.report.valid || step.reports[1];
-        report_0.report.par = '{step.reports[0], table_e'($urandom % 4), STAGE_W'($urandom % TB_STAGES),
-                                TABLE_IDX_W'($urandom)};
-        report_1.report.par = '{step.reports[1], table_e'($urandom % 4), STAGE_W'($urandom % TB_STAGES),
-                                TABLE_IDX_W'($urandom)};
+        for (int s = 0; s < 2; s++) begin
+          drive[s].valid = drive[s].valid || step.reports[s];
+          drive[s].par = '{step.reports[s], table_e'($urandom % 4), STAGE_W'($urandom % TB_STAGES),
+                           TABLE_IDX_W'($urandom)};
+        end
+        // the plan sets the reports of lanes 0 and 1 alone
+        for (int s = 2; s < TB_SEGMENTS; s++) drive[s].par.valid = 1'b0;
         advance = !step.stalled;
       end else begin
         par_clear = ($urandom % 300) == 0;
@@ -591,7 +607,7 @@ module tb_stats;
         par_regs.rd_en = 1'b1;
         par_regs.rd_word = A_PAR_STATUS[11:2] + 10'($urandom % 4);
       end
-      admit = admit & {2{advance}};
+      admit = admit & {TB_SEGMENTS{advance}};
       #1;
 
       // reads see the state before this cycle's writes
