@@ -5,30 +5,21 @@ module rpe_match_bank
     input logic rst_n,
 
     rpe_tbl_if.bank   tbl,
-    rpe_match_if.bank lane_0,
-    rpe_match_if.bank lane_1,
-    rpe_match_if.bank lane_2
+    rpe_match_if.bank lane[MATCH_LANES]
 );
-
-  // both head lanes and the second-pass lane
-  localparam int LANES = SEGMENTS + 1;
 
   match_store_t [STAGES-1:0] rd_store;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
-    match_req_t [LANES-1:0] req;
-    match_rsp_t [LANES-1:0] rsp;
+    match_req_t [MATCH_LANES-1:0] req;
+    match_rsp_t [MATCH_LANES-1:0] rsp;
 
-    assign req[0] = lane_0.req[stage];
-    assign req[1] = lane_1.req[stage];
-    assign req[2] = lane_2.req[stage];
-    assign lane_0.rsp[stage] = rsp[0];
-    assign lane_1.rsp[stage] = rsp[1];
-    assign lane_2.rsp[stage] = rsp[2];
+    for (genvar i = 0; i < MATCH_LANES; i++) begin : g_lane
+      assign req[i] = lane[i].req[stage];
+      assign lane[i].rsp[stage] = rsp[i];
+    end
 
-    rpe_xmatch #(
-        .LANES(LANES)
-    ) u_xmatch (
+    rpe_xmatch u_xmatch (
         .clk     (clk),
         .rst_n   (rst_n),
         .wr_en   (tbl.wr_en && (tbl.wr_stage == STAGE_W'(stage))),

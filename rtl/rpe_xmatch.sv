@@ -1,8 +1,6 @@
 module rpe_xmatch
   import rpe_pkg::*;
-#(
-    parameter int LANES = SEGMENTS + 1
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -13,9 +11,9 @@ module rpe_xmatch
     input  logic         [ENTRY_IDX_W-1:0] rd_index,
     output match_store_t                   rd_store,
 
-    // lookup, one per head lane and one for the second pass
-    input  match_req_t [LANES-1:0] req,
-    output match_rsp_t [LANES-1:0] rsp
+    // lookup, head lanes first and then the second-pass lanes
+    input  match_req_t [MATCH_LANES-1:0] req,
+    output match_rsp_t [MATCH_LANES-1:0] rsp
 );
 
   localparam int LEVELS = ENTRY_IDX_W;
@@ -66,7 +64,7 @@ module rpe_xmatch
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < MATCH_LANES; lane++) begin : g_lane
     logic [  ENTRIES-1:0] match;
     logic [  ENTRIES-1:0] in_use;
     logic [ENTRY_IDX_W:0] first_hit;

@@ -1,8 +1,6 @@
 module rpe_xmatch_checker
   import rpe_pkg::*;
-#(
-    parameter int LANES = SEGMENTS
-) (
+(
     input logic                           clk,
     input logic                           rst_n,
     input logic                           wr_en,
@@ -10,8 +8,8 @@ module rpe_xmatch_checker
     input match_store_t                   wr_store,
     input logic         [ENTRY_IDX_W-1:0] rd_index,
     input match_store_t                   rd_store,
-    input match_req_t   [      LANES-1:0] req,
-    input match_rsp_t   [      LANES-1:0] rsp
+    input match_req_t   [MATCH_LANES-1:0] req,
+    input match_rsp_t   [MATCH_LANES-1:0] rsp
 );
 
   // shadow of the entries, filled from the write port
@@ -43,7 +41,7 @@ module rpe_xmatch_checker
   a_read_port :
   assert property (@(posedge clk) disable iff (!rst_n) rd_store == shadow[rd_index]);
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < MATCH_LANES; lane++) begin : g_lane
     logic                   expect_hit;
     logic [ENTRY_IDX_W-1:0] expect_index;
     logic                   expect_parity;
@@ -125,9 +123,7 @@ module rpe_xmatch_checker
 
 endmodule
 
-bind rpe_xmatch rpe_xmatch_checker #(
-    .LANES(LANES)
-) u_xmatch_checker (
+bind rpe_xmatch rpe_xmatch_checker u_xmatch_checker (
     .clk     (clk),
     .rst_n   (rst_n),
     .wr_en   (wr_en),

@@ -2,6 +2,8 @@ ROOT  ?= $(abspath ../../..)
 SIM_SEED ?= 1
 BUILD ?= $(ROOT)/build/unit/xmatch
 VERILATOR_JOBS ?= 2
+# +define+RPE_CONFIG_800G builds six lanes
+DEFINES ?=
 
 .PHONY: run build sim clean
 
@@ -13,7 +15,7 @@ run: build sim
 build:
 	mkdir -p $(BUILD)/obj
 	cd $(ROOT) && verilator --binary --assert -j $(VERILATOR_JOBS) $(VERILATOR_SPLIT) $(VERILATOR_OPT) -Wno-fatal --x-assign unique --x-initial unique \
-	  --top-module tb_xmatch \
+	  $(DEFINES) --top-module tb_xmatch \
 	  -Mdir $(BUILD)/obj -f dv/unit/xmatch/files.f
 
 sim:

@@ -9,9 +9,9 @@ module tb_xmatch;
   localparam int KEY_MASK_LSB = 319;
   localparam int DESC_BITS = 319;
   localparam int TB_ENTRIES = ENTRIES;
-  // both head lanes and the second-pass lane
-  localparam int LANES = SEGMENTS + 1;
-  localparam int PASS_LANE = SEGMENTS;
+  // a head lane per segment, then a second-pass lane per pair of segments
+  localparam int HEAD_LANES = SEGMENTS;
+  localparam int LANES = HEAD_LANES + HEAD_LANES / 2;
   localparam int PHASE_CYCLES = 1000;
   localparam int SEED = 11;
   localparam int CYCLES = 20000;
@@ -51,9 +51,7 @@ module tb_xmatch;
 
   always #5 clk = !clk;
 
-  rpe_xmatch #(
-      .LANES(LANES)
-  ) u_dut (
+  rpe_xmatch u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .wr_en   (wr_en),
@@ -198,7 +196,7 @@ module tb_xmatch;
              ));
       end
       if (expect_hit) hits++;
-      if (expect_hit && lane == PASS_LANE) pass_hits++;
+      if (expect_hit && lane >= HEAD_LANES) pass_hits++;
       if (expect_parity) parity_errors++;
       if (req[lane].valid && !expect_parity) clean_lookups++;
       if (written && written_index == int'(req[lane].act_index)) fresh_reads++;
@@ -249,11 +247,11 @@ module tb_xmatch;
         wr_store = to_store(entry);
       end
       rd_index = ENTRY_IDX_W'($urandom);
-      // the second-pass lane is idle in alternate phases, as with the mode bit off, and the
+      // the second-pass lanes are idle in alternate phases, as with the mode bit off, and the
       // head lanes are checked the same way in both
       for (int lane = 0; lane < LANES; lane++) begin
         req[lane].valid = ($urandom % 8) != 0;
-        if (lane == PASS_LANE && ((cycle / PHASE_CYCLES) % 2 == 0)) begin
+        if (lane >= HEAD_LANES && ((cycle / PHASE_CYCLES) % 2 == 0)) begin
           req[lane].valid = 1'b0;
           idle_pass_cycles++;
         end
