@@ -77,31 +77,17 @@ module rpe_top
   logic pass_clear;
   logic ingress_empty;
   logic egress_empty;
-  slot_t lane_0_pass_slot;
-  slot_t lane_1_pass_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the second lane has no handover, and the handover's own busy flag is covered by the in-flight
-  // counts of the epochs
-  slot_t lane_2_pass_slot;
-  logic  handover_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_t resume_slot;
-  lane_out_t tap_0;
-  lane_out_t tap_1;
-  lane_out_t partial;
 
-  // copies of the advance register of rpe_egress, one per unit it enables. Each is kept apart
-  // in synthesis, so that no copy drives the RAM macro pins of more than one unit, and each equals
-  // advance in every cycle (rpe_top_checker)
+  // copies of the advance register of rpe_egress, one per unit instance it enables. Each is kept
+  // apart in synthesis, so that no copy drives the RAM macro pins of more than one unit, and each
+  // equals advance in every cycle (rpe_top_checker)
   localparam int ADV_INGRESS = 0;
-  localparam int ADV_LANE_0 = 1;
-  localparam int ADV_LANE_1 = 2;
-  localparam int ADV_LANE_2 = 3;
-  localparam int ADV_HANDOVER = 4;
-  localparam int ADV_DELAY_0 = 5;
-  localparam int ADV_DELAY_1 = 6;
-  localparam int ADV_CFG = 7;
-  localparam int ADVANCE_COPIES = 8;
+  localparam int ADV_CFG = 1;
+  localparam int ADV_LANE = 2;
+  localparam int ADV_DELAY = ADV_LANE + LANES;
+  localparam int ADV_PASS = ADV_DELAY + LANES;
+  localparam int ADV_HANDOVER = ADV_PASS + PASS_LANES;
+  localparam int ADVANCE_COPIES = ADV_HANDOVER + PASS_LANES;
 
   logic [ADVANCE_COPIES-1:0] advance_copy;
 
@@ -116,28 +102,33 @@ module rpe_top
   end
 
   rpe_beat_if beat_if ();
-  rpe_head_if head_if_0 ();
-  rpe_head_if head_if_1 ();
-  rpe_head_if head_if_2 ();
-  rpe_lane_out_if head_out_0 ();
-  rpe_lane_out_if head_out_1 ();
-  rpe_lane_out_if lane_out_2 ();
-  rpe_lane_out_if lane_out_0 ();
-  rpe_lane_out_if lane_out_1 ();
-  rpe_match_if match_if_0 ();
-  rpe_match_if match_if_1 ();
-  rpe_match_if match_if_2 ();
-  rpe_deep_if deep_if ();
   rpe_tbl_if tbl_if ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_report_if report_if_0 ();
-  rpe_report_if report_if_1 ();
-  rpe_report_if report_if_2 ();
-  rpe_report_if delayed_report_0 ();
-  rpe_report_if delayed_report_1 ();
-  rpe_report_if packet_report_0 ();
-  rpe_report_if packet_report_1 ();
+  rpe_match_if match_if[MATCH_LANES] ();
+
+  // head lanes
+  rpe_head_if head_if[LANES] ();
+  rpe_lane_out_if head_out[LANES] ();
+  rpe_report_if report_if[LANES] ();
+  rpe_lane_out_if lane_out[LANES] ();
+  rpe_report_if delayed_report[LANES] ();
+  rpe_report_if packet_report[LANES] ();
+
+  // second-pass lanes
+  rpe_deep_if deep_if[PASS_LANES] ();
+  rpe_head_if pass_head[PASS_LANES] ();
+  rpe_lane_out_if pass_out[PASS_LANES] ();
+  rpe_report_if pass_report[PASS_LANES] ();
+
+  slot_t     [LANES-1:0] pass_slot;
+  lane_out_t [LANES-1:0] tap;
+
+  // lane outputs and reports for rpe_top_checker, head lanes first
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_out_t    [LANES+PASS_LANES-1:0] lane_result;
+  walk_report_t [LANES+PASS_LANES-1:0] lane_walk;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rpe_ingress #(
       .SKID_DEPTH(SKID_DEPTH),
@@ -155,11 +146,10 @@ module rpe_top
       .s_axis_terr  (s_axis_terr),
       .s_axis_tport (s_axis_tport),
       .beat_out     (beat_if.source),
-      .head_0       (head_if_0.source),
-      .head_1       (head_if_1.source),
+      .head         (head_if),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
-      .deep         (deep_if.capture),
+      .deep         (deep_if),
       .admit        (admit),
       .empty        (ingress_empty),
       .rx_dropped   (rx_dropped),
@@ -167,146 +157,123 @@ module rpe_top
       .rx_stray     (rx_stray)
   );
 
-  // head lanes
-  rpe_lane #(
-      .PASS(0),
-      .LANE(0)
-  ) u_lane_0 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance_copy[ADV_LANE_0]),
-      .pass_enable(pass_enable),
-      .head       (head_if_0.sink),
-      .resume_slot('0),
-      .partial    ('0),
-      .match      (match_if_0.lane),
-      .prof       (prof_if.lane),
-      .out        (head_out_0.source),
-      .report     (report_if_0.lane),
-      .pass_slot  (lane_0_pass_slot)
-  );
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    rpe_lane #(
+        .PASS(0),
+        .LANE(i % 2)
+    ) u_lane (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .advance    (advance_copy[ADV_LANE+i]),
+        .pass_enable(pass_enable),
+        .head       (head_if[i].sink),
+        .resume_slot('0),
+        .partial    ('0),
+        .match      (match_if[i].lane),
+        .prof       (prof_if.lane),
+        .out        (head_out[i].source),
+        .report     (report_if[i].lane),
+        .pass_slot  (pass_slot[i])
+    );
 
-  rpe_lane #(
-      .PASS(0),
-      .LANE(1)
-  ) u_lane_1 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance_copy[ADV_LANE_1]),
-      .pass_enable(pass_enable),
-      .head       (head_if_1.sink),
-      .resume_slot('0),
-      .partial    ('0),
-      .match      (match_if_1.lane),
-      .prof       (prof_if.lane),
-      .out        (head_out_1.source),
-      .report     (report_if_1.lane),
-      .pass_slot  (lane_1_pass_slot)
-  );
+    // outputs wait for the second pass of the same packets
+    rpe_lane_delay #(
+        .DELAY    (LANE_DELAY),
+        .TAP_DELAY(TAP_DELAY)
+    ) u_lane_delay (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .advance    (advance_copy[ADV_DELAY+i]),
+        .pass_enable(pass_enable),
+        .pass_clear (pass_clear),
+        .lane_in    (head_out[i].sink),
+        .report_in  (report_if[i].sink),
+        .lane_out   (lane_out[i].source),
+        .report_out (delayed_report[i].lane),
+        .tap        (tap[i])
+    );
 
-  // handover to the second pass
-  rpe_pass_handover #(
-      .HOLD_WAIT(HOLD_WAIT)
-  ) u_handover (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance_copy[ADV_HANDOVER]),
-      .lane_0_slot(lane_0_pass_slot),
-      .lane_1_slot(lane_1_pass_slot),
-      .deep       (deep_if.handover),
-      .resume     (resume_slot),
-      .busy       (handover_busy)
-  );
+    // a packet leaves the lanes in the unstalled cycle its metadata is handed on
+    assign epoch_if.depart[i] = lane_out[i].out.valid && advance;
+    assign epoch_if.depart_epoch[i] = lane_out[i].out.status.epoch;
 
-  // only one of the two taps can hold a handed-over packet, and when neither does the second
-  // lane drops its result whichever tap it gets
-  assign head_if_2.head = '0;
-  assign partial = (tap_1.valid && tap_1.status.resumed) ? tap_1 : tap_0;
+    assign lane_result[i] = head_out[i].out;
+    assign lane_walk[i] = report_if[i].report;
+  end
 
-  rpe_lane #(
-      .PASS(1),
-      .LANE(0)
-  ) u_lane_2 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance_copy[ADV_LANE_2]),
-      .pass_enable(pass_enable),
-      .head       (head_if_2.sink),
-      .resume_slot(resume_slot),
-      .partial    (partial),
-      .match      (match_if_2.lane),
-      .prof       (prof_if.lane),
-      .out        (lane_out_2.source),
-      .report     (report_if_2.lane),
-      .pass_slot  (lane_2_pass_slot)
-  );
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_pass
+    slot_t     resume_slot;
+    lane_out_t partial;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a second-pass lane hands over nothing, and the handover's own busy flag is covered by the
+    // in-flight counts of the epochs
+    slot_t     spare_slot;
+    logic      handover_busy;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // handover of head lanes 2p and 2p+1
+    rpe_pass_handover #(
+        .HOLD_WAIT(HOLD_WAIT)
+    ) u_handover (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .advance    (advance_copy[ADV_HANDOVER+p]),
+        .lane_0_slot(pass_slot[2*p]),
+        .lane_1_slot(pass_slot[2*p+1]),
+        .deep       (deep_if[p].handover),
+        .resume     (resume_slot),
+        .busy       (handover_busy)
+    );
+
+    // only one tap of the pair can hold a handed-over packet, and when neither does the lane
+    // drops its result whichever tap it gets
+    assign partial = (tap[2*p+1].valid && tap[2*p+1].status.resumed) ? tap[2*p+1] : tap[2*p];
+    assign pass_head[p].head = '0;
+
+    rpe_lane #(
+        .PASS(1),
+        .LANE(0)
+    ) u_lane (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .advance    (advance_copy[ADV_PASS+p]),
+        .pass_enable(pass_enable),
+        .head       (pass_head[p].sink),
+        .resume_slot(resume_slot),
+        .partial    (partial),
+        .match      (match_if[LANES+p].lane),
+        .prof       (prof_if.lane),
+        .out        (pass_out[p].source),
+        .report     (pass_report[p].lane),
+        .pass_slot  (spare_slot)
+    );
+
+    assign lane_result[LANES+p] = pass_out[p].out;
+    assign lane_walk[LANES+p] = pass_report[p].report;
+  end
 
   rpe_match_bank u_match_bank (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .tbl   (tbl_if.bank),
-      .lane_0(match_if_0.bank),
-      .lane_1(match_if_1.bank),
-      .lane_2(match_if_2.bank)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tbl  (tbl_if.bank),
+      .lane (match_if)
   );
-
-  // head lane outputs wait for the second pass of the same packets
-  rpe_lane_delay #(
-      .DELAY    (LANE_DELAY),
-      .TAP_DELAY(TAP_DELAY)
-  ) u_lane_delay_0 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance_copy[ADV_DELAY_0]),
-      .pass_enable(pass_enable),
-      .pass_clear (pass_clear),
-      .lane_in    (head_out_0.sink),
-      .report_in  (report_if_0.sink),
-      .lane_out   (lane_out_0.source),
-      .report_out (delayed_report_0.lane),
-      .tap        (tap_0)
-  );
-
-  rpe_lane_delay #(
-      .DELAY    (LANE_DELAY),
-      .TAP_DELAY(TAP_DELAY)
-  ) u_lane_delay_1 (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance_copy[ADV_DELAY_1]),
-      .pass_enable(pass_enable),
-      .pass_clear (pass_clear),
-      .lane_in    (head_out_1.sink),
-      .report_in  (report_if_1.sink),
-      .lane_out   (lane_out_1.source),
-      .report_out (delayed_report_1.lane),
-      .tap        (tap_1)
-  );
-
-  // a packet leaves the lanes in the unstalled cycle its metadata is handed on
-  assign epoch_if.depart[0]       = lane_out_0.out.valid && advance;
-  assign epoch_if.depart[1]       = lane_out_1.out.valid && advance;
-  assign epoch_if.depart_epoch[0] = lane_out_0.out.status.epoch;
-  assign epoch_if.depart_epoch[1] = lane_out_1.out.status.epoch;
 
   rpe_egress #(
       .PASS_LATENCY(PASS_LATENCY)
   ) u_egress (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .advance        (advance),
-      .pass_enable    (pass_enable),
-      .pass_clear     (pass_clear),
-      .empty          (egress_empty),
-      .beat_in        (beat_if.sink),
-      .lane_0         (lane_out_0.sink),
-      .lane_1         (lane_out_1.sink),
-      .lane_2         (lane_out_2.sink),
-      .report_0       (delayed_report_0.sink),
-      .report_1       (delayed_report_1.sink),
-      .report_2       (report_if_2.sink),
-      .packet_report_0(packet_report_0.lane),
-      .packet_report_1(packet_report_1.lane),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .advance       (advance),
+      .pass_enable   (pass_enable),
+      .pass_clear    (pass_clear),
+      .empty         (egress_empty),
+      .beat_in       (beat_if.sink),
+      .lane          (lane_out),
+      .pass_lane     (pass_out),
+      .report        (delayed_report),
+      .pass_report   (pass_report),
+      .packet_report (packet_report),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
@@ -357,8 +324,7 @@ module rpe_top
       .prof          (prof_if.cfg),
       .epoch         (epoch_if.cfg),
       .advance       (advance_copy[ADV_CFG]),
-      .report_0      (packet_report_0.sink),
-      .report_1      (packet_report_1.sink),
+      .report        (packet_report),
       .tx_start      (tx_start),
       .tx_end        (tx_end),
       .tx_l4         (m_axis_tl4),

@@ -1,20 +1,21 @@
 module rpe_top_checker
   import rpe_pkg::*;
 #(
-    parameter int PASS_LATENCY = LATENCY2
+    parameter int PASS_LATENCY   = LATENCY2,
+    parameter int ADVANCE_COPIES = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic advance,
-    input logic [7:0] advance_copy,
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      advance,
+    input logic [ADVANCE_COPIES-1:0] advance_copy,
 
     // second pass mode
     input logic pass_enable,
     input logic pass_clear,
 
-    // lane outputs and their reports, head lanes then the second-pass lane
-    input lane_out_t    [SEGMENTS:0] lane_out,
-    input walk_report_t [SEGMENTS:0] lane_report,
+    // lane outputs and their reports, head lanes then the second-pass lanes
+    input lane_out_t    [LANES+PASS_LANES-1:0] lane_out,
+    input walk_report_t [LANES+PASS_LANES-1:0] lane_report,
 
     // admissions and the start beat entering the delay line
     input logic  [SEGMENTS-1:0] admit,
@@ -46,6 +47,7 @@ module rpe_top_checker
   localparam int SEG_W = SEG_BYTES * 8;
   localparam int MARK_W = 32;
   localparam int INFLIGHT_W = 16;
+  localparam int COUNT_W = $clog2(SEGMENTS + 1);
   localparam int LONGEST = (PASS_LATENCY > LATENCY) ? PASS_LATENCY : LATENCY;
 
   typedef struct packed {
@@ -67,7 +69,9 @@ module rpe_top_checker
   // a mode write forgets the admissions that left under the old latency
   always_ff @(posedge clk) begin
     if (!rst_n || pass_clear) begin
-      history <= '0;
+      for (int s = 0; s < SEGMENTS; s++) begin
+        history[s] <= '0;
+      end
     end else if (advance) begin
       for (int s = 0; s < SEGMENTS; s++) begin
         history[s][0].valid <= admit[s];
@@ -146,12 +150,11 @@ module rpe_top_checker
   logic [EPOCHS-1:0]                 in_use;
 
   for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
-    logic [1:0] admits;
-    logic [1:0] departs;
+    logic [COUNT_W-1:0] admits;
+    logic [COUNT_W-1:0] departs;
 
-    assign admits = (admit_epoch == 1'(e)) ? 2'(admit[0]) + 2'(admit[1]) : 2'd0;
-    assign departs = 2'(depart[0] && (depart_epoch[0] == 1'(e))) +
-        2'(depart[1] && (depart_epoch[1] == 1'(e)));
+    assign admits = (admit_epoch == 1'(e)) ? COUNT_W'($countones(admit)) : '0;
+    assign departs = COUNT_W'($countones(depart & ~(depart_epoch ^ {SEGMENTS{1'(e)}})));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -162,7 +165,7 @@ module rpe_top_checker
     end
 
     // an epoch is in use while it has packets in flight, admits or is about to admit
-    assign in_use[e] = (inflight[e] != '0) || (admits != 2'd0) || (admit_epoch == 1'(e)) ||
+    assign in_use[e] = (inflight[e] != '0) || (admits != '0) || (admit_epoch == 1'(e)) ||
         (register_epoch == 1'(e));
 
     // an entry that an epoch in use can see never changes for that epoch
@@ -184,7 +187,7 @@ module rpe_top_checker
   end
 
   // the lane output delay keeps only the trail of a report, the rest repeats the lane output
-  for (genvar lane = 0; lane <= SEGMENTS; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES + PASS_LANES; lane++) begin : g_lane
     a_report_repeats_output :
     assert property (@(posedge clk) disable iff (!rst_n)
         (lane_report[lane].valid == lane_out[lane].valid) &&
@@ -198,14 +201,17 @@ module rpe_top_checker
   a_advance_copies :
   assert property (@(posedge clk) disable iff (!rst_n) advance_copy == {$bits(advance_copy){advance}});
 
-  a_second_lane_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !pass_enable |-> !lane_out[SEGMENTS].valid);
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_pass
+    a_second_lane_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pass_enable |-> !lane_out[LANES+p].valid);
+  end
 
 endmodule
 
 bind rpe_top rpe_top_checker #(
-    .PASS_LATENCY(PASS_LATENCY)
+    .PASS_LATENCY  (PASS_LATENCY),
+    .ADVANCE_COPIES(ADVANCE_COPIES)
 ) u_top_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -213,8 +219,8 @@ bind rpe_top rpe_top_checker #(
     .advance_copy       (advance_copy),
     .pass_enable        (pass_enable),
     .pass_clear         (pass_clear),
-    .lane_out           ({lane_out_2.out, head_out_1.out, head_out_0.out}),
-    .lane_report        ({report_if_2.report, report_if_1.report, report_if_0.report}),
+    .lane_out           (lane_result),
+    .lane_report        (lane_walk),
     .admit              (admit),
     .admit_beat         (beat_if.beat),
     .m_axis_tvalid      (m_axis_tvalid),
