@@ -118,7 +118,10 @@ package rpe_pkg;
   // second window of 256 bytes from the resuming node's cursor
   localparam int DEEP_BYTES = WINDOW_BYTES;
   localparam int DEEP_W = DEEP_BYTES * 8;
-  localparam int DEEP_ENTRIES = 32;
+  // entries of each deep capture, one per pair of segments, for the packets live between
+  // admission and handover: a pair allocates at most one entry per cycle with four segments per
+  // beat, and two in three cycles with two
+  localparam int DEEP_ENTRIES = (SEGMENTS == 2) ? 32 : 64;
   localparam int DEEP_IDX_W = $clog2(DEEP_ENTRIES);
   localparam int DEEP_LEN_W = $clog2(DEEP_BYTES + 1);
   // packet offsets inside the head window and the deep bytes, 0 to 512
