@@ -1,13 +1,15 @@
 module rpe_deep_capture
   import rpe_pkg::*;
 #(
-    parameter int HOLD_WAIT = rpe_pkg::DEFAULT_HOLD_WAIT
+    parameter int HOLD_WAIT = rpe_pkg::DEFAULT_HOLD_WAIT,
+    parameter int PAIR      = 0
 ) (
     input logic clk,
     input logic rst_n,
     input logic advance,
 
-    // beat leaving the fifo
+    // beat leaving the fifo, of which this capture keeps the packets starting in segments 2 * PAIR
+    // and 2 * PAIR + 1
     input logic                                 beat_valid,
     input logic [  BEAT_W-1:0]                  beat_data,
     input logic [SEGMENTS-1:0]                  beat_sop,
@@ -23,6 +25,7 @@ module rpe_deep_capture
 );
 
   localparam int SEG_W = SEG_BYTES * 8;
+  localparam int LAST = SEGMENTS - 1;
   localparam int POSITION_W = 3;
   localparam logic [POSITION_W-1:0] POSITION_A = POSITION_W'(2);
   localparam logic [POSITION_W-1:0] POSITION_B = POSITION_W'(3);
@@ -33,46 +36,69 @@ module rpe_deep_capture
   localparam logic [DEEP_LEN_W-1:0] SEG_LEN = DEEP_LEN_W'(SEG_BYTES);
   localparam int LIVE_CYCLES = LAT_HEAD + LAT_WALK + pass_wait(HOLD_WAIT);
 
+  // only a packet starting in the lower segment of a pair below the last two segments has deep
+  // segments in its own start beat
+  localparam bit EARLY = (2 * PAIR + 2 <= LAST);
+
   // sizing
   // a head with the full window flag belongs to a packet of at least three segments and the fifo
-  // releases one beat per cycle, so DEEP_ENTRIES allocations span at least 3 * DEEP_ENTRIES / 2
-  // cycles, and an entry must not come round again while its packet can still be read
-  if (3 * DEEP_ENTRIES < 2 * LIVE_CYCLES) begin : g_entries_check
+  // releases one beat per cycle. With two segments per beat DEEP_ENTRIES allocations span at least
+  // 3 * DEEP_ENTRIES / 2 cycles, and with four a pair allocates at most once per beat. An entry
+  // must not come round again while its packet can still be read.
+  if ((SEGMENTS == 2) ? (3 * DEEP_ENTRIES < 2 * LIVE_CYCLES) : (DEEP_ENTRIES < LIVE_CYCLES))
+  begin : g_entries_check
     $error("rpe_deep_capture: DEEP_ENTRIES does not cover the cycles an entry is live");
+  end
+
+  if (PAIR < 0 || PAIR >= PASS_LANES) begin : g_pair_check
+    $error("rpe_deep_capture: PAIR names no pair of segments");
   end
 
   if (DEEP_BYTES != 2 * SEG_BYTES) begin : g_bytes_check
     $error("rpe_deep_capture: the deep bytes must be two segments");
   end
 
-  // segment position in the open packet
+  // segment position in the open packet of this pair
+  // each segment finds the last start at or before it, so no position is carried from segment to
+  // segment across the beat
   logic                                 open_q;
   logic [POSITION_W-1:0]                position_q;
   logic                                 open_d;
   logic [POSITION_W-1:0]                position_d;
+  logic [  SEGMENTS-1:0]                ours;
+  logic [  SEGMENTS-1:0]                fresh;
+  logic [  SEGMENTS-1:0][POSITION_W-1:0] position;
   logic [  SEGMENTS-1:0]                hit_a;
   logic [  SEGMENTS-1:0]                hit_b;
 
   always_comb begin
-    open_d     = open_q;
-    position_d = position_q;
-    hit_a      = '0;
-    hit_b      = '0;
     for (int s = 0; s < SEGMENTS; s++) begin
-      if (beat_sop[s]) begin
-        open_d     = 1'b1;
-        position_d = '0;
-      end
-      if (open_d) begin
-        hit_a[s] = (position_d == POSITION_A);
-        hit_b[s] = (position_d == POSITION_B);
-        if (position_d != POSITION_PAST) begin
-          position_d = position_d + POSITION_STEP;
+      ours[s]     = open_q;
+      fresh[s]    = 1'b0;
+      position[s] = position_carried(position_q, s);
+      for (int k = 0; k < s; k++) begin
+        if (beat_sop[k]) begin
+          ours[s]     = (k / 2 == PAIR);
+          fresh[s]    = 1'b1;
+          position[s] = POSITION_W'(s - k);
+        end
+        if (beat_eop[k]) begin
+          ours[s] = 1'b0;
         end
       end
-      if (beat_eop[s]) begin
-        open_d = 1'b0;
+      if (beat_sop[s]) begin
+        ours[s]     = (s / 2 == PAIR);
+        fresh[s]    = 1'b1;
+        position[s] = '0;
       end
+      hit_a[s] = ours[s] && (position[s] == POSITION_A);
+      hit_b[s] = ours[s] && (position[s] == POSITION_B);
+    end
+
+    open_d     = ours[LAST] && !beat_eop[LAST];
+    position_d = position[LAST];
+    if (position_d != POSITION_PAST) begin
+      position_d = position_d + POSITION_STEP;
     end
   end
 
@@ -87,8 +113,8 @@ module rpe_deep_capture
   end
 
   // segments to write
-  // at most one segment of a beat sits at each position, because the positions are consecutive
-  // segments of one packet
+  // at most one segment of a beat sits at each position, because a pair starts at most one packet
+  // of three segments or more per beat and a packet open from the last beat ends before it
   logic                   take_a;
   logic                   take_b;
   logic [      SEG_W-1:0] seg_a;
@@ -99,32 +125,115 @@ module rpe_deep_capture
   logic                   trunc_b;
   logic [SEG_COUNT_W-1:0] count_a;
   logic [SEG_COUNT_W-1:0] count_b;
+  logic                   early_a;
+  logic                   early_b;
 
   always_comb begin
     take_a  = advance && beat_valid && (hit_a != '0);
     take_b  = advance && beat_valid && (hit_b != '0);
+    early_a = (hit_a & fresh) != '0;
+    early_b = (hit_b & fresh) != '0;
 
     seg_a   = beat_data[0+:SEG_W];
     end_a   = beat_eop[0];
     trunc_a = beat_trunc[0];
     count_a = beat_count[0];
-    if (hit_a[1]) begin
-      seg_a   = beat_data[SEG_W+:SEG_W];
-      end_a   = beat_eop[1];
-      trunc_a = beat_trunc[1];
-      count_a = beat_count[1];
+    for (int s = 1; s < SEGMENTS; s++) begin
+      if (hit_a[s]) begin
+        seg_a   = beat_data[s*SEG_W+:SEG_W];
+        end_a   = beat_eop[s];
+        trunc_a = beat_trunc[s];
+        count_a = beat_count[s];
+      end
     end
 
     seg_b   = beat_data[0+:SEG_W];
     end_b   = beat_eop[0];
     trunc_b = beat_trunc[0];
     count_b = beat_count[0];
-    if (hit_b[1]) begin
-      seg_b   = beat_data[SEG_W+:SEG_W];
-      end_b   = beat_eop[1];
-      trunc_b = beat_trunc[1];
-      count_b = beat_count[1];
+    for (int s = 1; s < SEGMENTS; s++) begin
+      if (hit_b[s]) begin
+        seg_b   = beat_data[s*SEG_W+:SEG_W];
+        end_b   = beat_eop[s];
+        trunc_b = beat_trunc[s];
+        count_b = beat_count[s];
+      end
     end
+  end
+
+  // deep segments in the start beat leave the fifo in the cycle before their entry is allocated,
+  // so they are held for one advancing cycle and written together with the allocation
+  logic                   held_a;
+  logic                   held_b;
+  logic [      SEG_W-1:0] held_seg_a;
+  logic [      SEG_W-1:0] held_seg_b;
+  logic                   held_end_a;
+  logic                   held_end_b;
+  logic                   held_trunc_a;
+  logic                   held_trunc_b;
+  logic [SEG_COUNT_W-1:0] held_count_a;
+  logic [SEG_COUNT_W-1:0] held_count_b;
+
+  if (EARLY) begin : g_early
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_a <= 1'b0;
+        held_b <= 1'b0;
+      end else if (advance) begin
+        held_a <= take_a && early_a;
+        held_b <= take_b && early_b;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        held_seg_a   <= seg_a;
+        held_seg_b   <= seg_b;
+        held_end_a   <= end_a;
+        held_end_b   <= end_b;
+        held_trunc_a <= trunc_a;
+        held_trunc_b <= trunc_b;
+        held_count_a <= count_a;
+        held_count_b <= count_b;
+      end
+    end
+  end else begin : g_late
+    assign held_a       = 1'b0;
+    assign held_b       = 1'b0;
+    assign held_seg_a   = '0;
+    assign held_seg_b   = '0;
+    assign held_end_a   = 1'b0;
+    assign held_end_b   = 1'b0;
+    assign held_trunc_a = 1'b0;
+    assign held_trunc_b = 1'b0;
+    assign held_count_a = '0;
+    assign held_count_b = '0;
+  end
+
+  // writes of this cycle, a held segment and one of the beat never fall on the same half
+  logic                   put_a;
+  logic                   put_b;
+  logic [      SEG_W-1:0] put_seg_a;
+  logic [      SEG_W-1:0] put_seg_b;
+  logic                   put_end_a;
+  logic                   put_end_b;
+  logic                   put_trunc_a;
+  logic                   put_trunc_b;
+  logic [SEG_COUNT_W-1:0] put_count_a;
+  logic [SEG_COUNT_W-1:0] put_count_b;
+
+  always_comb begin
+    put_a       = (take_a && !early_a) || (advance && held_a);
+    put_seg_a   = held_a ? held_seg_a : seg_a;
+    put_end_a   = held_a ? held_end_a : end_a;
+    put_trunc_a = held_a ? held_trunc_a : trunc_a;
+    put_count_a = held_a ? held_count_a : count_a;
+
+    put_b       = (take_b && !early_b) || (advance && held_b);
+    put_seg_b   = held_b ? held_seg_b : seg_b;
+    put_end_b   = held_b ? held_end_b : end_b;
+    put_trunc_b = held_b ? held_trunc_b : trunc_b;
+    put_count_b = held_b ? held_count_b : count_b;
   end
 
   // bytes past the end are written as zero, and a packet that ends in its first deep segment
@@ -134,10 +243,10 @@ module rpe_deep_capture
   logic [ SEG_W-1:0] data_a;
   logic [ SEG_W-1:0] data_b;
 
-  assign write_a = take_a;
-  assign write_b = take_b || (take_a && end_a);
-  assign data_a  = seg_masked(seg_a, end_a, count_a);
-  assign data_b  = take_b ? seg_masked(seg_b, end_b, count_b) : '0;
+  assign write_a = put_a;
+  assign write_b = put_b || (put_a && put_end_a);
+  assign data_a  = seg_masked(put_seg_a, put_end_a, put_count_a);
+  assign data_b  = put_b ? seg_masked(put_seg_b, put_end_b, put_count_b) : '0;
 
   // entry allocation
   logic                  allocate_now;
@@ -146,9 +255,9 @@ module rpe_deep_capture
 
   assign allocate_now = advance && allocate;
 
-  // the first deep segment leaves no earlier than the allocation cycle of its packet, and the next
-  // packet with the full flag is allocated only after its own start, so every write goes to the
-  // newest entry. a write needs advance, so the index leaves advance out: the RAM address pins
+  // the first deep segment is written no earlier than the allocation cycle of its packet, and the
+  // next packet of the pair with the full flag is allocated only after its own start, so every
+  // write goes to the newest entry. a write needs advance, so the index leaves advance out: the RAM address pins
   // and the entry state decode then hang on no path from the advance register
   assign write_index  = allocate ? next_index : current_index;
 
@@ -164,14 +273,14 @@ module rpe_deep_capture
   always_comb begin
     count_base    = allocate ? '0 : count_q[current_index];
     count_written = count_base;
-    if (take_a) begin
-      count_written = count_written + (end_a ? DEEP_LEN_W'(count_a) : SEG_LEN);
+    if (put_a) begin
+      count_written = count_written + (put_end_a ? DEEP_LEN_W'(put_count_a) : SEG_LEN);
     end
-    if (take_b) begin
-      count_written = count_written + (end_b ? DEEP_LEN_W'(count_b) : SEG_LEN);
+    if (put_b) begin
+      count_written = count_written + (put_end_b ? DEEP_LEN_W'(put_count_b) : SEG_LEN);
     end
-    end_seen  = (take_a && end_a) || (take_b && end_b);
-    end_trunc = (take_a && end_a) ? trunc_a : trunc_b;
+    end_seen  = (put_a && put_end_a) || (put_b && put_end_b);
+    end_trunc = (put_a && put_end_a) ? put_trunc_a : put_trunc_b;
   end
 
   always_ff @(posedge clk) begin
@@ -189,7 +298,7 @@ module rpe_deep_capture
         ended_q[next_index]    <= 1'b0;
         trunc_q[next_index]    <= 1'b0;
       end
-      if (take_a || take_b) begin
+      if (put_a || put_b) begin
         count_q[write_index] <= count_written;
         if (end_seen) begin
           ended_q[write_index] <= 1'b1;
@@ -257,6 +366,14 @@ module rpe_deep_capture
   assign deep.count = read_count;
   assign deep.ended = read_ended;
   assign deep.trunc = read_trunc;
+
+  function automatic logic [POSITION_W-1:0] position_carried(input logic [POSITION_W-1:0] start,
+                                                             input int segment);
+    if (int'(start) + segment >= int'(POSITION_PAST)) begin
+      return POSITION_PAST;
+    end
+    return start + POSITION_W'(segment);
+  endfunction
 
   function automatic logic [SEG_W-1:0] seg_masked(input logic [SEG_W-1:0] data, input logic last,
                                                   input logic [SEG_COUNT_W-1:0] count);

@@ -1,7 +1,8 @@
 module rpe_deep_capture_checker
   import rpe_pkg::*;
 #(
-    parameter int HOLD_WAIT = rpe_pkg::DEFAULT_HOLD_WAIT
+    parameter int HOLD_WAIT = rpe_pkg::DEFAULT_HOLD_WAIT,
+    parameter int PAIR      = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,27 +37,40 @@ module rpe_deep_capture_checker
   localparam logic [AGE_W-1:0] WRITE_LAST = AGE_W'(BOUND - 2);
   localparam logic [AGE_W-1:0] READ_FIRST = AGE_W'(BOUND - 1);
 
-  // segment positions from the framing alone
+  // segment positions of this pair's packets from the framing alone, split into segments of a
+  // packet open from an earlier beat and segments of a packet that starts in this beat
   logic       open_q;
   logic [2:0] position_q;
   logic       open_d;
+  logic       fresh_d;
   logic [2:0] position_d;
   logic [1:0] seen_a;
   logic [1:0] seen_b;
+  logic [1:0] early_a;
+  logic [1:0] early_b;
 
   always_comb begin
     open_d     = open_q;
+    fresh_d    = 1'b0;
     position_d = position_q;
     seen_a     = '0;
     seen_b     = '0;
+    early_a    = '0;
+    early_b    = '0;
     for (int s = 0; s < SEGMENTS; s++) begin
       if (beat_sop[s]) begin
-        open_d     = 1'b1;
+        open_d     = (s / 2 == PAIR);
+        fresh_d    = 1'b1;
         position_d = '0;
       end
       if (open_d) begin
-        seen_a = seen_a + 2'(position_d == 3'd2);
-        seen_b = seen_b + 2'(position_d == 3'd3);
+        if (fresh_d) begin
+          early_a = early_a + 2'(position_d == 3'd2);
+          early_b = early_b + 2'(position_d == 3'd3);
+        end else begin
+          seen_a = seen_a + 2'(position_d == 3'd2);
+          seen_b = seen_b + 2'(position_d == 3'd3);
+        end
         if (position_d != 3'd7) begin
           position_d = position_d + 3'd1;
         end
@@ -67,13 +81,45 @@ module rpe_deep_capture_checker
     end
   end
 
+  // segments of the start beat are written in the next advancing cycle
+  logic pending_a;
+  logic pending_b;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q     <= 1'b0;
       position_q <= '0;
-    end else if (advance && beat_valid) begin
-      open_q     <= open_d;
-      position_q <= position_d;
+      pending_a  <= 1'b0;
+      pending_b  <= 1'b0;
+    end else if (advance) begin
+      pending_a <= beat_valid && early_a != '0;
+      pending_b <= beat_valid && early_b != '0;
+      if (beat_valid) begin
+        open_q     <= open_d;
+        position_q <= position_d;
+      end
+    end
+  end
+
+  // halves written since allocation
+  logic [DEEP_ENTRIES-1:0] written_a;
+  logic [DEEP_ENTRIES-1:0] written_b;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_a <= '0;
+      written_b <= '0;
+    end else if (advance) begin
+      if (allocate) begin
+        written_a[next_index] <= 1'b0;
+        written_b[next_index] <= 1'b0;
+      end
+      if (write_a) begin
+        written_a[write_index] <= 1'b1;
+      end
+      if (write_b) begin
+        written_b[write_index] <= 1'b1;
+      end
     end
   end
 
@@ -111,18 +157,40 @@ module rpe_deep_capture_checker
 
   // writes of one beat
   a_one_segment_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (advance && beat_valid) |-> seen_a <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (advance && beat_valid) |-> (seen_a + early_a) <= 2'd1);
 
   a_one_segment_b :
-  assert property (@(posedge clk) disable iff (!rst_n) (advance && beat_valid) |-> seen_b <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (advance && beat_valid) |-> (seen_b + early_b) <= 2'd1);
 
   a_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance |-> (write_a == (beat_valid && seen_a != '0)));
+      advance |-> (write_a == ((beat_valid && seen_a != '0) || pending_a)));
 
   a_write_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (advance && beat_valid && seen_b != '0) |-> write_b);
+      (advance && ((beat_valid && seen_b != '0) || pending_b)) |-> write_b);
+
+  a_held_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (advance && pending_a) |-> !(beat_valid && seen_a != '0));
+
+  a_held_alone_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (advance && pending_b) |-> !(beat_valid && seen_b != '0));
+
+  a_held_with_allocation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (advance && (pending_a || pending_b)) |-> allocate);
+
+  a_half_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_a && !allocate) |-> !written_a[write_index]);
+
+  a_half_once_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_b && !allocate) |-> !written_b[write_index]);
 
   a_write_only_advancing :
   assert property (@(posedge clk) disable iff (!rst_n) (write_a || write_b) |-> advance);
@@ -154,7 +222,11 @@ module rpe_deep_capture_checker
       read_now && used_q[read_index] && age_now[read_index] == READ_FIRST);
 
   c_zero_half :
-  cover property (@(posedge clk) disable iff (!rst_n) write_b && !(beat_valid && seen_b != '0));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_b && !(beat_valid && seen_b != '0) && !pending_b);
+
+  c_held :
+  cover property (@(posedge clk) disable iff (!rst_n) advance && pending_a && pending_b);
 
   c_reuse :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -163,7 +235,8 @@ module rpe_deep_capture_checker
 endmodule
 
 bind rpe_deep_capture rpe_deep_capture_checker #(
-    .HOLD_WAIT(HOLD_WAIT)
+    .HOLD_WAIT(HOLD_WAIT),
+    .PAIR     (PAIR)
 ) u_checker (
     .clk        (clk),
     .rst_n      (rst_n),

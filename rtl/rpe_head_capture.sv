@@ -38,15 +38,16 @@ module rpe_head_capture
 
     input logic [ROOT_IDX_W-1:0] root_par_index,
 
-    // deep capture entry of a head with the full window flag
-    output logic                  deep_allocate,
-    input  logic [DEEP_IDX_W-1:0] deep_index,
+    // deep capture entry of a head with the full window flag, one capture per pair of segments
+    output logic [PASS_LANES-1:0]                 deep_allocate,
+    input  logic [PASS_LANES-1:0][DEEP_IDX_W-1:0] deep_index,
 
     output head_t [SEGMENTS-1:0] head,
     output logic                 busy
 );
 
   localparam int SEG_W = SEG_BYTES * 8;
+  localparam int LAST = SEGMENTS - 1;
   localparam logic [WIN_LEN_W-1:0] SEG_LEN = WIN_LEN_W'(SEG_BYTES);
   localparam logic [WIN_LEN_W-1:0] WINDOW_LEN = WIN_LEN_W'(WINDOW_BYTES);
   localparam logic [LEVEL_W-1:0] LEVEL_ONE = LEVEL_W'(1);
@@ -68,8 +69,8 @@ module rpe_head_capture
   // the newest entry of an open packet waits for the beat behind it
   assign front_held = open && (level == LEVEL_ONE);
 
-  // a continuing segment 1 start needs the next beat in the next cycle
-  assign look_ahead = p1_pop && p1_sop[1] && !p1_eop[1];
+  // a continuing start in the last segment needs the next beat in the next cycle
+  assign look_ahead = p1_pop && p1_sop[LAST] && !p1_eop[LAST];
 
   assign read_pop = (level != '0) && !front_held;
   assign read_look = look_ahead && front_held;
@@ -110,7 +111,7 @@ module rpe_head_capture
 
   assign admit = (advance && p1_pop) ? p1_sop : '0;
 
-  // window extent from the start beat, segment 1 starts finish with the next beat
+  // window extent from the start beat, starts in the last segment finish with the next beat
   logic [SEGMENTS-1:0]                start_valid;
   logic [SEGMENTS-1:0][WIN_LEN_W-1:0] start_len;
   logic [SEGMENTS-1:0]                start_end;
@@ -121,28 +122,30 @@ module rpe_head_capture
   always_comb begin
     start_valid = p1_pop ? p1_sop : '0;
 
-    if (p1_eop[0]) begin
-      start_len[0]     = WIN_LEN_W'(p1_count[0]);
-      start_end[0]     = 1'b1;
-      start_trunc[0]   = p1_trunc[0];
-      start_mac_err[0] = p1_mac_err[0];
-    end else if (p1_eop[1]) begin
-      start_len[0]     = SEG_LEN + WIN_LEN_W'(p1_count[1]);
-      start_end[0]     = 1'b1;
-      start_trunc[0]   = p1_trunc[1];
-      start_mac_err[0] = p1_mac_err[1];
-    end else begin
-      start_len[0]     = WINDOW_LEN;
-      start_end[0]     = 1'b0;
-      start_trunc[0]   = 1'b0;
-      start_mac_err[0] = 1'b0;
+    for (int s = 0; s < LAST; s++) begin
+      if (p1_eop[s]) begin
+        start_len[s]     = WIN_LEN_W'(p1_count[s]);
+        start_end[s]     = 1'b1;
+        start_trunc[s]   = p1_trunc[s];
+        start_mac_err[s] = p1_mac_err[s];
+      end else if (p1_eop[s+1]) begin
+        start_len[s]     = SEG_LEN + WIN_LEN_W'(p1_count[s+1]);
+        start_end[s]     = 1'b1;
+        start_trunc[s]   = p1_trunc[s+1];
+        start_mac_err[s] = p1_mac_err[s+1];
+      end else begin
+        start_len[s]     = WINDOW_LEN;
+        start_end[s]     = 1'b0;
+        start_trunc[s]   = 1'b0;
+        start_mac_err[s] = 1'b0;
+      end
     end
 
-    start_len[1]     = WIN_LEN_W'(p1_count[1]);
-    start_end[1]     = p1_eop[1];
-    start_trunc[1]   = p1_trunc[1];
-    start_mac_err[1] = p1_mac_err[1];
-    start_gap        = p1_expired;
+    start_len[LAST]     = WIN_LEN_W'(p1_count[LAST]);
+    start_end[LAST]     = p1_eop[LAST];
+    start_trunc[LAST]   = p1_trunc[LAST];
+    start_mac_err[LAST] = p1_mac_err[LAST];
+    start_gap           = p1_expired;
   end
 
   logic [SEGMENTS-1:0]                p2_valid;
@@ -171,7 +174,7 @@ module rpe_head_capture
     end
   end
 
-  // lookup cycle, the next beat of a segment 1 start is on the read data
+  // lookup cycle, the next beat of a start in the last segment is on the read data
   logic [SEGMENTS-1:0][WIN_LEN_W-1:0] win_len;
   logic [SEGMENTS-1:0]                win_end;
   logic [SEGMENTS-1:0]                win_trunc;
@@ -181,32 +184,34 @@ module rpe_head_capture
   logic [SEGMENTS-1:0][ WINDOW_W-1:0] win_data;
 
   always_comb begin
-    win_len[0]     = p2_len[0];
-    win_end[0]     = p2_end[0];
-    win_trunc[0]   = p2_trunc[0];
-    win_mac_err[0] = p2_mac_err[0];
-    win_gap[0]     = 1'b0;
-    win_raw[0]     = p2_data;
-
-    // a start beat released by the hold wait keeps only its segment 1
-    win_gap[1]     = p2_gap;
-    if (p2_end[1]) begin
-      win_len[1]     = p2_len[1];
-      win_end[1]     = 1'b1;
-      win_trunc[1]   = p2_trunc[1];
-      win_mac_err[1] = p2_mac_err[1];
-    end else if (p1_eop[0]) begin
-      win_len[1]     = SEG_LEN + WIN_LEN_W'(p1_count[0]);
-      win_end[1]     = 1'b1;
-      win_trunc[1]   = p1_trunc[0];
-      win_mac_err[1] = p1_mac_err[0];
-    end else begin
-      win_len[1]     = WINDOW_LEN;
-      win_end[1]     = 1'b0;
-      win_trunc[1]   = 1'b0;
-      win_mac_err[1] = 1'b0;
+    for (int s = 0; s < LAST; s++) begin
+      win_len[s]     = p2_len[s];
+      win_end[s]     = p2_end[s];
+      win_trunc[s]   = p2_trunc[s];
+      win_mac_err[s] = p2_mac_err[s];
+      win_gap[s]     = 1'b0;
+      win_raw[s]     = p2_data[s*SEG_W+:WINDOW_W];
     end
-    win_raw[1] = {rd_data[SEG_W-1:0], p2_data[BEAT_W-1:SEG_W]};
+
+    // a start beat released by the hold wait keeps only its last segment
+    win_gap[LAST] = p2_gap;
+    if (p2_end[LAST]) begin
+      win_len[LAST]     = p2_len[LAST];
+      win_end[LAST]     = 1'b1;
+      win_trunc[LAST]   = p2_trunc[LAST];
+      win_mac_err[LAST] = p2_mac_err[LAST];
+    end else if (p1_eop[0]) begin
+      win_len[LAST]     = SEG_LEN + WIN_LEN_W'(p1_count[0]);
+      win_end[LAST]     = 1'b1;
+      win_trunc[LAST]   = p1_trunc[0];
+      win_mac_err[LAST] = p1_mac_err[0];
+    end else begin
+      win_len[LAST]     = WINDOW_LEN;
+      win_end[LAST]     = 1'b0;
+      win_trunc[LAST]   = 1'b0;
+      win_mac_err[LAST] = 1'b0;
+    end
+    win_raw[LAST] = {rd_data[SEG_W-1:0], p2_data[BEAT_W-1:LAST*SEG_W]};
 
     // bytes past the end read as zero
     for (int s = 0; s < SEGMENTS; s++) begin
@@ -219,9 +224,13 @@ module rpe_head_capture
   assign lookup_port  = p2_port;
   assign lookup_epoch = p2_epoch;
 
-  // at most one head of a beat has the full flag, because a packet starting in segment 1 ends
-  // the one in segment 0 within the beat
-  assign deep_allocate = (p2_valid & ~win_end) != '0;
+  // at most one head of a pair has the full flag, because a packet starting in the odd segment
+  // ends the one in the even segment within the beat
+  always_comb begin
+    for (int p = 0; p < PASS_LANES; p++) begin
+      deep_allocate[p] = (p2_valid[2*p+:2] & ~win_end[2*p+:2]) != '0;
+    end
+  end
 
   // head register, two cycles after admission
   always_ff @(posedge clk) begin
@@ -245,11 +254,19 @@ module rpe_head_capture
         head[s].root_parity_err <= root_parity_err;
         head[s].root_par_index  <= root_par_index;
         head[s].root            <= root_entry[s];
-        head[s].deep_index      <= deep_index;
+        head[s].deep_index      <= deep_index[s/2];
       end
     end
   end
 
-  assign busy = p1_pop || (p2_valid != '0) || head[0].valid || head[1].valid;
+  logic [SEGMENTS-1:0] head_valid;
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      head_valid[s] = head[s].valid;
+    end
+  end
+
+  assign busy = p1_pop || (p2_valid != '0) || (head_valid != '0);
 
 endmodule

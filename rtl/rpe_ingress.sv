@@ -19,11 +19,10 @@ module rpe_ingress
     input  logic [     SEGMENTS*PORT_W-1:0] s_axis_tport,
 
     rpe_beat_if.source   beat_out,
-    rpe_head_if.source   head_0,
-    rpe_head_if.source   head_1,
+    rpe_head_if.source   head     [LANES],
     rpe_prof_if.ingress  prof,
     rpe_epoch_if.ingress epoch,
-    rpe_deep_if.capture  deep,
+    rpe_deep_if.capture  deep     [PASS_LANES],
 
     output logic [SEGMENTS-1:0] admit,
     output logic                empty,
@@ -66,15 +65,15 @@ module rpe_ingress
 
   // capture and lookup
   beat_t                                       beat;
-  head_t       [SEGMENTS-1:0]                  head;
+  head_t       [SEGMENTS-1:0]                  heads;
   logic        [SEGMENTS-1:0][     PORT_W-1:0] lookup_port;
   logic                                        lookup_epoch;
   logic        [SEGMENTS-1:0]                  root_hit;
   root_entry_t [SEGMENTS-1:0]                  root_entry;
   logic                                        root_parity_err;
   logic                                        capture_busy;
-  logic                                        deep_allocate;
-  logic        [DEEP_IDX_W-1:0]                deep_index;
+  logic        [PASS_LANES-1:0]                deep_allocate;
+  logic        [PASS_LANES-1:0][DEEP_IDX_W-1:0] deep_index;
 
   rpe_rx_normalise #(
       .HOLD_WAIT(HOLD_WAIT)
@@ -168,7 +167,7 @@ module rpe_ingress
       .root_par_index (root_par_index),
       .deep_allocate  (deep_allocate),
       .deep_index     (deep_index),
-      .head           (head),
+      .head           (heads),
       .busy           (capture_busy)
   );
 
@@ -182,28 +181,39 @@ module rpe_ingress
       .par_index (root_par_index)
   );
 
-  rpe_deep_capture #(
-      .HOLD_WAIT(HOLD_WAIT)
-  ) u_deep (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .advance   (advance),
-      .beat_valid(beat.valid),
-      .beat_data (beat.data),
-      .beat_sop  (beat.sop),
-      .beat_eop  (beat.eop),
-      .beat_count(beat.count),
-      .beat_trunc(beat.trunc),
-      .allocate  (deep_allocate),
-      .next_index(deep_index),
-      .deep      (deep)
-  );
+  // one deep capture per pair of segments
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_deep
+    rpe_deep_capture #(
+        .HOLD_WAIT(HOLD_WAIT),
+        .PAIR     (p)
+    ) u_deep (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .advance   (advance),
+        .beat_valid(beat.valid),
+        .beat_data (beat.data),
+        .beat_sop  (beat.sop),
+        .beat_eop  (beat.eop),
+        .beat_count(beat.count),
+        .beat_trunc(beat.trunc),
+        .allocate  (deep_allocate[p]),
+        .next_index(deep_index[p]),
+        .deep      (deep[p])
+    );
+  end
 
   assign empty             = (level == '0) && rx_idle && !capture_busy;
 
   assign beat_out.beat     = beat;
-  assign head_0.head       = head[0];
-  assign head_1.head       = head[1];
+
+  // head lanes by pair
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_head
+    localparam int EVEN = 2 * p;
+    localparam int ODD = 2 * p + 1;
+
+    assign head[EVEN].head = heads[EVEN];
+    assign head[ODD].head  = heads[ODD];
+  end
 
   assign epoch.admit       = admit;
   assign epoch.admit_epoch = epoch.active;

@@ -31,10 +31,7 @@ module rpe_ingress_checker
     input logic [SEGMENTS-1:0]             beat_trunc,
     input logic [SEGMENTS-1:0]             admit,
 
-    input logic [SEGMENTS-1:0] head_valid,
-    input logic [SEGMENTS-1:0] head_whole,
-    input logic [SEGMENTS-1:0] head_full,
-    input logic [SEGMENTS-1:0] head_trunc
+    input head_t [SEGMENTS-1:0] head
 );
 
   localparam logic [LEVEL_W-1:0] LEVEL_FULL = LEVEL_W'(DEPTH);
@@ -45,6 +42,20 @@ module rpe_ingress_checker
   localparam int QUEUE_SIZE = 1 << QUEUE_W;
   localparam int AGE_W = $clog2(HOLD_WAIT + 1);
   localparam logic [AGE_W-1:0] AGE_EXPIRE = AGE_W'(HOLD_WAIT);
+
+  logic [SEGMENTS-1:0] head_valid;
+  logic [SEGMENTS-1:0] head_whole;
+  logic [SEGMENTS-1:0] head_full;
+  logic [SEGMENTS-1:0] head_trunc;
+
+  always_comb begin
+    for (int s = 0; s < SEGMENTS; s++) begin
+      head_valid[s] = head[s].valid;
+      head_whole[s] = head[s].whole;
+      head_full[s]  = head[s].full;
+      head_trunc[s] = head[s].trunc;
+    end
+  end
 
   // beat tag, framing that a closing end cannot change plus the first bytes of each segment
   typedef struct packed {
@@ -246,9 +257,17 @@ module rpe_ingress_checker
     cover property (@(posedge clk) disable iff (!rst_n) advance && head_valid[s]);
   end
 
-  // a head past its window fills at least three segments, so a beat starts at most one
-  a_one_full_head :
-  assert property (@(posedge clk) disable iff (!rst_n) !(&(head_valid & head_full)));
+  // a head past its window fills at least three segments, so a beat starts at most one in each
+  // pair of segments
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_pair
+    a_one_full_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(&(head_valid[2*p+:2] & head_full[2*p+:2])));
+  end
+
+  a_full_heads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(head_valid & head_full) <= 2);
 
   c_look :
   cover property (@(posedge clk) disable iff (!rst_n) rd_en && !rd_pop);
@@ -291,8 +310,5 @@ bind rpe_ingress rpe_ingress_checker #(
     .beat_port    (beat.port),
     .beat_trunc   (beat.trunc),
     .admit        (admit),
-    .head_valid   ({head[1].valid, head[0].valid}),
-    .head_whole   ({head[1].whole, head[0].whole}),
-    .head_full    ({head[1].full, head[0].full}),
-    .head_trunc   ({head[1].trunc, head[0].trunc})
+    .head         (heads)
 );

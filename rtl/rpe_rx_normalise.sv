@@ -44,6 +44,7 @@ module rpe_rx_normalise
   localparam logic [SEG_COUNT_W-1:0] FULL_COUNT = SEG_COUNT_W'(SEG_BYTES);
   localparam logic [TIMER_W-1:0] TIMER_EXPIRE = TIMER_W'(HOLD_WAIT);
   localparam logic [TIMER_W-1:0] TIMER_START = TIMER_W'(1);
+  localparam int ADD_W = $clog2(SEGMENTS + 1);
 
   typedef enum logic [1:0] {
     RX_IDLE,
@@ -99,7 +100,7 @@ module rpe_rx_normalise
   logic [SEGMENTS-1:0][PORT_W-1:0] seg_port;
   logic [SEGMENTS-1:0] seg_trunc;
   logic close_previous;
-  logic [1:0] walk_truncated;
+  logic [ADD_W-1:0] walk_truncated;
 
   always_comb begin
     state_end = state_q;
@@ -119,7 +120,7 @@ module rpe_rx_normalise
       if (in_sop[s]) begin
         // a start ends the open packet at its last segment
         if (state_end == RX_OPEN) begin
-          walk_truncated = walk_truncated + 2'd1;
+          walk_truncated = walk_truncated + ADD_W'(1);
           if (s == 0) begin
             close_previous = 1'b1;
           end else begin
@@ -162,8 +163,8 @@ module rpe_rx_normalise
   logic               beat_write;
   logic               beat_full_drop;
   logic               hold_expire;
-  logic [        1:0] add_dropped;
-  logic [        1:0] add_truncated;
+  logic [  ADD_W-1:0] add_dropped;
+  logic [  ADD_W-1:0] add_truncated;
   logic               add_stray;
 
   logic [TIMER_W-1:0] timer_q;
@@ -187,9 +188,9 @@ module rpe_rx_normalise
     end else if (beat_full_drop) begin
       // the open packet ends at its last written segment, new starts are lost
       close_en = (state_q == RX_OPEN);
-      add_truncated = {1'b0, state_q == RX_OPEN};
+      add_truncated = ADD_W'(state_q == RX_OPEN);
       for (int s = 0; s < SEGMENTS; s++) begin
-        add_dropped = add_dropped + {1'b0, seg_start[s]};
+        add_dropped = add_dropped + ADD_W'(seg_start[s]);
       end
       state_d = (state_end == RX_IDLE) ? RX_IDLE : RX_DROP;
     end else if (beat_write) begin
@@ -202,7 +203,7 @@ module rpe_rx_normalise
     end else if (hold_expire) begin
       close_en = 1'b1;
       close_expired = 1'b1;
-      add_truncated = 2'd1;
+      add_truncated = ADD_W'(1);
       state_d = RX_DROP;
     end
   end
@@ -236,8 +237,8 @@ module rpe_rx_normalise
   end
 
   // receive counters, increments registered to keep the rules off the adders
-  logic [1:0] add_dropped_q;
-  logic [1:0] add_truncated_q;
+  logic [ADD_W-1:0] add_dropped_q;
+  logic [ADD_W-1:0] add_truncated_q;
   logic       add_stray_q;
 
   always_ff @(posedge clk) begin

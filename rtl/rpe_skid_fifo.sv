@@ -18,7 +18,7 @@ module rpe_skid_fifo
     input logic [SEGMENTS-1:0][     PORT_W-1:0] wr_port,
     input logic [SEGMENTS-1:0]                  wr_trunc,
 
-    // truncation end on segment 1 of the newest entry
+    // truncation end on the last segment of the newest entry
     input logic close_en,
     input logic close_expired,
 
