@@ -4,6 +4,7 @@ module tb_deep_capture;
   parameter int DEPTH = rpe_pkg::DEFAULT_SKID_DEPTH;
   parameter int HOLD = rpe_pkg::DEFAULT_HOLD_WAIT;
   localparam int SEG_W = SEG_BYTES * 8;
+  localparam int LAST = SEGMENTS - 1;
   localparam int BOUND = deep_bound(HOLD);
   localparam int LIVE = LAT_HEAD + LAT_WALK + pass_wait(HOLD);
   localparam int WATCHDOG_CYCLES = 4_000_000;
@@ -32,11 +33,31 @@ module tb_deep_capture;
   logic [                    31:0] rx_stray;
 
   rpe_beat_if beat_if ();
-  rpe_head_if head_if_0 ();
-  rpe_head_if head_if_1 ();
+  rpe_head_if head_if [LANES] ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_deep_if deep_if ();
+  rpe_deep_if deep_if [PASS_LANES] ();
+
+  head_t                 lane_head  [LANES];
+  logic                  read_req   [PASS_LANES];
+  logic [DEEP_IDX_W-1:0] read_index [PASS_LANES];
+  logic [    DEEP_W-1:0] port_data  [PASS_LANES];
+  logic [DEEP_LEN_W-1:0] port_count [PASS_LANES];
+  logic                  port_ended [PASS_LANES];
+  logic                  port_trunc [PASS_LANES];
+
+  for (genvar s = 0; s < LANES; s++) begin : g_lane
+    assign lane_head[s] = head_if[s].head;
+  end
+
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_deep
+    assign deep_if[p].read  = read_req[p];
+    assign deep_if[p].index = read_index[p];
+    assign port_data[p]     = deep_if[p].data;
+    assign port_count[p]    = deep_if[p].count;
+    assign port_ended[p]    = deep_if[p].ended;
+    assign port_trunc[p]    = deep_if[p].trunc;
+  end
 
   rpe_ingress #(
       .SKID_DEPTH(DEPTH),
@@ -54,11 +75,10 @@ module tb_deep_capture;
       .s_axis_terr  (s_axis_terr),
       .s_axis_tport (s_axis_tport),
       .beat_out     (beat_if.source),
-      .head_0       (head_if_0.source),
-      .head_1       (head_if_1.source),
+      .head         (head_if),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
-      .deep         (deep_if.capture),
+      .deep         (deep_if),
       .admit        (admit),
       .empty        (empty),
       .rx_dropped   (rx_dropped),
@@ -115,21 +135,32 @@ module tb_deep_capture;
     return seg_make(1'b0, 1'b0, 0);
   endfunction
 
-  function automatic void send(seg_t s0, seg_t s1);
+  function automatic void send_beat(seg_t segs[SEGMENTS]);
     item_t it;
-    it.reset  = 1'b0;
-    it.valid  = 1'b1;
-    it.seg[0] = s0;
-    it.seg[1] = s1;
+    it.reset = 1'b0;
+    it.valid = 1'b1;
+    it.seg   = segs;
     stim_q.push_back(it);
+  endfunction
+
+  // segment 1 of a two-segment case goes to the last segment with four
+  function automatic void send(seg_t s0, seg_t s1);
+    seg_t segs[SEGMENTS];
+    segs[0] = s0;
+    for (int s = 1; s < LAST; s++) begin
+      segs[s] = seg_idle();
+    end
+    segs[LAST] = s1;
+    send_beat(segs);
   endfunction
 
   function automatic void idle(int cycles);
     item_t it;
-    it.reset  = 1'b0;
-    it.valid  = 1'b0;
-    it.seg[0] = seg_idle();
-    it.seg[1] = seg_idle();
+    it.reset = 1'b0;
+    it.valid = 1'b0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      it.seg[s] = seg_idle();
+    end
     for (int i = 0; i < cycles; i++) begin
       stim_q.push_back(it);
     end
@@ -140,7 +171,9 @@ module tb_deep_capture;
     it.reset  = 1'b1;
     it.valid  = 1'b1;
     it.seg[0] = seg_make(1'b1, 1'b0, 0);
-    it.seg[1] = seg_idle();
+    for (int s = 1; s < SEGMENTS; s++) begin
+      it.seg[s] = seg_idle();
+    end
     for (int i = 0; i < cycles; i++) begin
       stim_q.push_back(it);
     end
@@ -163,10 +196,18 @@ module tb_deep_capture;
     end
   endfunction
 
-  // segment 1 start when the stream is at an even segment
-  function automatic void align_segment_1();
-    if (seg_stream.size() % 2 == 0) begin
+  function automatic void align_segment(int segment);
+    while (seg_stream.size() % SEGMENTS != segment) begin
       seg_stream.push_back(seg_idle());
+    end
+  endfunction
+
+  // with four segments the next start goes to any segment, with two to segment 1
+  function automatic void align_random();
+    if (SEGMENTS == 2) begin
+      align_segment(LAST);
+    end else begin
+      align_segment($urandom_range(0, LAST));
     end
   endfunction
 
@@ -181,12 +222,18 @@ module tb_deep_capture;
     endcase
   endfunction
 
-  // pair the segment stream into beats with idle cycles between them
+  function automatic void send_stream_beat();
+    seg_t segs[SEGMENTS];
+    for (int s = 0; s < SEGMENTS; s++) begin
+      segs[s] = (seg_stream.size() != 0) ? seg_stream.pop_front() : seg_idle();
+    end
+    send_beat(segs);
+  endfunction
+
+  // cut the segment stream into beats with idle cycles between them
   function automatic void flush_stream(int gap_percent, int max_gap, int expire_percent = 0);
     while (seg_stream.size() != 0) begin
-      seg_t s0 = seg_stream.pop_front();
-      seg_t s1 = (seg_stream.size() != 0) ? seg_stream.pop_front() : seg_idle();
-      send(s0, s1);
+      send_stream_beat();
       if ($urandom_range(0, 99) < expire_percent) begin
         idle(HOLD + $urandom_range(0, 3));
       end else if ($urandom_range(0, 99) < gap_percent) begin
@@ -199,6 +246,7 @@ module tb_deep_capture;
   typedef struct {
     int                    entry;
     int                    seg;
+    int                    pair;
     bit                    full;
     logic [DEEP_IDX_W-1:0] index;
     longint                admitted;
@@ -207,7 +255,7 @@ module tb_deep_capture;
 
   packet_t packets[$];
 
-  // read requests, one per advancing cycle
+  // read requests, one per advancing cycle and deep capture, keyed by cycle and pair
 
   typedef struct {
     int packet;
@@ -226,9 +274,13 @@ module tb_deep_capture;
 
   read_plan_t read_plan[longint];
   longint     adv_count;
-  drive_t     drive_next;
-  drive_t     drive_prev;
+  drive_t     drive_next[PASS_LANES];
+  drive_t     drive_prev[PASS_LANES];
   int         random_read_percent = 0;
+
+  function automatic longint plan_key(longint at, int pair);
+    return at * PASS_LANES + pair;
+  endfunction
 
   always @(negedge clk) begin
     item_t it;
@@ -236,10 +288,11 @@ module tb_deep_capture;
     if (stim_q.size() != 0) begin
       it = stim_q.pop_front();
     end else begin
-      it.reset  = 1'b0;
-      it.valid  = 1'b0;
-      it.seg[0] = seg_idle();
-      it.seg[1] = seg_idle();
+      it.reset = 1'b0;
+      it.valid = 1'b0;
+      for (int s = 0; s < SEGMENTS; s++) begin
+        it.seg[s] = seg_idle();
+      end
     end
     rst_n <= !it.reset;
     s_axis_tvalid <= it.valid;
@@ -260,21 +313,24 @@ module tb_deep_capture;
     advance <= adv;
 
     // a request in a frozen cycle must be ignored, so frozen cycles carry noise
-    drive_next = '{default: 0};
-    drive_next.valid = 1'b1;
-    drive_next.adv = adv;
-    if (adv && read_plan.exists(adv_count)) begin
-      drive_next.read = 1'b1;
-      drive_next.plan = read_plan[adv_count];
-      drive_next.planned = 1'b1;
-      drive_next.index = packets[drive_next.plan.packet].index;
-      read_plan.delete(adv_count);
-    end else if (!adv || $urandom_range(0, 99) < random_read_percent) begin
-      drive_next.read  = 1'($urandom);
-      drive_next.index = DEEP_IDX_W'($urandom);
+    for (int p = 0; p < PASS_LANES; p++) begin
+      automatic longint key = plan_key(adv_count, p);
+      drive_next[p] = '{default: 0};
+      drive_next[p].valid = 1'b1;
+      drive_next[p].adv = adv;
+      if (adv && read_plan.exists(key)) begin
+        drive_next[p].read = 1'b1;
+        drive_next[p].plan = read_plan[key];
+        drive_next[p].planned = 1'b1;
+        drive_next[p].index = packets[drive_next[p].plan.packet].index;
+        read_plan.delete(key);
+      end else if (!adv || $urandom_range(0, 99) < random_read_percent) begin
+        drive_next[p].read  = 1'($urandom);
+        drive_next[p].index = DEEP_IDX_W'($urandom);
+      end
+      read_req[p]   <= drive_next[p].read;
+      read_index[p] <= drive_next[p].index;
     end
-    deep_if.read  <= drive_next.read;
-    deep_if.index <= drive_next.index;
   end
 
   // reference model of the normalisation rules, on the beats written to the fifo
@@ -313,9 +369,9 @@ module tb_deep_capture;
 
   function automatic void close_newest();
     int n = entries.size() - 1;
-    entries[n].eop[1] = 1'b1;
-    entries[n].trunc[1] = 1'b1;
-    entries[n].count[1] = SEG_COUNT_W'(SEG_BYTES);
+    entries[n].eop[LAST] = 1'b1;
+    entries[n].trunc[LAST] = 1'b1;
+    entries[n].count[LAST] = SEG_COUNT_W'(SEG_BYTES);
     exp_truncated++;
   endfunction
 
@@ -402,6 +458,7 @@ module tb_deep_capture;
         p = '{default: 0};
         p.entry = entries.size() - 1;
         p.seg = s;
+        p.pair = s / 2;
         p.first_complete = -1;
         packets.push_back(p);
       end
@@ -430,13 +487,13 @@ module tb_deep_capture;
 
   function automatic deep_t deep_expect(int p);
     deep_t d;
-    int first = 2 * packets[p].entry + packets[p].seg;
+    int first = SEGMENTS * packets[p].entry + packets[p].seg;
     d = '{default: 0};
     d.full = 1'b1;
     d.final_state = 1'b1;
     for (int n = 0; n < 4; n++) begin
-      int e = (first + n) / 2;
-      int s = (first + n) % 2;
+      int e = (first + n) / SEGMENTS;
+      int s = (first + n) % SEGMENTS;
       bit last;
       int len;
       if (e >= entries.size()) begin
@@ -461,7 +518,7 @@ module tb_deep_capture;
         return d;
       end
       // an open packet can still be closed on the last segment of the newest entry
-      if (n >= 2 && e == entries.size() - 1 && s == 1 && mstate == M_OPEN) begin
+      if (n >= 2 && e == entries.size() - 1 && s == LAST && mstate == M_OPEN) begin
         d.final_state = 1'b0;
       end
     end
@@ -485,35 +542,38 @@ module tb_deep_capture;
   function automatic void plan_read(int p, longint admitted_at);
     int offset;
     int tries = 0;
+    int pair = packets[p].pair;
     case ($urandom_range(0, 3))
       0: offset = BOUND;
       1: offset = LIVE;
       default: offset = $urandom_range(BOUND, LIVE);
     endcase
-    while (read_plan.exists(admitted_at + offset) && tries <= LIVE - BOUND) begin
+    while (read_plan.exists(plan_key(admitted_at + offset, pair)) && tries <= LIVE - BOUND) begin
       offset = (offset == LIVE) ? BOUND : offset + 1;
       tries++;
     end
-    if (read_plan.exists(admitted_at + offset)) begin
+    if (read_plan.exists(plan_key(admitted_at + offset, pair))) begin
       reads_skipped++;
       return;
     end
-    read_plan[admitted_at+offset] = '{packet: p, offset: offset, poll: 1'b0};
+    read_plan[plan_key(admitted_at+offset, pair)] = '{packet: p, offset: offset, poll: 1'b0};
   endfunction
 
   // every offset from the allocation cycle on, to find the first complete read
   function automatic void plan_poll(int p, longint admitted_at);
     for (int offset = 1; offset <= LIVE; offset++) begin
-      read_plan[admitted_at+offset] = '{packet: p, offset: offset, poll: 1'b1};
+      read_plan[plan_key(admitted_at+offset, packets[p].pair)] =
+          '{packet: p, offset: offset, poll: 1'b1};
     end
   endfunction
 
   function automatic void check_read(read_plan_t plan);
     deep_t want;
     bit same;
+    int pair = packets[plan.packet].pair;
     want = deep_expect(plan.packet);
-    same = (deep_if.data === want.data) && (int'(deep_if.count) == want.count) &&
-        (deep_if.ended === want.ended) && (deep_if.trunc === want.trunc);
+    same = (port_data[pair] === want.data) && (int'(port_count[pair]) == want.count) &&
+        (port_ended[pair] === want.ended) && (port_trunc[pair] === want.trunc);
     if (plan.poll && same && want.final_state && packets[plan.packet].first_complete < 0) begin
       packets[plan.packet].first_complete = plan.offset;
       if (plan.offset > poll_worst) begin
@@ -540,15 +600,17 @@ module tb_deep_capture;
     end
     if (!same) begin
       $display("[%0t] ERROR: packet %0d entry %0d at offset %0d: count %0d/%0d ended %0b/%0b trunc %0b/%0b data %0s",
-               $time, plan.packet, packets[plan.packet].index, plan.offset, deep_if.count,
-               want.count, deep_if.ended, want.ended, deep_if.trunc, want.trunc,
-               (deep_if.data === want.data) ? "same" : "differs");
+               $time, plan.packet, packets[plan.packet].index, plan.offset, port_count[pair],
+               want.count, port_ended[pair], want.ended, port_trunc[pair], want.trunc,
+               (port_data[pair] === want.data) ? "same" : "differs");
       errors++;
     end
   endfunction
 
   // heads in admission order, per lane
   int head_q[SEGMENTS][$];
+  int full_by_pair[PASS_LANES];
+  int full_total_by_pair[PASS_LANES];
 
   function automatic void check_head(int s, head_t h);
     int p;
@@ -584,7 +646,9 @@ module tb_deep_capture;
     packets[p].admitted = now;
     head_q[s].push_back(p);
     if (d.full) begin
-      packets[p].index = DEEP_IDX_W'(full_heads % DEEP_ENTRIES);
+      packets[p].index = DEEP_IDX_W'(full_by_pair[packets[p].pair] % DEEP_ENTRIES);
+      full_by_pair[packets[p].pair]++;
+      full_total_by_pair[packets[p].pair]++;
       full_heads++;
       full_total++;
       if (poll_admissions) begin
@@ -596,11 +660,11 @@ module tb_deep_capture;
   endfunction
 
   // read port outputs held between reads
-  logic [DEEP_W-1:0] held_data;
-  logic [DEEP_LEN_W-1:0] held_count;
-  logic held_ended;
-  logic held_trunc;
-  bit held_valid;
+  logic [DEEP_W-1:0] held_data[PASS_LANES];
+  logic [DEEP_LEN_W-1:0] held_count[PASS_LANES];
+  logic held_ended[PASS_LANES];
+  logic held_trunc[PASS_LANES];
+  bit held_valid[PASS_LANES];
 
   always @(posedge clk) begin
     cycle++;
@@ -609,16 +673,20 @@ module tb_deep_capture;
       entries.delete();
       packets.delete();
       read_plan.delete();
-      head_q[0].delete();
-      head_q[1].delete();
+      for (int s = 0; s < LANES; s++) begin
+        head_q[s].delete();
+      end
       popped = 0;
       admitted = 0;
       full_heads = 0;
       mstate = M_IDLE;
       exp_dropped = 0;
       exp_truncated = 0;
-      held_valid = 1'b0;
-      drive_prev.valid = 1'b0;
+      for (int p = 0; p < PASS_LANES; p++) begin
+        full_by_pair[p] = 0;
+        held_valid[p] = 1'b0;
+        drive_prev[p].valid = 1'b0;
+      end
     end else begin
       // empty never while the model holds a beat or an open packet
       if (empty && (entries.size() != popped || mstate != M_IDLE || pending.valid)) begin
@@ -627,27 +695,31 @@ module tb_deep_capture;
         errors++;
       end
 
-      // read port
-      if (drive_prev.valid && drive_prev.adv && drive_prev.read) begin
-        if (drive_prev.planned) begin
-          check_read(drive_prev.plan);
+      // read ports
+      for (int p = 0; p < PASS_LANES; p++) begin
+        if (drive_prev[p].valid && drive_prev[p].adv && drive_prev[p].read) begin
+          if (drive_prev[p].planned) begin
+            check_read(drive_prev[p].plan);
+          end
+          held_data[p]  = port_data[p];
+          held_count[p] = port_count[p];
+          held_ended[p] = port_ended[p];
+          held_trunc[p] = port_trunc[p];
+          held_valid[p] = 1'b1;
+        end else begin
+          if (drive_prev[p].valid && !drive_prev[p].adv && drive_prev[p].read) begin
+            reads_frozen++;
+          end
+          if (held_valid[p] && (port_data[p] !== held_data[p] ||
+                                port_count[p] !== held_count[p] ||
+                                port_ended[p] !== held_ended[p] ||
+                                port_trunc[p] !== held_trunc[p])) begin
+            $display("[%0t] ERROR: read port %0d changed without an advancing read", $time, p);
+            errors++;
+          end
         end
-        held_data  = deep_if.data;
-        held_count = deep_if.count;
-        held_ended = deep_if.ended;
-        held_trunc = deep_if.trunc;
-        held_valid = 1'b1;
-      end else begin
-        if (drive_prev.valid && !drive_prev.adv && drive_prev.read) begin
-          reads_frozen++;
-        end
-        if (held_valid && (deep_if.data !== held_data || deep_if.count !== held_count ||
-                           deep_if.ended !== held_ended || deep_if.trunc !== held_trunc)) begin
-          $display("[%0t] ERROR: read port changed without an advancing read", $time);
-          errors++;
-        end
+        drive_prev[p] = drive_next[p];
       end
-      drive_prev = drive_next;
 
       if (advance) begin
         beat_t  b;
@@ -655,9 +727,10 @@ module tb_deep_capture;
         now = adv_count;
         adv_count++;
         b = beat_if.beat;
-        check_head(0, head_if_0.head);
-        check_head(1, head_if_1.head);
-        if (admit !== (b.valid ? b.sop : 2'b00)) begin
+        for (int s = 0; s < LANES; s++) begin
+          check_head(s, lane_head[s]);
+        end
+        if (admit !== (b.valid ? b.sop : '0)) begin
           $display("[%0t] ERROR: admit %b with beat valid %b sop %b", $time, admit, b.valid,
                    b.sop);
           errors++;
@@ -753,24 +826,20 @@ module tb_deep_capture;
   endtask
 
   // beats exactly the wait apart: the slowest way for deep bytes to leave the fifo
-  task automatic t_bound(bit segment_1, int len);
+  task automatic t_bound(int segment, int len);
     string name;
     drain_idle();
     poll_admissions = 1'b1;
-    if (segment_1) begin
-      align_segment_1();
-    end
+    align_segment(segment);
     add_packet(len);
     while (seg_stream.size() != 0) begin
-      seg_t s0 = seg_stream.pop_front();
-      seg_t s1 = (seg_stream.size() != 0) ? seg_stream.pop_front() : seg_idle();
-      send(s0, s1);
+      send_stream_beat();
       idle(HOLD - 1);
     end
     wait_sent();
     run_cycles(LIVE + 8);
     poll_admissions = 1'b0;
-    $sformat(name, "slowest deep bytes, %0d bytes from segment %0d", len, segment_1);
+    $sformat(name, "slowest deep bytes, %0d bytes from segment %0d", len, segment);
     finish(name);
   endtask
 
@@ -779,18 +848,18 @@ module tb_deep_capture;
     drain_idle();
     add_packet(700, 1'b1);
     add_packet(300);
-    align_segment_1();
+    align_segment(LAST);
     add_packet(420, 1'b1);
     add_packet(90);
     add_packet(384, 1'b1);
-    align_segment_1();
+    align_segment(LAST);
     add_packet(257, 1'b1);
     add_packet(1000);
     flush_stream(50, HOLD - 1);
     // the wait closes packets in their first and second deep segment
     for (int i = 0; i < 8; i++) begin
       if (i % 2 == 1) begin
-        align_segment_1();
+        align_segment(LAST);
       end
       add_packet(SEG_BYTES * (3 + (i / 2) % 2) - $urandom_range(0, 60), 1'b1);
       flush_stream(0, 1);
@@ -808,9 +877,9 @@ module tb_deep_capture;
     for (int i = 0; i < prime; i++) begin
       send(seg_make(1'b1, 1'b1, 64), seg_make(1'b1, 1'b1, 100));
     end
-    while (seg_stream.size() < 2 * (DEPTH - prime) + 40) begin
+    while (seg_stream.size() < SEGMENTS * (DEPTH - prime) + 40) begin
       if ($urandom_range(0, 1) == 1) begin
-        align_segment_1();
+        align_segment(LAST);
       end
       add_packet($urandom_range(257, 900));
     end
@@ -833,7 +902,7 @@ module tb_deep_capture;
     for (int i = 0; i < packets_wanted; i++) begin
       int kind = $urandom_range(0, 99);
       if (kind < 40) begin
-        align_segment_1();
+        align_random();
       end
       if (kind < 5) begin
         add_packet($urandom_range(64, 900), 1'b1);
@@ -851,13 +920,34 @@ module tb_deep_capture;
   endtask
 
   // back-to-back packets with the full flag at the highest rate, reads at the handover time
-  task automatic t_dense(int packets_wanted);
+  task automatic t_dense(int packets_wanted, int shortest = 257, int longest = 384);
+    string name;
     drain_idle();
     for (int i = 0; i < packets_wanted; i++) begin
-      add_packet($urandom_range(257, 384));
+      add_packet($urandom_range(shortest, longest));
     end
     flush_stream(0, 1);
-    finish("dense 257- to 384-byte packets, entries reused");
+    $sformat(name, "dense %0d- to %0d-byte packets, entries reused", shortest, longest);
+    finish(name);
+  endtask
+
+  // a packet of three segments from segment 0 and a longer one from the last segment of the same
+  // beat, so that both deep captures write and are read in the same cycles
+  task automatic t_both_pairs(int beats, int percent);
+    drain_idle();
+    adv_mode = ADV_RANDOM;
+    adv_percent = percent;
+    for (int i = 0; i < beats; i++) begin
+      align_segment(0);
+      add_packet($urandom_range(257, SEG_BYTES * LAST));
+      align_segment(LAST);
+      add_packet($urandom_range(300, 600), ($urandom_range(0, 19) == 0));
+      if (seg_stream.size() > 8) begin
+        flush_stream(10, 2);
+      end
+    end
+    flush_stream(10, 2);
+    finish("deep bytes from segments 0 and 3 of one beat");
   endtask
 
   task automatic t_reset_mid_traffic();
@@ -874,7 +964,7 @@ module tb_deep_capture;
     push_reset(3);
     for (int i = 0; i < 40; i++) begin
       if (i % 3 == 0) begin
-        align_segment_1();
+        align_segment(LAST);
       end
       add_packet($urandom_range(200, 1200));
     end
@@ -909,21 +999,42 @@ module tb_deep_capture;
       failed++;
     end
 
-    poll_worst = 0;
-    t_bound(1'b0, 600);
-    bound_segment_0 = poll_worst;
-    poll_worst = 0;
-    t_bound(1'b1, 700);
-    t_bound(1'b1, 400);
-    $display("first complete read: offset %0d from segment 0, %0d from segment 1, bound %0d",
-             bound_segment_0, poll_worst, BOUND);
-    if (poll_worst != BOUND || bound_segment_0 != HOLD + 1) begin
-      $display("FAIL the slowest packets do not reach the deep bound exactly");
-      failed++;
+    if (SEGMENTS == 2) begin
+      poll_worst = 0;
+      t_bound(0, 600);
+      bound_segment_0 = poll_worst;
+      poll_worst = 0;
+      t_bound(1, 700);
+      t_bound(1, 400);
+      $display("first complete read: offset %0d from segment 0, %0d from segment 1, bound %0d",
+               bound_segment_0, poll_worst, BOUND);
+      if (poll_worst != BOUND || bound_segment_0 != HOLD + 1) begin
+        $display("FAIL the slowest packets do not reach the deep bound exactly");
+        failed++;
+      end
+    end else begin
+      // every start segment stays inside the bound of two segments per beat
+      for (int segment = 0; segment < SEGMENTS; segment++) begin
+        poll_worst = 0;
+        t_bound(segment, 700);
+        t_bound(segment, 400);
+        t_bound(segment, 1000);
+        $display("first complete read: offset %0d from segment %0d, bound %0d", poll_worst,
+                 segment, BOUND);
+        if (poll_worst > BOUND || poll_worst == 0) begin
+          $display("FAIL the slowest packets from segment %0d pass the deep bound", segment);
+          failed++;
+        end
+      end
     end
 
     t_truncations();
     t_dense(300);
+    if (SEGMENTS > 2) begin
+      t_dense(400, 300, 600);
+      t_both_pairs(300, 100);
+      t_both_pairs(300, 80);
+    end
     for (int prime = 0; prime < 3; prime++) begin
       t_overflow(prime);
     end
@@ -936,6 +1047,13 @@ module tb_deep_capture;
     $display("entries with the end %0d, truncated %0d, zeroed second half %0d, all 256 bytes %0d",
              deep_ended, deep_trunc, deep_zero_half, deep_whole);
     $display("tb_deep_capture: %0d passed, %0d failed", passed, failed);
+    for (int p = 0; p < PASS_LANES; p++) begin
+      $display("deep capture %0d: %0d entries taken", p, full_total_by_pair[p]);
+      if (full_total_by_pair[p] <= DEEP_ENTRIES) begin
+        $display("FAIL deep capture %0d never reused an entry", p);
+        failed++;
+      end
+    end
     if (failed == 0 && errors == 0 && deep_trunc != 0 && deep_zero_half != 0 && full_total > DEEP_ENTRIES) begin
       $display("TEST tb_deep_capture PASS");
     end else begin

@@ -4,6 +4,7 @@ module tb_ingress;
   parameter int DEPTH = rpe_pkg::DEFAULT_SKID_DEPTH;
   parameter int HOLD = rpe_pkg::DEFAULT_HOLD_WAIT;
   localparam int SEG_W = SEG_BYTES * 8;
+  localparam int LAST = SEGMENTS - 1;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
   // clock, reset, advance
@@ -31,14 +32,21 @@ module tb_ingress;
   logic                            empty;
 
   rpe_beat_if beat_if ();
-  rpe_head_if head_if_0 ();
-  rpe_head_if head_if_1 ();
+  rpe_head_if head_if [LANES] ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_deep_if deep_if ();
+  rpe_deep_if deep_if [PASS_LANES] ();
 
-  assign deep_if.read  = 1'b0;
-  assign deep_if.index = '0;
+  head_t lane_head[LANES];
+
+  for (genvar s = 0; s < LANES; s++) begin : g_lane
+    assign lane_head[s] = head_if[s].head;
+  end
+
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_deep
+    assign deep_if[p].read  = 1'b0;
+    assign deep_if[p].index = '0;
+  end
 
   rpe_ingress #(
       .SKID_DEPTH(DEPTH),
@@ -56,11 +64,10 @@ module tb_ingress;
       .s_axis_terr  (s_axis_terr),
       .s_axis_tport (s_axis_tport),
       .beat_out     (beat_if.source),
-      .head_0       (head_if_0.source),
-      .head_1       (head_if_1.source),
+      .head         (head_if),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
-      .deep         (deep_if.capture),
+      .deep         (deep_if),
       .admit        (admit),
       .empty        (empty),
       .rx_dropped   (rx_dropped),
@@ -137,21 +144,33 @@ module tb_ingress;
     return seg_any(1'b1, 1'b1, count, err, port);
   endfunction
 
-  function automatic void send(seg_t s0, seg_t s1);
+  function automatic void send_beat(seg_t segs[SEGMENTS]);
     item_t it;
-    it.reset  = 1'b0;
-    it.valid  = 1'b1;
-    it.seg[0] = s0;
-    it.seg[1] = s1;
+    it.reset = 1'b0;
+    it.valid = 1'b1;
+    it.seg   = segs;
     stim_q.push_back(it);
+  endfunction
+
+  // the directed cases are written for two segments, and with four their segment 1 moves to the
+  // last segment, so that its starts test the look-ahead and the hold wait there
+  function automatic void send(seg_t s0, seg_t s1);
+    seg_t segs[SEGMENTS];
+    segs[0] = s0;
+    for (int s = 1; s < LAST; s++) begin
+      segs[s] = seg_idle();
+    end
+    segs[LAST] = s1;
+    send_beat(segs);
   endfunction
 
   function automatic void idle(int cycles);
     item_t it;
-    it.reset  = 1'b0;
-    it.valid  = 1'b0;
-    it.seg[0] = seg_idle();
-    it.seg[1] = seg_idle();
+    it.reset = 1'b0;
+    it.valid = 1'b0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      it.seg[s] = seg_idle();
+    end
     for (int i = 0; i < cycles; i++) begin
       stim_q.push_back(it);
     end
@@ -160,10 +179,11 @@ module tb_ingress;
   // beats offered in reset and in the release cycle must not be taken
   function automatic void push_reset(int cycles);
     item_t it;
-    it.reset  = 1'b1;
-    it.valid  = 1'b1;
-    it.seg[0] = seg_single(1, 64);
-    it.seg[1] = seg_single(2, 64);
+    it.reset = 1'b1;
+    it.valid = 1'b1;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      it.seg[s] = seg_single(1 + s, 64);
+    end
     for (int i = 0; i < cycles; i++) begin
       stim_q.push_back(it);
     end
@@ -198,12 +218,14 @@ module tb_ingress;
     seg_stream.push_back(s);
   endfunction
 
-  // pair the segment stream into beats with idle cycles between them
+  // cut the segment stream into beats with idle cycles between them
   function automatic void flush_stream(int gap_percent, int max_gap);
     while (seg_stream.size() != 0) begin
-      seg_t s0 = seg_stream.pop_front();
-      seg_t s1 = (seg_stream.size() != 0) ? seg_stream.pop_front() : seg_idle();
-      send(s0, s1);
+      seg_t segs[SEGMENTS];
+      for (int s = 0; s < SEGMENTS; s++) begin
+        segs[s] = (seg_stream.size() != 0) ? seg_stream.pop_front() : seg_idle();
+      end
+      send_beat(segs);
       if ($urandom_range(0, 99) < gap_percent) begin
         idle($urandom_range(1, max_gap));
       end
@@ -215,10 +237,11 @@ module tb_ingress;
     if (stim_q.size() != 0) begin
       it = stim_q.pop_front();
     end else begin
-      it.reset  = 1'b0;
-      it.valid  = 1'b0;
-      it.seg[0] = seg_idle();
-      it.seg[1] = seg_idle();
+      it.reset = 1'b0;
+      it.valid = 1'b0;
+      for (int s = 0; s < SEGMENTS; s++) begin
+        it.seg[s] = seg_idle();
+      end
     end
     rst_n <= !it.reset;
     s_axis_tvalid <= it.valid;
@@ -290,10 +313,10 @@ module tb_ingress;
 
   function automatic void close_newest(bit expired);
     int n = entries.size() - 1;
-    entries[n].eop[1] = 1'b1;
-    entries[n].trunc[1] = 1'b1;
-    entries[n].count[1] = SEG_COUNT_W'(SEG_BYTES);
-    entries[n].mac_err[1] = 1'b0;
+    entries[n].eop[LAST] = 1'b1;
+    entries[n].trunc[LAST] = 1'b1;
+    entries[n].count[LAST] = SEG_COUNT_W'(SEG_BYTES);
+    entries[n].mac_err[LAST] = 1'b0;
     entries[n].expired = expired;
     exp_truncated++;
   endfunction
@@ -418,7 +441,7 @@ module tb_ingress;
   int heads_trunc;
   int heads_miss;
   int heads_parity;
-  int deep_next;
+  int deep_next[PASS_LANES];
 
   admission_t adm_d1[SEGMENTS];
   admission_t adm_d2[SEGMENTS];
@@ -445,9 +468,9 @@ module tb_ingress;
     end else begin
       entry_t n;
       int ns;
-      if (s == 0) begin
+      if (s < LAST) begin
         n  = e;
-        ns = 1;
+        ns = s + 1;
       end else begin
         if (idx + 1 >= entries.size()) begin
           $display("[%0t] ERROR: head of entry %0d released before its next beat", $time, idx);
@@ -484,13 +507,14 @@ module tb_ingress;
     h.whole = end_in && !trunc;
     h.full = !end_in;
     h.trunc = end_in && trunc;
-    h.gap = (s == 1) && e.eop[1] && e.expired;
+    h.gap = (s == LAST) && e.eop[s] && e.expired;
     h.mac_err = end_in && err;
     h.port = e.port[s];
     h.epoch = epoch;
 
-    // every head takes the next deep entry, and only one with the full flag uses it up
-    h.deep_index = DEEP_IDX_W'(deep_next);
+    // every head takes the next entry of its pair's deep capture, and only one with the full flag
+    // uses it up
+    h.deep_index = DEEP_IDX_W'(deep_next[s/2]);
 
     // root table
     for (int i = 0; i < ROOTS; i++) begin
@@ -528,7 +552,7 @@ module tb_ingress;
     end
     want = expect_head(a.entry, s, a.epoch);
     if (want.full) begin
-      deep_next = (deep_next + 1) % DEEP_ENTRIES;
+      deep_next[s/2] = (deep_next[s/2] + 1) % DEEP_ENTRIES;
     end
     heads_checked[s]++;
     heads_gap += int'(want.gap);
@@ -591,7 +615,9 @@ module tb_ingress;
       exp_dropped = 0;
       exp_truncated = 0;
       exp_stray = 0;
-      deep_next = 0;
+      for (int p = 0; p < PASS_LANES; p++) begin
+        deep_next[p] = 0;
+      end
       for (int s = 0; s < SEGMENTS; s++) begin
         adm_d1[s] = '{default: 0};
         adm_d2[s] = '{default: 0};
@@ -602,10 +628,11 @@ module tb_ingress;
         admission_t now[SEGMENTS];
         b = beat_if.beat;
 
-        check_head(0, head_if_0.head, adm_d2[0]);
-        check_head(1, head_if_1.head, adm_d2[1]);
+        for (int s = 0; s < LANES; s++) begin
+          check_head(s, lane_head[s], adm_d2[s]);
+        end
 
-        if (admit !== (b.valid ? b.sop : 2'b00)) begin
+        if (admit !== (b.valid ? b.sop : '0)) begin
           $display("[%0t] ERROR: admit %b with beat valid %b sop %b", $time, admit, b.valid, b.sop);
           errors++;
         end
@@ -910,7 +937,11 @@ module tb_ingress;
     drain_idle();
     beat_cycles.delete();
     for (int i = 0; i < n; i++) begin
-      send(seg_single(i % PORTS, 64), seg_single((i + 1) % PORTS, 64));
+      seg_t segs[SEGMENTS];
+      for (int s = 0; s < SEGMENTS; s++) begin
+        segs[s] = seg_single((i + s) % PORTS, 64);
+      end
+      send_beat(segs);
     end
     wait_sent();
     run_cycles(8);
@@ -926,7 +957,8 @@ module tb_ingress;
       $display("[%0t] ERROR: back-to-back beats left the fifo with gaps", $time);
       errors++;
     end
-    finish("back-to-back 64-byte frames, two per beat");
+    finish((SEGMENTS == 2) ? "back-to-back 64-byte frames, two per beat" :
+                             "back-to-back 64-byte frames, four per beat");
   endtask
 
   task automatic t_segment1_stream();
@@ -1025,6 +1057,33 @@ module tb_ingress;
     full_mode = FULL_NEVER;
   endtask
 
+  // a start in the last segment whose next beat comes after every wait up to and past the bound,
+  // ending in segment 0 of that beat or later, beside packets starting in every other segment
+  task automatic t_last_segment_waits();
+    drain_idle();
+    for (int wait_cycles = 0; wait_cycles <= HOLD + 1; wait_cycles++) begin
+      for (int length = 1; length <= 3; length++) begin
+        seg_t segs[SEGMENTS];
+        for (int s = 0; s < LAST; s++) begin
+          segs[s] = seg_single(s, 40 + s);
+        end
+        segs[LAST] = seg_start(wait_cycles % PORTS);
+        send_beat(segs);
+        idle(wait_cycles);
+        segs[0] = (length == 1) ? seg_end(100) : seg_mid();
+        for (int s = 1; s < SEGMENTS; s++) begin
+          segs[s] = (length == 2 && s == 1) ? seg_end(7) : seg_mid();
+        end
+        send_beat(segs);
+        if (length == 3) begin
+          send(seg_end(128), seg_idle());
+        end
+        idle(2);
+      end
+    end
+    finish("starts in the last segment at every wait");
+  endtask
+
   task automatic t_reset_mid_traffic();
     adv_mode = ADV_RANDOM;
     adv_percent = 70;
@@ -1052,6 +1111,7 @@ module tb_ingress;
   initial begin
     int seed;
     int peeks_before;
+    string lanes_text;
     // seed 1 keeps the stream drawn from +verilator+seed
     if ($value$plusargs("seed=%d", seed) && seed != 1) begin
       void'($urandom(seed));
@@ -1095,11 +1155,15 @@ module tb_ingress;
     t_random(600, 2);
     t_random_overflow(3000);
     t_reset_mid_traffic();
+    t_last_segment_waits();
 
+    lanes_text = "";
+    for (int s = 0; s < LANES; s++) begin
+      lanes_text = {lanes_text, $sformatf(" %0d", heads_checked[s])};
+    end
     $display(
-        "looks without pop %0d, heads %0d and %0d, gap %0d, full %0d, truncated %0d, no root %0d, parity %0d",
-        peeks, heads_checked[0], heads_checked[1], heads_gap, heads_full, heads_trunc, heads_miss,
-        heads_parity);
+        "looks without pop %0d, heads by lane%s, gap %0d, full %0d, truncated %0d, no root %0d, parity %0d",
+        peeks, lanes_text, heads_gap, heads_full, heads_trunc, heads_miss, heads_parity);
     $display("tb_ingress: %0d passed, %0d failed", passed, failed);
     if (failed == 0 && errors == 0) begin
       $display("TEST tb_ingress PASS");

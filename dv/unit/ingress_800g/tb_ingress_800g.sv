@@ -1,0 +1,5 @@
+module tb_ingress_800g;
+
+  tb_ingress tb ();
+
+endmodule
