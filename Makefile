@@ -593,7 +593,7 @@ gate-test:
 MACRO_TEST ?= five_tuple pass_ipv6_ext
 MACRO_MODELS := dv/models/asap7/fakeregfile_64x64.sv
 # every RAM of the full-size top, each expected as macro columns and none left out
-MACRO_RAMS := u_ingress.u_fifo.u_ram u_ingress.u_deep.u_ram_a u_ingress.u_deep.u_ram_b \
+MACRO_RAMS := u_ingress.u_fifo.u_ram u_ingress.g_deep[0].u_deep.u_ram_a u_ingress.g_deep[0].u_deep.u_ram_b \
 	u_egress.u_line.g_bank[0].u_ram u_egress.u_line.g_bank[1].u_ram \
 	u_egress.u_line.g_bank[0].u_sum_ram u_egress.u_line.g_bank[1].u_sum_ram \
 	u_lane_delay_0.g_section[0].g_ring.u_ram u_lane_delay_1.g_section[0].g_ring.u_ram

@@ -17,8 +17,8 @@ module rpe_window_formal
     // tables, epoch and deep reads, free
     input root_store_t [     ROOTS-1:0] root_prof,
     input logic                         epoch_active,
-    input logic                         deep_read,
-    input logic        [DEEP_IDX_W-1:0] deep_index
+    input logic        [PASS_LANES-1:0]                 deep_read,
+    input logic        [PASS_LANES-1:0][DEEP_IDX_W-1:0] deep_index
 );
 
   // reset in the first cycle, free afterwards
@@ -30,11 +30,10 @@ module rpe_window_formal
   assign rst_n = started && !reset_in;
 
   rpe_beat_if  beat_if ();
-  rpe_head_if  head_if_0 ();
-  rpe_head_if  head_if_1 ();
+  rpe_head_if  head_if  [LANES] ();
   rpe_prof_if  prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_deep_if  deep_if ();
+  rpe_deep_if  deep_if  [PASS_LANES] ();
 
   logic                s_axis_tready;
   logic [SEGMENTS-1:0] admit;
@@ -45,8 +44,17 @@ module rpe_window_formal
 
   assign prof_if.root     = root_prof;
   assign epoch_if.active  = epoch_active;
-  assign deep_if.read     = deep_read;
-  assign deep_if.index    = deep_index;
+
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_deep
+    assign deep_if[p].read  = deep_read[p];
+    assign deep_if[p].index = deep_index[p];
+  end
+
+  head_t head[LANES];
+
+  for (genvar s = 0; s < LANES; s++) begin : g_lane
+    assign head[s] = head_if[s].head;
+  end
 
   rpe_ingress dut (
       .clk          (clk),
@@ -61,11 +69,10 @@ module rpe_window_formal
       .s_axis_terr  (s_axis_terr),
       .s_axis_tport (s_axis_tport),
       .beat_out     (beat_if.source),
-      .head_0       (head_if_0.source),
-      .head_1       (head_if_1.source),
+      .head         (head_if),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
-      .deep         (deep_if.capture),
+      .deep         (deep_if),
       .admit        (admit),
       .empty        (empty),
       .rx_dropped   (rx_dropped),
@@ -104,8 +111,9 @@ module rpe_window_formal
       end
 
       // the bound the lane entry relies on
-      if (head_if_0.head.valid) assert (head_if_0.head.win_len <= WIN_LEN_W'(WINDOW_BYTES));
-      if (head_if_1.head.valid) assert (head_if_1.head.win_len <= WIN_LEN_W'(WINDOW_BYTES));
+      for (int s = 0; s < LANES; s++) begin
+        if (head[s].valid) assert (head[s].win_len <= WIN_LEN_W'(WINDOW_BYTES));
+      end
     end
   end
 

@@ -29,7 +29,7 @@ prep -top rpe_frame_formal
 
 # only the drain flag and the entry beat may stay free, and the beat's fields keep the names of
 # the ingress wires that drove them
-select -assert-none t:$anyseq %co:+[Y] t:$anyseq %d w:dut.u_cfg.block_empty %d w:dut.beat_if.beat %d w:dut.u_egress.u_line.framing_in %d w:dut.u_ingress.u_capture.p1_pop %d w:dut.u_ingress.u_deep.beat_sop %d w:dut.u_ingress.u_fifo.u_ram.rd_data %d
+select -assert-none t:$anyseq %co:+[Y] t:$anyseq %d w:dut.u_cfg.block_empty %d w:dut.beat_if.beat %d w:dut.u_egress.u_line.framing_in %d w:dut.u_ingress.u_capture.p1_pop %d w:dut.u_ingress.g_deep*.u_deep.beat_sop %d w:dut.u_ingress.u_fifo.u_ram.rd_data %d
 
 # the line keeps only the marker bits once its rows are registers
 memory_map

@@ -17,8 +17,8 @@ module rpe_full_head_formal
     // tables, epoch and deep reads, free
     input root_store_t [     ROOTS-1:0] root_prof,
     input logic                         epoch_active,
-    input logic                         deep_read,
-    input logic        [DEEP_IDX_W-1:0] deep_index
+    input logic        [PASS_LANES-1:0]                 deep_read,
+    input logic        [PASS_LANES-1:0][DEEP_IDX_W-1:0] deep_index
 );
 
   // reset in the first cycle, free afterwards
@@ -30,11 +30,10 @@ module rpe_full_head_formal
   assign rst_n = started && !reset_in;
 
   rpe_beat_if beat_if ();
-  rpe_head_if head_if_0 ();
-  rpe_head_if head_if_1 ();
+  rpe_head_if head_if [LANES] ();
   rpe_prof_if prof_if ();
   rpe_epoch_if epoch_if ();
-  rpe_deep_if deep_if ();
+  rpe_deep_if deep_if [PASS_LANES] ();
 
   logic                s_axis_tready;
   logic [SEGMENTS-1:0] admit;
@@ -45,8 +44,19 @@ module rpe_full_head_formal
 
   assign prof_if.root    = root_prof;
   assign epoch_if.active = epoch_active;
-  assign deep_if.read    = deep_read;
-  assign deep_if.index   = deep_index;
+
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_deep
+    assign deep_if[p].read  = deep_read[p];
+    assign deep_if[p].index = deep_index[p];
+  end
+
+  logic [LANES-1:0] head_valid;
+  logic [LANES-1:0] head_full;
+
+  for (genvar s = 0; s < LANES; s++) begin : g_lane
+    assign head_valid[s] = head_if[s].head.valid;
+    assign head_full[s]  = head_if[s].head.full;
+  end
 
   rpe_ingress dut (
       .clk          (clk),
@@ -61,11 +71,10 @@ module rpe_full_head_formal
       .s_axis_terr  (s_axis_terr),
       .s_axis_tport (s_axis_tport),
       .beat_out     (beat_if.source),
-      .head_0       (head_if_0.source),
-      .head_1       (head_if_1.source),
+      .head         (head_if),
       .prof         (prof_if.ingress),
       .epoch        (epoch_if.ingress),
-      .deep         (deep_if.capture),
+      .deep         (deep_if),
       .admit        (admit),
       .empty        (empty),
       .rx_dropped   (rx_dropped),
@@ -73,21 +82,27 @@ module rpe_full_head_formal
       .rx_stray     (rx_stray)
   );
 
-  // a beat that starts two packets ends the first in segment 0, from the fifo entry
-  // through the read and lookup registers to the heads
+  // a beat that starts a packet in both segments of a pair ends the first in its own segment, from
+  // the fifo entry through the read and lookup registers to the heads
   always_comb begin
     if (started) begin
-      for (int e = 0; e < DEFAULT_SKID_DEPTH; e++) begin
-        if (dut.u_fifo.sop_q[e] == '1) assert (dut.u_fifo.eop_q[e][0]);
+      for (int p = 0; p < PASS_LANES; p++) begin
+        for (int e = 0; e < DEFAULT_SKID_DEPTH; e++) begin
+          if (dut.u_fifo.sop_q[e][2*p+:2] == 2'b11) assert (dut.u_fifo.eop_q[e][2*p]);
+        end
+
+        if (dut.u_capture.p1_pop && (dut.u_capture.p1_sop[2*p+:2] == 2'b11)) begin
+          assert (dut.u_capture.p1_eop[2*p]);
+        end
+        if (dut.u_capture.p2_valid[2*p+:2] == 2'b11) assert (dut.u_capture.p2_end[2*p]);
+        if (head_valid[2*p] && head_valid[2*p+1]) assert (!head_full[2*p]);
+
+        // at most one head of a pair extends past its window in a cycle
+        assert (!(head_valid[2*p] && head_full[2*p] && head_valid[2*p+1] && head_full[2*p+1]));
       end
 
-      if (dut.u_capture.p1_pop && (dut.u_capture.p1_sop == '1)) assert (dut.u_capture.p1_eop[0]);
-      if (dut.u_capture.p2_valid == '1) assert (dut.u_capture.p2_end[0]);
-      if (head_if_0.head.valid && head_if_1.head.valid) assert (!head_if_0.head.full);
-
-      // at most one head of a cycle extends past its window
-      assert (!(head_if_0.head.valid && head_if_0.head.full &&
-                head_if_1.head.valid && head_if_1.head.full));
+      // and so at most one per pair of segments
+      assert ($countones(head_valid & head_full) <= PASS_LANES);
     end
   end
 
