@@ -43,8 +43,9 @@ modules (``rtl/*_checker.sv``).
        ``rpe_match_bank``, ``rpe_egress`` and ``rpe_cfg``
    * - ``rpe_ingress``
      - ``rpe_rx_normalise``, ``rpe_skid_fifo`` (with ``rpe_ram_1r1w``),
-       ``rpe_head_capture``, ``rpe_root_lookup`` and ``rpe_deep_capture``
-       (with two ``rpe_ram_1r1w``)
+       ``rpe_head_capture``, ``rpe_root_lookup`` and one
+       ``rpe_deep_capture`` per pair of segments (each with two
+       ``rpe_ram_1r1w``)
    * - ``rpe_lane``
      - twelve ``rpe_parse_stage``, two ``rpe_tlv`` and ``rpe_lane_tail``
    * - ``rpe_pass_handover``
@@ -90,9 +91,9 @@ modules (``rtl/*_checker.sv``).
        (``valid`` low for a bubble). The start beat of a packet admitted in
        cycle w is on it in cycle w.
    * - ``rpe_head_if``
-     - one ``head_t`` per lane: window, window length and flags, port, the
-       stamped epoch and the root entry. A packet admitted in cycle w is on
-       it in cycle w + 2 (``LAT_HEAD``).
+     - one ``head_t`` per head lane: window, window length and flags, port,
+       the stamped epoch, the root entry and the deep capture entry. A
+       packet admitted in cycle w is on it in cycle w + 2 (``LAT_HEAD``).
    * - ``rpe_lane_out_if``
      - one ``lane_out_t`` per lane: metadata block and status word, in cycle
        w + 2 + 48 (``LAT_LANE``). Held while ``advance`` is low.
@@ -119,10 +120,10 @@ modules (``rtl/*_checker.sv``).
        with the stamped epoch, and departure pulses from the lane outputs
        as they leave the lane output delays.
    * - ``rpe_deep_if``
-     - deep capture read port, from ``rpe_pass_handover`` to
+     - read port of one deep capture, from ``rpe_pass_handover`` to
        ``rpe_ingress``: an entry index with a read strobe, answered one
        unstalled cycle later with the 256 deep bytes, their count, and the
-       end and truncation marks.
+       end and truncation marks. There is one per pair of segments.
 
 Pipeline
 ========
@@ -205,6 +206,126 @@ through the payload delay line and the output register. The delay line
 takes one write and one read per unstalled cycle in SRAM
 (``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops
 beside it.
+
+Ingress
+=======
+
+``rpe_ingress`` takes ``SEGMENTS`` segments of 128 bytes per beat, 2 in
+the 400GbE build and 4 in the 800GbE build (``RPE_CONFIG_800G``). Every
+width and count inside it follows from ``SEGMENTS``: head lane s takes
+the packets that start in segment s (``LANES`` = ``SEGMENTS``), and deep
+capture p keeps the packets that start in segments 2p and 2p + 1
+(``PASS_LANES`` = ``SEGMENTS`` / 2). The last segment is segment
+``SEGMENTS`` - 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - port
+     - contents
+   * - ``head[LANES]``
+     - ``rpe_head_if.source``, the head of the packet starting in segment s
+       on ``head[s]``
+   * - ``deep[PASS_LANES]``
+     - ``rpe_deep_if.capture``, the read port of deep capture p on
+       ``deep[p]``
+   * - ``admit``
+     - ``SEGMENTS`` bits, bit s in the window close cycle of a packet that
+       starts in segment s
+
+Normalisation walks the segments of a beat in order and writes the beat
+with its corrected framing into the skid FIFO. The FIFO data is one
+``rpe_ram_1r1w`` of ``BEAT_W`` bits (4,096 in the 800GbE build), and the
+framing of every segment is in flip-flops, so that a truncation end can be
+set on the last segment of the newest entry in place. Head capture reads
+one entry per unstalled cycle. The newest entry of a packet without its
+end is not read until a beat has been written behind it or the hold wait
+has closed the packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - start segment
+     - window
+     - window end known
+   * - s below the last
+     - segments s and s + 1 of the start beat
+     - at the read of the start beat
+   * - the last
+     - the last segment of the start beat and segment 0 of the next beat
+     - one cycle later, from the next beat on the read data
+
+The next beat of a continuing start in the last segment is read in the
+cycle after the start beat, removed when it may leave or only looked at
+when it is itself held. Every packet of a start beat is admitted in the
+same cycle, stamped with the same epoch, and looked up in the same root
+lookup cycle, one lookup per lane.
+
+A packet with the full-window flag fills at least three segments. A start
+in the odd segment of a pair therefore ends a packet that started in the
+even segment, and each pair starts at most one such packet per beat. In
+the 800GbE build two can start in one beat only in segments 0 and 3.
+``a_one_full_head`` in ``rpe_ingress_checker`` checks this for every
+pair, and the ``ingress/full_head`` proofs show it.
+
+Deep capture
+------------
+
+Each ``rpe_deep_capture`` (``g_deep[p].u_deep``, parameter ``PAIR``) keeps
+bytes 256 to 511 of the packets of its pair in ``DEEP_ENTRIES`` entries of
+two 128-byte halves, each half one ``rpe_ram_1r1w`` with one write and one
+read port. Packet segment 2 goes to half A and packet segment 3 to half B,
+bytes past the end as zero. A packet takes the next entry of its own
+capture in its root lookup cycle, and ``deep_index`` of its head names
+that entry. Each segment finds its position in the packet from the last
+start at or before it in the beat, so no position is carried from segment
+to segment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - start segment
+     - packet segment 2 (half A)
+     - packet segment 3 (half B)
+   * - 0 of 2
+     - segment 0 of the next beat
+     - segment 1 of the next beat
+   * - 1 of 2
+     - segment 1 of the next beat
+     - segment 0 of the beat after
+   * - 0 of 4
+     - segment 2 of the start beat
+     - segment 3 of the start beat
+   * - 1 of 4
+     - segment 3 of the start beat
+     - segment 0 of the next beat
+   * - 2 of 4
+     - segment 0 of the next beat
+     - segment 1 of the next beat
+   * - 3 of 4
+     - segment 1 of the next beat
+     - segment 2 of the next beat
+
+The start beat leaves the FIFO one cycle before the entry is allocated, so
+capture 0 of the 800GbE build holds the deep segments of a start beat in
+a register for one unstalled cycle and writes them together with the
+allocation. In one cycle a capture writes at most one segment to each half,
+because its pair starts at most one packet of three segments or more per
+beat, and a held segment never falls on the half that the current beat
+writes. ``rpe_deep_capture_checker`` asserts both, and that no half of an
+entry is written twice between allocations. The write index does not
+depend on ``advance``, because every write needs ``advance`` anyway.
+
+A capture allocates at most two entries in three cycles with two segments
+per beat, and at most one per cycle with four. An entry must stay until
+the handover has read it, ``LAT_HEAD`` + 3 × ``STAGES`` + ``pass_wait``
+cycles after allocation (38 at full size with the default wait), so
+``DEEP_ENTRIES`` is 32 with two segments and 64 with four. An elaboration
+check in ``rpe_deep_capture`` ties the entries to these cycles, and
+``a_no_live_overwrite`` checks that no live entry is taken again.
 
 TLV engine
 ==========
@@ -694,15 +815,14 @@ its cycle 1, off the length-function path, for the ``OFFSET`` records, the
 IP end and the UDP range end. The status word adds it to the stop cursor
 and the region offsets.
 
-The deep capture sits on the beat path behind the FIFO read side. Each
-packet with the full-window flag takes the next of 32 entries at its root
-lookup, and its segments 2 and 3 are written to two 128-byte RAMs, bytes
-past its end as zero. The FIFO releases the newest beat of an open packet
-at most ``HOLD_WAIT`` cycles after it was written, so every deep byte of a
-packet can be read from w + 2 × ``HOLD_WAIT`` + 1 on. An elaboration check
-in ``rpe_top`` ties that bound to the wait, and one in
-``rpe_deep_capture`` checks that 32 entries cover every packet live
-between admission and handover.
+The deep captures sit on the beat path behind the FIFO read side (see
+`Deep capture`_). The FIFO releases the newest beat of an open packet at
+most ``HOLD_WAIT`` cycles after it was written, so every deep byte of a
+packet can be read from w + 2 × ``HOLD_WAIT`` + 1 on. With four segments
+the deep bytes lie in the start beat or the next beat, which leaves
+within this bound. An elaboration check in ``rpe_top`` ties the bound to
+the wait, and one in ``rpe_deep_capture`` checks that ``DEEP_ENTRIES``
+cover every packet live between admission and handover.
 
 The pseudo-header of an IP layer passed in the first pass lies before the
 second window, so ``rpe_pass_handover`` sums its addresses from the head
@@ -1141,7 +1261,7 @@ flip-flops. The full-size top holds 182 macros:
      - 64 x 2,048
      - 32
    * - deep capture, segments 2 and 3
-     - ``u_ingress.u_deep.u_ram_a``, ``u_ram_b``
+     - ``u_ingress.g_deep[0].u_deep.u_ram_a``, ``u_ram_b``
      - 32 x 1,024 each
      - 32
    * - payload delay line, two banks

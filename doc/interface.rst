@@ -127,14 +127,38 @@ The top-level parameters are ``SKID_DEPTH`` (64) and ``HOLD_WAIT`` (16).
 Receive stream
 ==============
 
-A beat carries two 128-byte segments. A packet always starts at byte 0 of a
-segment, so one segment holds bytes of one packet only and one beat starts
-at most two packets. A segment with ``tsop`` set starts a packet, and every
+A beat carries two 128-byte segments, and four in the 800GbE build. A
+packet always starts at byte 0 of a segment, so one segment holds bytes of
+one packet only and one beat starts at most one packet per segment. A segment with ``tsop`` set starts a packet, and every
 later segment up to and including the one with ``teop`` set belongs to it.
 A segment that belongs to no packet is idle and its data is ignored. Whole
 beats may be idle (``s_axis_tvalid`` low) inside a packet. A count of 0 or
 above 128 is taken as 128, and leaves the block as 128. ``s_axis_tready`` is high in every cycle out of
 reset, because the MAC cannot be stalled.
+
+The 800GbE build (``RPE_CONFIG_800G``) widens every receive port by
+segment, with segment s at the same place in each field as in the 400GbE
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - port
+     - 400GbE
+     - 800GbE
+   * - ``s_axis_tdata``
+     - 2048
+     - 4096
+   * - ``s_axis_tsop``, ``s_axis_teop``, ``s_axis_terr``
+     - 2 each
+     - 4 each
+   * - ``s_axis_tcount``
+     - 16
+     - 32
+   * - ``s_axis_tport``
+     - 8
+     - 16
 
 Normalisation
 -------------
@@ -170,18 +194,20 @@ Head window
 
 The skid FIFO is read at most once per unstalled cycle. A packet is
 admitted a fixed number of unstalled cycles after its start beat is read,
-the same for both segments. This cycle is the window close. It is the
+the same for every segment. This cycle is the window close. It is the
 reference point of the latency figure, and every packet has the same timing
-from it on.
+from it on. All packets of one start beat are admitted in the same cycle
+and are stamped with the same epoch.
 
-The window of a packet that starts in segment 0 is both segments of its
-start beat. The window of a packet that starts in segment 1 is segment 1 of
-its start beat followed by segment 0 of the packet's next beat. Rule 4
+The window of a packet that starts in any segment but the last is that
+segment and the next one of its start beat. The window of a packet that
+starts in the last segment (segment 1, or segment 3 in the 800GbE build) is
+that segment followed by segment 0 of the packet's next beat. Rule 4
 above keeps the start beat in the FIFO until that next beat is present, and
 the next beat is read (or, when it must itself wait, looked at without
-being removed) in the following unstalled cycle. A packet whose start beat
-is released by the ``HOLD_WAIT`` rule has a 128-byte window and the head
-gap flag.
+being removed) in the following unstalled cycle. A packet in the last
+segment whose start beat is released by the ``HOLD_WAIT`` rule has a
+128-byte window and the head gap flag.
 
 Window bytes past the packet's end read as zero. The window length is the
 number of packet bytes in the window. A packet is held whole when its end
@@ -917,8 +943,9 @@ the wait of a handed-over walk for its deep bytes, 2 is the window shift,
 egress. With the default ``HOLD_WAIT`` of 16, W is 0 and L2 is 90. In the
 small configuration (two stages, see the configurations in the design
 document) the stage terms are 8 and 18 instead of 38 and 48, so W is 25
-and L2 is 55. ``HOLD_WAIT`` must be at most 23 with the second pass, so
-that every packet that can wait for its deep bytes has an entry. ``PASS_STATUS`` bits 15:8 read L2. The definition of L in
+and L2 is 55. ``HOLD_WAIT`` must be at most 23 with the second pass, and
+at most 31 in the 800GbE build, so that every packet that can wait for its
+deep bytes has an entry. ``PASS_STATUS`` bits 15:8 read L2. The definition of L in
 `Latency`_ holds with L2 in place of L, and so does every cycle given as an
 offset from the window close (w + 50 becomes w + L2 - 2).
 
@@ -2059,5 +2086,5 @@ Verification observation points
 
 Two signals of ``rpe_top`` are named for testbenches, because the window
 close is not visible at the ports: ``advance`` (the advance enable) and
-``admit`` (2 bits, bit s high in the window close cycle of a packet that
-starts in segment s, only in unstalled cycles).
+``admit`` (one bit per segment, bit s high in the window close cycle of a
+packet that starts in segment s, only in unstalled cycles).
