@@ -173,7 +173,9 @@ module rpe_delay_line
   // longer delay would send them again. The write of the same cycle is kept.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      framing       <= '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        framing[i] <= '0;
+      end
       framing_ahead <= '0;
       framing_out   <= '0;
     end else if (pass_clear) begin

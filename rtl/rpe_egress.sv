@@ -13,16 +13,13 @@ module rpe_egress
     output logic empty,
 
     rpe_beat_if.sink     beat_in,
-    rpe_lane_out_if.sink lane_0,
-    rpe_lane_out_if.sink lane_1,
-    rpe_lane_out_if.sink lane_2,
+    rpe_lane_out_if.sink lane     [     LANES],
+    rpe_lane_out_if.sink pass_lane[PASS_LANES],
 
-    // walk reports of the head lanes and the second-pass lane, and the report of each packet
-    rpe_report_if.sink report_0,
-    rpe_report_if.sink report_1,
-    rpe_report_if.sink report_2,
-    rpe_report_if.lane packet_report_0,
-    rpe_report_if.lane packet_report_1,
+    // walk reports of the head lanes and the second-pass lanes, and the report of each packet
+    rpe_report_if.sink report       [     LANES],
+    rpe_report_if.sink pass_report  [PASS_LANES],
+    rpe_report_if.lane packet_report[     LANES],
 
     output logic                            m_axis_tvalid,
     input  logic                            m_axis_tready,
@@ -90,43 +87,52 @@ module rpe_egress
 
   // lane outputs, one register to meet the delay line output
   lane_out_t    [SEGMENTS-1:0]               lane_out;
-  walk_report_t [SEGMENTS-1:0]               packet_report;
+  walk_report_t [SEGMENTS-1:0]               packet_walk;
   logic         [SEGMENTS-1:0]               meta_valid_q;
   logic         [SEGMENTS-1:0][    MD_W-1:0] meta_q;
   logic         [SEGMENTS-1:0][STATUS_W-1:0] status_q;
   logic         [SEGMENTS-1:0][    MD_W-1:0] meta;
   logic         [SEGMENTS-1:0][STATUS_W-1:0] status;
 
-  // a resumed packet takes the second-pass lane's result in place of its head lane's
-  lane_out_t    [SEGMENTS-1:0] head_out;
-  walk_report_t [SEGMENTS-1:0] head_report;
-  logic         [SEGMENTS-1:0] resumed;
+  // a resumed packet takes the result of its pair's second-pass lane in place of its head lane's
+  lane_out_t    [     LANES-1:0] head_out;
+  walk_report_t [     LANES-1:0] head_report;
+  lane_out_t    [PASS_LANES-1:0] pass_out;
+  walk_report_t [PASS_LANES-1:0] pass_walk;
+  logic         [  SEGMENTS-1:0] resumed;
 
-  assign head_out[0]    = lane_0.out;
-  assign head_out[1]    = lane_1.out;
-  assign head_report[0] = report_0.report;
-  assign head_report[1] = report_1.report;
+  if (LANES != SEGMENTS || 2 * PASS_LANES != SEGMENTS) begin : g_lane_check
+    $error("rpe_egress: one head lane per segment and one second-pass lane per pair");
+  end
+
+  for (genvar i = 0; i < LANES; i++) begin : g_head
+    assign head_out[i]             = lane[i].out;
+    assign head_report[i]          = report[i].report;
+    assign packet_report[i].report = packet_walk[i];
+  end
+
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_pass
+    assign pass_out[p]  = pass_lane[p].out;
+    assign pass_walk[p] = pass_report[p].report;
+  end
 
   always_comb begin
     for (int s = 0; s < SEGMENTS; s++) begin
-      resumed[s]       = pass_enable && head_out[s].valid && head_out[s].status.resumed;
-      lane_out[s]      = head_out[s];
-      packet_report[s] = head_report[s];
+      resumed[s]     = pass_enable && head_out[s].valid && head_out[s].status.resumed;
+      lane_out[s]    = head_out[s];
+      packet_walk[s] = head_report[s];
       if (resumed[s]) begin
-        lane_out[s].md              = lane_2.out.md;
-        lane_out[s].status          = lane_2.out.status;
-        lane_out[s].l4              = lane_2.out.l4;
-        lane_out[s].ip_length       = lane_2.out.ip_length;
-        packet_report[s].status     = report_2.report.status;
-        packet_report[s].node_valid = report_2.report.node_valid;
-        packet_report[s].node_trail = report_2.report.node_trail;
-        packet_report[s].par        = report_2.report.par;
+        lane_out[s].md            = pass_out[s/2].md;
+        lane_out[s].status        = pass_out[s/2].status;
+        lane_out[s].l4            = pass_out[s/2].l4;
+        lane_out[s].ip_length     = pass_out[s/2].ip_length;
+        packet_walk[s].status     = pass_walk[s/2].status;
+        packet_walk[s].node_valid = pass_walk[s/2].node_valid;
+        packet_walk[s].node_trail = pass_walk[s/2].node_trail;
+        packet_walk[s].par        = pass_walk[s/2].par;
       end
     end
   end
-
-  assign packet_report_0.report = packet_report[0];
-  assign packet_report_1.report = packet_report[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || pass_clear) begin

@@ -10,8 +10,11 @@ module rpe_egress_checker
     input logic                pass_enable,
     input logic                pass_clear,
     input logic [SEGMENTS-1:0] resumed,
-    input logic                second_valid,
-    input logic                second_report_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the valid bits of the second-pass results
+    input lane_out_t    [PASS_LANES-1:0] pass_out,
+    input walk_report_t [PASS_LANES-1:0] pass_walk,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input beat_t                    beat_in,
     input lane_out_t [SEGMENTS-1:0] lane_out,
@@ -177,16 +180,24 @@ module rpe_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       first_shown |-> (stamp_now - beat_front.stamp) == latency);
 
-  // second pass: its result is used exactly when one head-lane packet resumed
-  a_second_with_resumed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (second_valid == (resumed != '0)) && !(&resumed));
+  // second pass: each lane's result is used exactly when one packet of its pair resumed
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_pass
+    logic [1:0] pair_resumed;
+    logic       second_valid;
 
-  a_second_report_with_result :
-  assert property (@(posedge clk) disable iff (!rst_n) second_report_valid == second_valid);
+    assign pair_resumed = resumed[2*p+:2];
+    assign second_valid = pass_out[p].valid;
 
-  a_second_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !pass_enable |-> !second_valid);
+    a_second_with_resumed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (second_valid == (pair_resumed != '0)) && !(&pair_resumed));
+
+    a_second_report_with_result :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_walk[p].valid == second_valid);
+
+    a_second_off :
+    assert property (@(posedge clk) disable iff (!rst_n) !pass_enable |-> !second_valid);
+  end
 
   a_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -302,13 +313,21 @@ module rpe_egress_checker
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
 
   // checksum framing: at most one packet open, a start only outside it, an end only inside it
-  logic open_after_first;
+  logic [SEGMENTS-1:0] open_before;
+  logic [SEGMENTS-1:0] start_inside;
 
-  assign open_after_first = (ahead_sop[0] || csum_open) && !ahead_eop[0];
+  always_comb begin
+    logic open;
+    open = csum_open;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      open_before[s] = open;
+      open = (ahead_sop[s] || open) && !ahead_eop[s];
+    end
+    start_inside = ahead_sop & open_before;
+  end
 
   a_csum_start_outside :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ahead_valid |-> !(ahead_sop[0] && csum_open) && !(ahead_sop[1] && open_after_first));
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_valid |-> start_inside == '0);
   a_csum_end_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_valid |-> (ahead_eop & ~csum_ends) == '0);
@@ -460,8 +479,8 @@ bind rpe_egress rpe_egress_checker #(
     .pass_enable(pass_enable),
     .pass_clear(pass_clear),
     .resumed   (resumed),
-    .second_valid(lane_2.out.valid),
-    .second_report_valid(report_2.report.valid),
+    .pass_out  (pass_out),
+    .pass_walk (pass_walk),
     .beat_in   (beat_in.beat),
     .lane_out  (lane_out),
     .line_valid(line_out.valid),
