@@ -34,8 +34,9 @@ module rpe_csum_check
   // one spare bit, so that a saturated count never equals an IP end
   localparam int SEGS_W = IP_END_W - SEG_SHIFT + 1;
   localparam int LENGTH_W = SEGS_W + SEG_SHIFT + 1;
-  // a running sum with its carries not yet folded stays below 0x30001
-  localparam int RUN_W = CSUM_W + 2;
+  // The running sum keeps its carries unfolded. It takes its own carries and up to SEGMENTS sums
+  // each cycle, which stays below 0x30001 for two segments and below 0x50003 for four.
+  localparam int RUN_W = CSUM_W + $clog2(SEGMENTS + 2);
   localparam logic [RUN_W-1:0] ONES_ONCE = RUN_W'(17'h0ffff);
   localparam logic [RUN_W-1:0] ONES_TWICE = RUN_W'(17'h1fffe);
   localparam int SCAN_W = SEG_SHIFT + 1;
@@ -81,6 +82,26 @@ module rpe_csum_check
   logic            [SEGMENTS-1:0][L4_CHECKS-1:0][SEG_SHIFT-1:0] scan_from;
   logic            [SEGMENTS-1:0][   SCAN_W-1:0]                scan_stop;
 
+  // Segments of the packet before each segment, counted from the nearest start of the beat or
+  // from the count carried in. Each position is formed on its own rather than from the one
+  // before it, to keep a chain of saturating increments out of the path to the range end compare.
+  logic [SEGMENTS-1:0][SEGS_W-1:0] carried;
+  logic [SEGMENTS-1:0][SEGS_W-1:0] earlier;
+
+  always_comb begin
+    logic [SEGS_W+1:0] wide;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      wide       = (SEGS_W + 2)'(packet_q.segs) + (SEGS_W + 2)'(s);
+      carried[s] = (wide > (SEGS_W + 2)'({SEGS_W{1'b1}})) ? '1 : wide[SEGS_W-1:0];
+      earlier[s]  = carried[s];
+      for (int t = 0; t < s; t++) begin
+        if (ahead_sop[t]) begin
+          earlier[s] = SEGS_W'(s - t);
+        end
+      end
+    end
+  end
+
   always_comb begin
     packet_t                    packet;
     logic    [      SEGS_W-1:0] prior;
@@ -91,7 +112,7 @@ module rpe_csum_check
       continues[s] = ahead_valid && !ahead_sop[s] && packet.open;
       adds[s]      = continues[s] && !packet.skip;
       ends[s]      = (starts[s] || continues[s]) && ahead_eop[s];
-      prior        = starts[s] ? '0 : packet.segs;
+      prior        = starts[s] ? '0 : earlier[s];
 
       if ((ahead_count[s] == '0) || (int'(ahead_count[s]) > SEG_BYTES)) begin
         length[s] = LENGTH_W'({prior, SEG_SHIFT'(0)}) + LENGTH_W'(SEG_BYTES);
@@ -144,29 +165,38 @@ module rpe_csum_check
     end
   end
 
-  // running sum up to each segment, as one add per end
-  logic [    SEGMENTS-1:0][CSUM_W-1:0] addend;
-  logic [    SEGMENTS-1:0][ RUN_W-1:0] end_run;
-  logic [      CSUM_W-1:0]             run_low;
-  logic [RUN_W-CSUM_W-1:0]             run_high;
+  // Running sum up to each segment, each one carry-propagate add over masked operands. A start
+  // masks the operands before it, so no segment's sum waits on the one before it.
+  logic [    SEGMENTS-1:0][CSUM_W-1:0]               addend;
+  logic [    SEGMENTS-1:0][ RUN_W-1:0]               end_run;
+  logic [    SEGMENTS-1:0][SEGMENTS-1:0][CSUM_W-1:0] operand;
+  logic [    SEGMENTS-1:0]                           keep_run;
+  logic [      CSUM_W-1:0]                           run_low;
+  logic [RUN_W-CSUM_W-1:0]                           run_high;
 
   always_comb begin
+    logic fresh;
     for (int s = 0; s < SEGMENTS; s++) begin
       addend[s] = adds[s] ? ahead_sum[s] : '0;
     end
     run_low  = run_q[CSUM_W-1:0];
     run_high = run_q[RUN_W-1:CSUM_W];
-    if (starts[0]) begin
-      end_run[0] = RUN_W'(addend[0]);
-    end else begin
-      end_run[0] = RUN_W'(run_low) + RUN_W'(run_high) + RUN_W'(addend[0]);
+    for (int s = 0; s < SEGMENTS; s++) begin
+      fresh = 1'b0;
+      for (int t = SEGMENTS - 1; t >= 0; t--) begin
+        operand[s][t] = '0;
+        if (t <= s) begin
+          fresh = fresh || ((t < s) && starts[t+1]);
+          operand[s][t] = fresh ? '0 : addend[t];
+        end
+      end
+      keep_run[s] = !(fresh || starts[0]);
     end
-    if (starts[1]) begin
-      end_run[1] = RUN_W'(addend[1]);
-    end else if (starts[0]) begin
-      end_run[1] = RUN_W'(addend[0]) + RUN_W'(addend[1]);
-    end else begin
-      end_run[1] = RUN_W'(run_low) + RUN_W'(run_high) + RUN_W'(addend[0]) + RUN_W'(addend[1]);
+    for (int s = 0; s < SEGMENTS; s++) begin
+      end_run[s] = RUN_W'(keep_run[s] ? run_low : '0) + RUN_W'(keep_run[s] ? run_high : '0);
+      for (int t = 0; t < SEGMENTS; t++) begin
+        end_run[s] = end_run[s] + RUN_W'(operand[s][t]);
+      end
     end
   end
 
