@@ -19,8 +19,12 @@ module tb_csum_check;
   always @(posedge clk) cycle <= cycle + 1;
 
   rpe_beat_if beat_if ();
-  rpe_lane_out_if lane_0 ();
-  rpe_lane_out_if lane_1 ();
+  rpe_lane_out_if lane[LANES] ();
+  lane_out_t lane_drive[LANES];
+
+  for (genvar i = 0; i < LANES; i++) begin : g_head
+    assign lane[i].out = lane_drive[i];
+  end
 
   logic                            advance;
   logic                            tvalid;
@@ -37,19 +41,21 @@ module tb_csum_check;
   logic [                L4_W-1:0] tl4;
   logic [     SEGMENTS*RESULT_W-1:0] tiplen;
 
-  // the second pass stays off here, its lane and reports idle
-  rpe_lane_out_if lane_2 ();
-  rpe_report_if report_0 ();
-  rpe_report_if report_1 ();
-  rpe_report_if report_2 ();
-  rpe_report_if packet_report_0 ();
-  rpe_report_if packet_report_1 ();
+  // the second pass stays off here, its lanes and reports idle
+  rpe_lane_out_if pass_lane[PASS_LANES] ();
+  rpe_report_if report[LANES] ();
+  rpe_report_if pass_report[PASS_LANES] ();
+  rpe_report_if packet_report[LANES] ();
   logic empty;
 
-  assign lane_2.out = '0;
-  assign report_0.report = '0;
-  assign report_1.report = '0;
-  assign report_2.report = '0;
+  for (genvar i = 0; i < LANES; i++) begin : g_report
+    assign report[i].report = '0;
+  end
+
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_pass
+    assign pass_lane[p].out      = '0;
+    assign pass_report[p].report = '0;
+  end
 
   rpe_egress u_dut (
       .clk           (clk),
@@ -59,14 +65,11 @@ module tb_csum_check;
       .pass_clear    (1'b0),
       .empty         (empty),
       .beat_in       (beat_if.sink),
-      .lane_0        (lane_0.sink),
-      .lane_1        (lane_1.sink),
-      .lane_2        (lane_2.sink),
-      .report_0      (report_0.sink),
-      .report_1      (report_1.sink),
-      .report_2      (report_2.sink),
-      .packet_report_0(packet_report_0.lane),
-      .packet_report_1(packet_report_1.lane),
+      .lane          (lane),
+      .pass_lane     (pass_lane),
+      .report        (report),
+      .pass_report   (pass_report),
+      .packet_report (packet_report),
       .m_axis_tvalid (tvalid),
       .m_axis_tready (tready),
       .m_axis_tdata  (tdata),
@@ -172,8 +175,7 @@ module tb_csum_check;
   } expect_t;
 
   expect_t   expected          [  $];
-  lane_out_t history_0         [128];
-  lane_out_t history_1         [128];
+  lane_out_t history           [128][LANES];
   longint    unstalled = 0;
   logic      head_seen = 1'b0;
   int        received = 0;
@@ -184,10 +186,14 @@ module tb_csum_check;
   packet_c   current = null;
 
   // what the stimulus reached
-  int        seen_start_1 = 0;
+  int        seen_start[SEGMENTS];
   int        seen_gap = 0;
   int        seen_two_ends = 0;
+  int        seen_every_end = 0;
   int        seen_start_end_1_after_end_0 = 0;
+  int        seen_l4_position[SEGMENTS][4];
+  int        seen_iplen_position[SEGMENTS][4];
+  logic      short_only = 1'b0;
   int        seen_jumbo = 0;
   int        seen_mac_err = 0;
   int        seen_trunc = 0;
@@ -205,6 +211,7 @@ module tb_csum_check;
   int        seen_iplen_trailer = 0;
   int        seen_iplen_mac_err = 0;
   int        seen_iplen_two_ends = 0;
+  int        seen_iplen_every_end = 0;
   int        seen_iplen_long = 0;
 
   // an outer ip end at, just around, below or above the packet length, or anywhere
@@ -234,6 +241,7 @@ module tb_csum_check;
       long_length = 0;
       return pick;
     end
+    if (short_only) return $urandom_range(1, SEGMENT);
     pick = $urandom_range(0, 99);
     if (pick < 35) return $urandom_range(1, SEGMENT);
     if (pick < 60) return $urandom_range(SEGMENT + 1, 3 * SEGMENT);
@@ -312,7 +320,7 @@ module tb_csum_check;
     packet               = new();
     packet.length        = random_length();
     packet.start_segment = segment;
-    packet.gap           = (segment == 1) && ($urandom_range(0, 3) == 0);
+    packet.gap           = (segment == SEGMENTS - 1) && ($urandom_range(0, 3) == 0);
     packet.sent          = 0;
     packet.mac_err       = ($urandom_range(0, 11) == 0);
     packet.trunc         = ($urandom_range(0, 11) == 0);
@@ -379,7 +387,7 @@ module tb_csum_check;
     end
     packet.predict();
 
-    if (segment == 1) seen_start_1++;
+    seen_start[segment]++;
     seen_iplen[packet.outer_expected]++;
     if (packet.outer.pending && !packet.trunc) begin
       if (int'(packet.outer.ip_end) == packet.length) seen_iplen_equal++;
@@ -410,16 +418,17 @@ module tb_csum_check;
   task automatic next_beat(input logic valid, output beat_t beat, output logic [L4_W-1:0] l4,
                            output logic [SEGMENTS*RESULT_W-1:0] iplen,
                            output lane_out_t lanes[SEGMENTS]);
-    int ends = 0;
-    int ended_in_0 = 0;
-    int outer_ends = 0;
+    int   ends = 0;
+    int   last_end = -2;
+    int   outer_ends = 0;
+    logic iplen_differs = 1'b0;
     beat         = '0;
     beat.valid   = valid;
     beat.data    = random_data();
-    beat.count   = 16'($urandom());
-    beat.mac_err = 2'($urandom());
-    beat.trunc   = 2'($urandom());
-    beat.port    = 8'($urandom());
+    beat.count   = (SEGMENTS * SEG_COUNT_W)'($urandom());
+    beat.mac_err = SEGMENTS'($urandom());
+    beat.trunc   = SEGMENTS'($urandom());
+    beat.port    = (SEGMENTS * PORT_W)'($urandom());
     l4           = '0;
     iplen        = '0;
     for (int s = 0; s < SEGMENTS; s++) begin
@@ -449,7 +458,7 @@ module tb_csum_check;
           current.outer_expected = 2'd0;
           seen_no_lane++;
         end
-        if (s == 1 && ended_in_0 != 0 && current.length <= SEGMENT) seen_start_end_1_after_end_0++;
+        if (last_end == s - 1 && current.length <= SEGMENT) seen_start_end_1_after_end_0++;
       end
       if (current == null) continue;
 
@@ -477,31 +486,34 @@ module tb_csum_check;
         end
         iplen[s*RESULT_W+:RESULT_W] = current.outer_expected;
         if (current.outer_expected != 2'd0) outer_ends++;
+        if (current.outer_expected != iplen[RESULT_W-1:0]) iplen_differs = 1'b1;
+        for (int k = 0; k < L4_CHECKS; k++) begin
+          if (current.part[k].pending) seen_l4_position[s][int'(current.expected[k])]++;
+        end
+        seen_iplen_position[s][current.outer_expected]++;
         ends++;
-        if (s == 0) ended_in_0 = 1;
+        last_end = s;
         current = null;
       end else begin
         current.sent += SEGMENT;
       end
     end
-    if (ends == SEGMENTS) seen_two_ends++;
-    if (outer_ends == SEGMENTS && iplen[RESULT_W-1:0] != iplen[2*RESULT_W-1:RESULT_W]) begin
-      seen_iplen_two_ends++;
-    end
+    if (ends >= 2) seen_two_ends++;
+    if (ends == SEGMENTS) seen_every_end++;
+    if (outer_ends == SEGMENTS && iplen_differs) seen_iplen_two_ends++;
+    if (outer_ends == SEGMENTS) seen_iplen_every_end++;
   endtask
 
   // source side: a new beat in every unstalled cycle, junk otherwise
   initial begin
     beat_if.beat = '0;
-    lane_0.out   = '0;
-    lane_1.out   = '0;
+    for (int i = 0; i < LANES; i++) lane_drive[i] = '0;
     forever begin
       @(posedge clk);
       #1;
       if (!rst_n) begin
         beat_if.beat = '0;
-        lane_0.out   = '0;
-        lane_1.out   = '0;
+        for (int i = 0; i < LANES; i++) lane_drive[i] = '0;
         continue;
       end
       if (advance) begin
@@ -514,8 +526,7 @@ module tb_csum_check;
         valid = ($urandom_range(0, 99) < valid_percent);
         next_beat(valid, beat, l4, iplen, lanes);
         slot = int'(unstalled % 128);
-        history_0[slot] = lanes[0];
-        history_1[slot] = lanes[1];
+        for (int i = 0; i < LANES; i++) history[slot][i] = lanes[i];
         if (valid) begin
           expect_t entry;
           entry.beat    = beat;
@@ -526,18 +537,15 @@ module tb_csum_check;
         end
         beat_if.beat = beat;
       end else begin
-        beat_if.beat = '{valid: 1'($urandom()), data: random_data(), sop: 2'($urandom()),
-                         eop: 2'($urandom()), count: 16'($urandom()), mac_err: 2'($urandom()),
-                         port: 8'($urandom()), trunc: 2'($urandom())};
+        beat_if.beat = '{valid: 1'($urandom()), data: random_data(), sop: SEGMENTS'($urandom()),
+                         eop: SEGMENTS'($urandom()), count: (SEGMENTS * SEG_COUNT_W)'($urandom()),
+                         mac_err: SEGMENTS'($urandom()), port: (SEGMENTS * PORT_W)'($urandom()),
+                         trunc: SEGMENTS'($urandom())};
       end
 
       // lanes hand on what entered LANE_DELAY unstalled cycles ago, held while stalled
-      if (unstalled >= LANE_DELAY) begin
-        lane_0.out = history_0[int'((unstalled-LANE_DELAY)%128)];
-        lane_1.out = history_1[int'((unstalled-LANE_DELAY)%128)];
-      end else begin
-        lane_0.out = '0;
-        lane_1.out = '0;
+      for (int i = 0; i < LANES; i++) begin
+        lane_drive[i] = (unstalled >= LANE_DELAY) ? history[int'((unstalled-LANE_DELAY)%128)][i] : '0;
       end
 
       case (ready_mode)
@@ -727,13 +735,28 @@ module tb_csum_check;
     run(4000, 4, 90);
     drain_out();
     if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+
+    // four segments: short packets in every segment, so that one beat ends four
+    if (SEGMENTS > 2) begin
+      short_only = 1'b1;
+      start_percent = 100;
+      run(2000, 0, 100);
+      run(2000, 4, 90);
+      short_only = 1'b0;
+      start_percent = 70;
+      drain_out();
+      if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+    end
+
     if (received < 15000) fail($sformatf("only %0d beats checked", received));
 
     $display("stimulus reached:");
-    expect_hit("packets starting in segment 1", seen_start_1);
+    for (int s = 1; s < SEGMENTS; s++) begin
+      expect_hit($sformatf("packets starting in segment %0d", s), seen_start[s]);
+    end
     expect_hit("head gap packets", seen_gap);
     expect_hit("beats with two ends", seen_two_ends);
-    expect_hit("start and end in segment 1 after an end in 0", seen_start_end_1_after_end_0);
+    expect_hit("start and end in a segment after an end", seen_start_end_1_after_end_0);
     expect_hit("9,216-byte packets", seen_jumbo);
     expect_hit("MAC error ends", seen_mac_err);
     expect_hit("truncated ends", seen_trunc);
@@ -757,9 +780,21 @@ module tb_csum_check;
     expect_hit("ip end one past the packet length", seen_iplen_one_over);
     expect_hit("ip end before the packet end", seen_iplen_trailer);
     expect_hit("ip length check with a MAC error", seen_iplen_mac_err);
-    expect_hit("beats with two ends of different ip length results", seen_iplen_two_ends);
+    expect_hit("beats with ends of different ip length results", seen_iplen_two_ends);
     expect_hit("ip length check on a packet past 2^17 bytes", seen_iplen_long);
     expect_hit("starts without a lane part", seen_no_lane);
+    if (SEGMENTS > 2) begin
+      expect_hit("beats with an end in every segment", seen_every_end);
+      expect_hit("beats with an ip length result in every segment", seen_iplen_every_end);
+      for (int s = 0; s < SEGMENTS; s++) begin
+        for (int r = 1; r < 4; r++) begin
+          expect_hit($sformatf("pending check finished %s in segment %0d", l4_result_e'(r), s),
+                     seen_l4_position[s][r]);
+          expect_hit($sformatf("ip length result %s in segment %0d", ip_length_result_e'(r), s),
+                     seen_iplen_position[s][r]);
+        end
+      end
+    end
     expect_hit("freeze with a start in the next beat", stall_ahead_start);
     expect_hit("freeze with an end in the next beat", stall_ahead_end);
     expect_hit("freeze with an end leaving", stall_line_end);

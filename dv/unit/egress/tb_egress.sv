@@ -15,14 +15,29 @@ module tb_egress;
   always @(posedge clk) cycle <= cycle + 1;
 
   rpe_beat_if beat_if ();
-  rpe_lane_out_if lane_0 ();
-  rpe_lane_out_if lane_1 ();
-  rpe_lane_out_if lane_2 ();
-  rpe_report_if report_0 ();
-  rpe_report_if report_1 ();
-  rpe_report_if report_2 ();
-  rpe_report_if packet_report_0 ();
-  rpe_report_if packet_report_1 ();
+  rpe_lane_out_if lane[LANES] ();
+  rpe_lane_out_if pass_lane[PASS_LANES] ();
+  rpe_report_if report[LANES] ();
+  rpe_report_if pass_report[PASS_LANES] ();
+  rpe_report_if packet_report[LANES] ();
+
+  // what the lanes present, and the report of each packet as the block gives it
+  lane_out_t    lane_drive        [     LANES];
+  lane_out_t    pass_drive        [PASS_LANES];
+  walk_report_t report_drive      [     LANES];
+  walk_report_t pass_report_drive [PASS_LANES];
+  walk_report_t packet_report_seen[     LANES];
+
+  for (genvar i = 0; i < LANES; i++) begin : g_head
+    assign lane[i].out           = lane_drive[i];
+    assign report[i].report      = report_drive[i];
+    assign packet_report_seen[i] = packet_report[i].report;
+  end
+
+  for (genvar p = 0; p < PASS_LANES; p++) begin : g_pass
+    assign pass_lane[p].out     = pass_drive[p];
+    assign pass_report[p].report = pass_report_drive[p];
+  end
 
   // second pass mode, changed only while the block is empty, as the registers allow
   logic pass_enable = 1'b0;
@@ -58,14 +73,11 @@ module tb_egress;
       .pass_clear    (pass_clear),
       .empty         (empty),
       .beat_in       (beat_if.sink),
-      .lane_0        (lane_0.sink),
-      .lane_1        (lane_1.sink),
-      .lane_2        (lane_2.sink),
-      .report_0      (report_0.sink),
-      .report_1      (report_1.sink),
-      .report_2      (report_2.sink),
-      .packet_report_0(packet_report_0.lane),
-      .packet_report_1(packet_report_1.lane),
+      .lane          (lane),
+      .pass_lane     (pass_lane),
+      .report        (report),
+      .pass_report   (pass_report),
+      .packet_report (packet_report),
       .m_axis_tvalid (tvalid),
       .m_axis_tready (tready),
       .m_axis_tdata  (tdata),
@@ -100,10 +112,9 @@ module tb_egress;
   } expect_t;
 
   expect_t   expected               [  $];
-  lane_out_t history_0              [128];
-  lane_out_t history_1              [128];
-  lane_out_t history_2              [128];
-  trail_t    trail_history          [128][SEGMENTS + 1];
+  lane_out_t history               [128][LANES];
+  lane_out_t pass_history          [128][PASS_LANES];
+  trail_t    trail_history         [128][LANES + PASS_LANES];
   longint    unstalled = 0;
   logic      head_seen = 1'b0;
   int        sent = 0;
@@ -137,6 +148,12 @@ module tb_egress;
   int              seen_iplen[4] = '{0, 0, 0, 0};
   int              seen_iplen_resumed = 0;
   int              seen_iplen_two_ends = 0;
+  int              seen_iplen_every_end = 0;
+  int              seen_iplen_position[SEGMENTS];
+  int              seen_resumed_pairs = 0;
+
+  // every segment starts and ends a packet, for beats with an end in each segment
+  logic            short_packets = 1'b0;
 
   // a pending outer ip end near the lengths this framing makes, now and then anywhere
   function automatic ip_length_part_t random_outer();
@@ -165,12 +182,12 @@ module tb_egress;
     beat_t beat;
     beat.valid   = valid;
     beat.data    = random_data();
-    beat.sop     = 2'($urandom_range(0, 3));
-    beat.eop     = 2'($urandom_range(0, 3));
-    beat.count   = 16'($urandom());
-    beat.mac_err = 2'($urandom_range(0, 3));
-    beat.port    = 8'($urandom());
-    beat.trunc   = 2'($urandom_range(0, 3));
+    beat.sop     = SEGMENTS'($urandom_range(0, (1 << SEGMENTS) - 1));
+    beat.eop     = SEGMENTS'($urandom_range(0, (1 << SEGMENTS) - 1));
+    beat.count   = (SEGMENTS * SEG_COUNT_W)'($urandom());
+    beat.mac_err = SEGMENTS'($urandom_range(0, (1 << SEGMENTS) - 1));
+    beat.port    = (SEGMENTS * PORT_W)'($urandom());
+    beat.trunc   = SEGMENTS'($urandom_range(0, (1 << SEGMENTS) - 1));
     return beat;
   endfunction
 
@@ -180,9 +197,9 @@ module tb_egress;
     beat = random_beat(valid);
     if (!valid) return beat;
     for (int s = 0; s < SEGMENTS; s++) begin
-      beat.sop[s] = !packet_open && !closing && ($urandom_range(0, 2) != 0);
+      beat.sop[s] = !packet_open && !closing && (short_packets || ($urandom_range(0, 2) != 0));
       beat.eop[s] = (packet_open || beat.sop[s]) &&
-          (closing || force_beat || ($urandom_range(0, 2) == 0));
+          (closing || force_beat || short_packets || ($urandom_range(0, 2) == 0));
       packet_open = (packet_open || beat.sop[s]) && !beat.eop[s];
     end
     return beat;
@@ -206,26 +223,27 @@ module tb_egress;
     return report;
   endfunction
 
+  function automatic void clear_lanes();
+    for (int i = 0; i < LANES; i++) begin
+      lane_drive[i]   = '0;
+      report_drive[i] = '0;
+    end
+    for (int p = 0; p < PASS_LANES; p++) begin
+      pass_drive[p]        = '0;
+      pass_report_drive[p] = '0;
+    end
+  endfunction
+
   // source side: a new beat in every unstalled cycle, junk otherwise
   initial begin
     beat_if.beat = '0;
-    lane_0.out   = '0;
-    lane_1.out   = '0;
-    lane_2.out   = '0;
-    report_0.report = '0;
-    report_1.report = '0;
-    report_2.report = '0;
+    clear_lanes();
     forever begin
       @(posedge clk);
       #1;
       if (!rst_n) begin
         beat_if.beat = '0;
-        lane_0.out   = '0;
-        lane_1.out   = '0;
-        lane_2.out   = '0;
-        report_0.report = '0;
-        report_1.report = '0;
-        report_2.report = '0;
+        clear_lanes();
         continue;
       end
       if (advance) begin
@@ -233,9 +251,10 @@ module tb_egress;
         beat_t     beat;
         expect_t   entry;
         lane_out_t lanes [SEGMENTS];
-        lane_out_t second;
+        lane_out_t second [PASS_LANES];
         int        slot;
-        int        resumed_segment;
+        int        resumed_segment [PASS_LANES];
+        int        resumed_count;
         logic      forced;
         forced = force_beat;
         valid = forced || ($urandom_range(0, 99) < valid_percent);
@@ -252,19 +271,25 @@ module tb_egress;
           entry.status[s] = lanes[s].valid ? lanes[s].status : '0;
         end
 
-        // at most one packet of a beat resumes, and its result comes from the second lane
-        second = '0;
-        resumed_segment = $urandom_range(0, 1);
-        if (pass_enable && !forced && lanes[resumed_segment].valid &&
-            ($urandom_range(0, 99) < resumed_percent)) begin
-          lanes[resumed_segment].status.resumed = 1'b1;
-          second.valid = 1'b1;
-          second.md = random_meta();
-          second.status = STATUS_W'({$urandom(), $urandom(), $urandom(), $urandom()});
-          second.ip_length = random_outer();
-          entry.meta[resumed_segment] = second.md;
-          entry.status[resumed_segment] = second.status;
+        // at most one packet of each pair of segments resumes, and its result comes from the
+        // pair's second-pass lane
+        resumed_count = 0;
+        for (int p = 0; p < PASS_LANES; p++) begin
+          second[p] = '0;
+          resumed_segment[p] = 2 * p + $urandom_range(0, 1);
+          if (pass_enable && !forced && lanes[resumed_segment[p]].valid &&
+              ($urandom_range(0, 99) < resumed_percent)) begin
+            lanes[resumed_segment[p]].status.resumed = 1'b1;
+            second[p].valid = 1'b1;
+            second[p].md = random_meta();
+            second[p].status = STATUS_W'({$urandom(), $urandom(), $urandom(), $urandom()});
+            second[p].ip_length = random_outer();
+            entry.meta[resumed_segment[p]] = second[p].md;
+            entry.status[resumed_segment[p]] = second[p].status;
+            resumed_count++;
+          end
         end
+        if (resumed_count > 1) seen_resumed_pairs++;
 
         // outer ip length at each end, from the lane that gives the packet's result
         entry.iplen = '0;
@@ -273,27 +298,31 @@ module tb_egress;
           ends = 0;
           for (int s = 0; s < SEGMENTS; s++) begin
             if (beat.sop[s]) begin
+              logic from_pass;
+              from_pass = second[s/2].valid && s == resumed_segment[s/2];
               open_segments = 0;
-              open_outer = (second.valid && s == resumed_segment) ? second.ip_length :
-                  lanes[s].ip_length;
-              if (second.valid && s == resumed_segment && open_outer.pending) seen_iplen_resumed++;
+              open_outer = from_pass ? second[s/2].ip_length : lanes[s].ip_length;
+              if (from_pass && open_outer.pending) seen_iplen_resumed++;
             end
             if (beat.sop[s] || open_segments != 0) open_segments++;
             if (beat.eop[s]) begin
               entry.iplen[2*s+:2] = iplen_result(open_outer, open_segments, beat.count[s],
                                                  beat.trunc[s]);
               seen_iplen[entry.iplen[2*s+:2]]++;
-              if (entry.iplen[2*s+:2] != 2'd0) ends++;
+              if (entry.iplen[2*s+:2] != 2'd0) begin
+                ends++;
+                seen_iplen_position[s]++;
+              end
               open_segments = 0;
             end
           end
-          if (ends == SEGMENTS) seen_iplen_two_ends++;
+          if (ends >= 2) seen_iplen_two_ends++;
+          if (ends == SEGMENTS) seen_iplen_every_end++;
         end
         slot = int'(unstalled % 128);
-        history_0[slot] = lanes[0];
-        history_1[slot] = lanes[1];
-        history_2[slot] = second;
-        for (int lane = 0; lane <= SEGMENTS; lane++) trail_history[slot][lane] = random_trail();
+        for (int i = 0; i < LANES; i++) history[slot][i] = lanes[i];
+        for (int p = 0; p < PASS_LANES; p++) pass_history[slot][p] = second[p];
+        for (int i = 0; i < LANES + PASS_LANES; i++) trail_history[slot][i] = random_trail();
         if (valid) begin
           entry.beat    = beat;
           entry.entered = unstalled;
@@ -309,19 +338,16 @@ module tb_egress;
       if (unstalled >= lane_delay) begin
         int slot;
         slot = int'((unstalled - lane_delay) % 128);
-        lane_0.out = history_0[slot];
-        lane_1.out = history_1[slot];
-        lane_2.out = history_2[slot];
-        report_0.report = report_of(history_0[slot], trail_history[slot][0]);
-        report_1.report = report_of(history_1[slot], trail_history[slot][1]);
-        report_2.report = report_of(history_2[slot], trail_history[slot][2]);
+        for (int i = 0; i < LANES; i++) begin
+          lane_drive[i]   = history[slot][i];
+          report_drive[i] = report_of(history[slot][i], trail_history[slot][i]);
+        end
+        for (int p = 0; p < PASS_LANES; p++) begin
+          pass_drive[p]        = pass_history[slot][p];
+          pass_report_drive[p] = report_of(pass_history[slot][p], trail_history[slot][LANES+p]);
+        end
       end else begin
-        lane_0.out = '0;
-        lane_1.out = '0;
-        lane_2.out = '0;
-        report_0.report = '0;
-        report_1.report = '0;
-        report_2.report = '0;
+        clear_lanes();
       end
 
       // receiver
@@ -342,18 +368,16 @@ module tb_egress;
       @(posedge clk);
       #2;
       if (rst_n) begin
-        walk_report_t expected_report[SEGMENTS];
-        expected_report[0] = report_0.report;
-        expected_report[1] = report_1.report;
-        for (int s = 0; s < SEGMENTS; s++) begin
+        walk_report_t expected_report[LANES];
+        for (int s = 0; s < LANES; s++) begin
+          expected_report[s] = report_drive[s];
           if (expected_report[s].valid && expected_report[s].status.resumed) begin
-            expected_report[s] = report_2.report;
+            expected_report[s] = pass_report_drive[s/2];
             if (advance) resumed_seen++;
           end
-        end
-        if (packet_report_0.report !== expected_report[0] ||
-            packet_report_1.report !== expected_report[1]) begin
-          fail("packet report differs");
+          if (packet_report_seen[s] !== expected_report[s]) begin
+            fail($sformatf("packet report of segment %0d differs", s));
+          end
         end
       end
     end
@@ -440,9 +464,8 @@ module tb_egress;
     if (!empty) fail("block not empty after draining");
     #2;
     for (int i = 0; i < 128; i++) begin
-      history_0[i] = '0;
-      history_1[i] = '0;
-      history_2[i] = '0;
+      for (int lane = 0; lane < LANES; lane++) history[i][lane] = '0;
+      for (int p = 0; p < PASS_LANES; p++) pass_history[i][p] = '0;
     end
     latency_expected = enable ? LATENCY_ON : LATENCY_OFF;
     lane_delay = latency_expected - LAT_EGRESS;
@@ -546,12 +569,37 @@ module tb_egress;
     valid_percent = 0;
     drain_out();
     if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+
+    // four segments: packets in every segment of a beat, both pairs resuming
+    if (SEGMENTS > 2) begin
+      switch_mode(1'b1);
+      short_packets = 1'b1;
+      run(1500, 1, 100);
+      run(1000, 0, 100);
+      short_packets = 1'b0;
+      run(1500, 4, 90);
+      valid_percent = 0;
+      drain_out();
+      if (expected.size() != 0) fail($sformatf("%0d beats never left", expected.size()));
+    end
+
     if (received < 8000) fail($sformatf("only %0d beats checked", received));
     if (resumed_seen < 300) fail($sformatf("only %0d resumed packets", resumed_seen));
     $display("ip length results none %0d good %0d bad %0d unverified %0d", seen_iplen[0],
              seen_iplen[1], seen_iplen[2], seen_iplen[3]);
     $display("ip length from the second lane %0d, beats with two ends checked %0d",
              seen_iplen_resumed, seen_iplen_two_ends);
+    for (int s = 0; s < SEGMENTS; s++) begin
+      $display("ip length results in segment %0d: %0d", s, seen_iplen_position[s]);
+      if (seen_iplen_position[s] < 100) fail($sformatf("too few ip length results in segment %0d", s));
+    end
+    if (SEGMENTS > 2) begin
+      $display("beats with an ip length result in every segment %0d, with two resumed %0d",
+               seen_iplen_every_end, seen_resumed_pairs);
+      if (seen_iplen_every_end < 100 || seen_resumed_pairs < 100) begin
+        fail("too few beats with every end or both pairs resumed");
+      end
+    end
     for (int r = 0; r < 4; r++) begin
       if (seen_iplen[r] < 100) fail($sformatf("only %0d ip length results %0d", seen_iplen[r], r));
     end
