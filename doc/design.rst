@@ -686,7 +686,9 @@ so the block is cycle for cycle release 1.2.
      - the second-pass output, in the cycle the delayed head output of the
        same packet leaves its lane output delay. ``rpe_egress`` takes it in
        place of that output, and its walk report in place of the head
-       lane's.
+       lane's. A packet that starts in segment s takes the output of
+       second-pass lane s/2, which in the 800GbE build serves segments 2p
+       and 2p + 1.
 
 Cursors stay window offsets inside every lane, and ``base`` gives the
 packet offset of window byte 0. The stage adds ``base`` to the cursor in
@@ -742,7 +744,7 @@ cycle is added for it.
 Segment sums
 ------------
 
-``rpe_seg_sum`` forms the 16-bit ones' complement sum of both segments of
+``rpe_seg_sum`` forms the 16-bit ones' complement sum of every segment of
 every beat that enters the delay line. A segment is summed as 64 big-endian
 words, and the bytes of an end segment past its count are taken as zero (a
 count of 0 or above 128 keeps all 128 bytes). The sum takes three unstalled
@@ -762,13 +764,13 @@ cycles.
    * - 3
      - end-around carry added twice, giving 16 bits
 
-The sums are held in a second ``rpe_ram_1r1w`` of 64 words of 32 bits
-beside the payload RAM. A sum is written three cycles after its beat, at
+The sums are held in a second ``rpe_ram_1r1w`` of 64 words of 16 bits per
+segment (32 bits, or 64 in the 800GbE build) beside the payload RAM. A sum is written three cycles after its beat, at
 that beat's own address (the write pointer minus 3), so its path through
 the line is three cycles shorter and it still comes out with its beat. The
 sums are kept in a RAM rather than in flip-flops because 64 words would
-take 2,048 flip-flops and a 64-to-1 read mux, more area than one
-``fakeregfile_64x64`` column. They cannot share the payload RAM's words,
+take 2,048 flip-flops (4,096 in the 800GbE build) and a 64-to-1 read mux,
+more area than one ``fakeregfile_64x64`` column. They cannot share the payload RAM's words,
 because its one write port is taken by the next beat when the sum is
 ready. The RAM needs no reset, since a sum is only used beside framing
 that the reset flip-flops mark valid.
@@ -804,18 +806,33 @@ in two steps.
        with the beat
 
 In the ahead step each segment sees the state that the segment before it
-left, so one beat can end a packet in segment 0 and start, or start and
-end, another in segment 1. A start segment takes its packet's lane parts
-(delivered in this same cycle), clears the running sum and the segment
-count, and marks the packet's next segment as held in the window unless the
+left, so one beat can end the packet that continues into it, start and end
+others, and start the packet that stays open. A beat ends up to two
+packets, or four in the 800GbE build. A start segment takes its packet's
+lane parts (delivered in this same cycle), clears the running sum and the
+segment count, and marks the packet's next segment as held in the window unless the
 status word's head gap flag is set. Every later segment of the packet adds
-its sum. The running sum is kept as an 18-bit value whose carries are not
-yet folded. It stays at or below 0x30000, so the sums of both segments join
-it in one carry-propagate add per cycle. The packet length at an end
-segment is 128 times the number of segments before it plus its count,
-where a count of 0 or above 128 counts as 128. The segment count saturates
-at 2,047, which is one bit wider than a range end needs, so a saturated
-count never equals a range end.
+its sum.
+
+The running sum is kept with its carries not yet folded, in 18 bits for
+two segments and 19 bits for four, where it stays at or below 0x30000 and
+0x50002. The sum after each segment of the beat is formed on its own, not
+from the sum after the segment before it. Its operands are the carried-in
+sum (its low 16 bits and its carries), masked off when a start of the beat
+lies at or before the segment, and the sum of every segment of the beat up
+to this one that the running sum adds, masked off when a start lies
+between the two. Each position is then one carry-save tree and one carry-propagate add
+of up to six operands, and no end waits on the position before it. The
+sum after the last segment becomes the new running sum.
+
+The packet length at an end segment is 128 times the number of segments
+before it plus its count, where a count of 0 or above 128 counts as 128.
+The number of segments before a segment is formed in the same way, as
+s - t after a start in segment t of the beat, or otherwise as the carried
+count plus s, so the length add and the range end compare do not wait on a
+chain of increments. The segment count saturates at 2,047, which is one bit
+wider than a range end needs, so a saturated count never equals a range
+end.
 
 A check with ``nonzero_from`` set starts inside the first or the second
 segment that the running sum adds, because a - 256 is below 256. The ahead
@@ -855,6 +872,7 @@ Every result other than none then becomes unverified when the end segment
 carries a MAC error or the truncated flag. A segment without an end carries
 zero. The folded sum is 0xFFFF exactly when the unfolded total of the two
 parts is 0xFFFF or 0x1FFFE, so the finish step needs no end-around add.
+The total stays below 0x20006 in both builds.
 All state is reset and advances only on ``advance``.
 
 ``rpe_egress_checker`` asserts the framing that the running sum relies on:
@@ -865,8 +883,8 @@ start segments of the next beat, a segment count that never wraps, and a
 segment sum that leaves the line beside its own beat. The last property
 recomputes every sum byte by byte as the beat enters. ``dv/unit/csum_check``
 runs ``rpe_egress`` against its own reference from the packet bytes, with
-packets of 1 to 9,216 bytes, starts in either segment, head gap packets,
-two ends in one beat, MAC error and truncated ends, backpressure that
+packets of 1 to 9,216 bytes, starts in every segment, head gap packets,
+several ends in one beat, MAC error and truncated ends, backpressure that
 freezes every step, a reset in mid-packet and packets longer than 2^17
 bytes. Its checks with ``nonzero_from`` set have the lane sum formed as the
 lane forms it and are judged by the specification's sum of [a, n), with
@@ -874,6 +892,16 @@ a at 13 phases of the two segments after the window, ranges that are all
 zero, zero but for one low bit at a or at the end, 0xFFFF across a or at
 the end, random, or random brought to a good sum, and packet ends soon
 after a, at and past a segment end, and far after it.
+
+Built with ``RPE_CONFIG_800G`` the same testbench adds a phase of packets
+of at most 128 bytes that start in every segment, so that beats end four
+packets. It then also requires pending checks finished good, bad and
+unverified and outer IP length results of each kind in every one of the
+four segment positions, and checks finished after three segment sums in
+their end beat. ``dv/unit/egress`` adds a phase in which every segment
+starts and ends a packet with the second pass on, and requires beats with
+an outer IP length result in all four segments and beats in which both
+pairs of segments resume.
 
 ``rpe_stats`` counts ``IP4_BAD`` from the walk reports in their report
 cycle, and ``L4_BAD`` and ``L4_UNVERIFIED`` from the end segments accepted
@@ -1146,11 +1174,11 @@ flip-flops. The full-size top holds 182 macros:
      - 32
    * - payload delay line, two banks
      - ``u_egress.u_line.g_bank[0:1].u_ram``
-     - 64 x 2,048 each
-     - 64
+     - 64 x 2,048 each (4,096 in the 800GbE build)
+     - 64 (128)
    * - segment sums of the delay line
      - ``u_egress.u_line.g_bank[0:1].u_sum_ram``
-     - 64 x 32 each
+     - 64 x 32 each (64)
      - 2
    * - lane delay of each head lane, to the tap
      - ``u_lane_delay_0``, ``u_lane_delay_1``, ``g_section[0].g_ring.u_ram``

@@ -205,6 +205,64 @@ In the beat that carries a packet's start segment s, ``m_axis_tmeta`` and
 ``m_axis_tstatus`` for segment s hold that packet's metadata block and
 status word. For a segment without a start both are zero.
 
+Segments per beat
+-----------------
+
+Every transmit sideband holds one field per segment, and the field of
+segment s always takes the same bits. The 800GbE build carries four
+segments per beat (``CAPS`` bits 7:0 read 4) and repeats each field for
+segments 2 and 3. Nothing else on the transmit port differs between the
+builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 42
+
+   * - port
+     - 400GbE
+     - 800GbE
+     - field of segment s
+   * - ``m_axis_tdata``
+     - 2048
+     - 4096
+     - bits 1024s+1023:1024s
+   * - ``m_axis_tsop``, ``m_axis_teop``, ``m_axis_terr``, ``m_axis_ttrunc``
+     - 2
+     - 4
+     - bit s
+   * - ``m_axis_tcount``
+     - 16
+     - 32
+     - bits 8s+7:8s
+   * - ``m_axis_tport``
+     - 8
+     - 16
+     - bits 4s+3:4s
+   * - ``m_axis_tmeta``
+     - 2048
+     - 4096
+     - bits 1024s+1023:1024s
+   * - ``m_axis_tstatus``
+     - 768
+     - 1536
+     - bits 384s+383:384s
+   * - ``m_axis_tl4``
+     - 8
+     - 16
+     - bits 4s+1:4s for L4 check 0 and 4s+3:4s+2 for L4 check 1
+   * - ``m_axis_tiplen``
+     - 4
+     - 8
+     - bits 2s+1:2s
+
+Because a packet starts at byte 0 of a segment, at most one packet is open
+across the boundary between two beats. A beat can therefore end the packet
+that continues into it, start and end packets in later segments, and start
+the packet that stays open. In the 800GbE build one beat can carry four
+ends, and each end segment carries its own L4 results and outer IP length
+result. The latency L, and L2 in second-pass mode, are the same in both
+builds.
+
 Backpressure
 ------------
 
