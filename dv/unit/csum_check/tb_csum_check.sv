@@ -190,6 +190,7 @@ module tb_csum_check;
   int        seen_gap = 0;
   int        seen_two_ends = 0;
   int        seen_every_end = 0;
+  int        seen_three_sums = 0;
   int        seen_start_end_1_after_end_0 = 0;
   int        seen_l4_position[SEGMENTS][4];
   int        seen_iplen_position[SEGMENTS][4];
@@ -420,6 +421,7 @@ module tb_csum_check;
                            output lane_out_t lanes[SEGMENTS]);
     int   ends = 0;
     int   last_end = -2;
+    int   summed = 0;
     int   outer_ends = 0;
     logic iplen_differs = 1'b0;
     beat         = '0;
@@ -441,6 +443,7 @@ module tb_csum_check;
     for (int s = 0; s < SEGMENTS; s++) begin
       if (current == null && ($urandom_range(0, 99) < start_percent)) begin
         current = new_packet(s);
+        summed = 0;
         beat.sop[s] = 1'b1;
         lanes[s].valid = 1'b1;
         lanes[s].status.gap = current.gap;
@@ -467,6 +470,9 @@ module tb_csum_check;
           beat.data[(s*SEGMENT+i)*8+:8] = current.data[current.sent+i];
         end
       end
+      // segments that the running sum adds in this beat
+      if (current.sent >= (current.gap ? SEGMENT : 2 * SEGMENT)) summed++;
+
       if (current.sent + SEGMENT >= current.length) begin
         int count;
         count = current.length - current.sent;
@@ -491,6 +497,7 @@ module tb_csum_check;
           if (current.part[k].pending) seen_l4_position[s][int'(current.expected[k])]++;
         end
         seen_iplen_position[s][current.outer_expected]++;
+        if (summed >= 3 && (current.part[0].pending || current.part[1].pending)) seen_three_sums++;
         ends++;
         last_end = s;
         current = null;
@@ -785,6 +792,7 @@ module tb_csum_check;
     expect_hit("starts without a lane part", seen_no_lane);
     if (SEGMENTS > 2) begin
       expect_hit("beats with an end in every segment", seen_every_end);
+      expect_hit("checks finished after three sums in the end beat", seen_three_sums);
       expect_hit("beats with an ip length result in every segment", seen_iplen_every_end);
       for (int s = 0; s < SEGMENTS; s++) begin
         for (int r = 1; r < 4; r++) begin
