@@ -1,3 +1,4 @@
+import rpe_config
 from rpe_model import CSUM_BAD, CSUM_UNVERIFIED, IPLEN_BAD, Faults, Head, Walk, WINDOW_BYTES
 
 REG_PAR_STATUS = 0x080
@@ -52,6 +53,12 @@ class Stats:
         for node_id in result.nodes:
             self.node[node_id] = (self.node[node_id] + 1) & COUNTER_MASK
 
+    def add_cycle(self, results):
+        """Reports of one cycle, at most one per head lane."""
+        assert len(results) <= rpe_config.LANES, f"{len(results)} reports for {rpe_config.LANES} lanes"
+        for result in results:
+            self.add(result)
+
     def counters(self):
         """(address, value) of every counter, in address order."""
         rows = [(REG_PKT_IN, self.pkt_in), (REG_PKT_OUT, self.pkt_out), (REG_IP4_BAD, self.ip4_bad),
@@ -91,6 +98,12 @@ class ParityCapture:
         else:
             self.status = PAR_ERROR | table << 4 | stage << 8 | index << 16 | self.status & PAR_OVERFLOW
         self.count = min(self.count + 1, PAR_COUNT_MAX)
+
+    def report_cycle(self, reports):
+        """Reports of one cycle in lane order, so the lowest lane is the older one."""
+        assert len(reports) <= rpe_config.LANES, f"{len(reports)} reports for {rpe_config.LANES} lanes"
+        for where in reports:
+            self.report(where)
 
     def write_status(self, data):
         if data & PAR_ERROR:

@@ -7,6 +7,13 @@ if CONFIG not in ("full", "small"):
 
 SMALL = CONFIG == "small"
 
+# segments per beat, the same choice as RPE_CONFIG_800G
+SEGMENTS = int(os.environ.get("RPE_SEGMENTS", "2"))
+if SEGMENTS not in (2, 4):
+    raise ValueError(f"RPE_SEGMENTS = {SEGMENTS}, expected 2 or 4")
+LANES = SEGMENTS
+PASS_LANES = SEGMENTS // 2
+
 STAGES = 2 if SMALL else 12
 ENTRIES = 4 if SMALL else 32
 RULES = 4

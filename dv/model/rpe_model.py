@@ -5,6 +5,8 @@ from cpl import STAGES, VALIDATORS
 
 WINDOW_BYTES = 256
 SEG_BYTES = 128
+SEGMENTS = rpe_config.SEGMENTS
+BEAT_BYTES = SEGMENTS * SEG_BYTES
 MD_BYTES = 128
 AREA_BYTES = 32
 MAX_DEPTH = 2
@@ -110,6 +112,54 @@ class Head:
     err_end: bool = False
 
 
+def start_beat_bytes(seg):
+    """Bytes of a packet starting in segment seg that its start beat can hold."""
+    assert 0 <= seg < SEGMENTS, f"segment {seg} of {SEGMENTS}"
+    return (SEGMENTS - seg) * SEG_BYTES
+
+
+@dataclass
+class Place:
+    beat: int
+    seg: int
+    end_beat: int
+    end_seg: int
+
+    @property
+    def pass_lane(self):
+        return self.seg // 2
+
+
+def place(packets):
+    """Start and end of each (length, seg) packet queued back to back, seg "a" taking the next free segment.
+
+    A forced segment is taken in the beat being built while it is free, otherwise in the next beat.
+    """
+    beat, free = 0, 0
+    places = []
+    for length, seg in packets:
+        if free == SEGMENTS:
+            beat, free = beat + 1, 0
+        if seg != "a":
+            if int(seg) < free:
+                beat += 1
+            free = int(seg)
+        last = free + max(1, -(-length // SEG_BYTES)) - 1
+        places.append(Place(beat, free, beat + last // SEGMENTS, last % SEGMENTS))
+        beat, free = beat + last // SEGMENTS, last % SEGMENTS + 1
+    return places
+
+
+def end_sidebands(places, results):
+    """m_axis_tl4 and m_axis_tiplen of every beat that holds an end, by beat."""
+    beats = {}
+    for where, result in zip(places, results):
+        l4, ip_length = beats.get(where.end_beat, (0, 0))
+        beats[where.end_beat] = (l4 | result.l4_code << 4 * where.end_seg,
+                                 ip_length | result.ip_length_code << 2 * where.end_seg)
+    return beats
+
+
 def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
     # a packet without an end is closed at its last segment by the next start
     if open_end:
@@ -121,9 +171,9 @@ def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
                     mac_err=False, out_len=len(data), cut=True, data=bytes(data))
 
     # a later beat held past HOLD_WAIT ends the packet there, after its window
-    first_beat = SEG_BYTES if seg == 1 else WINDOW_BYTES
+    first_beat = start_beat_bytes(seg)
     if hold_beat > 1:
-        beat_end = first_beat + WINDOW_BYTES * (hold_beat - 1)
+        beat_end = first_beat + BEAT_BYTES * (hold_beat - 1)
         cut = len(data) > beat_end and hold >= HOLD_WAIT
         head = capture(data, err, seg)
         if cut:
@@ -134,7 +184,7 @@ def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
     # HOLD_WAIT idle cycles after a start beat end the packet at that beat
     cut = len(data) > first_beat and hold >= HOLD_WAIT
     out_len = first_beat if cut else len(data)
-    gap = cut and seg == 1
+    gap = cut and first_beat < WINDOW_BYTES
     win_size = SEG_BYTES if gap else WINDOW_BYTES
     win_len = min(out_len, win_size)
     ends_inside = out_len <= win_size
@@ -144,7 +194,7 @@ def capture(data, err=0, seg=0, hold=0, open_end=False, hold_beat=1):
         win_len=win_len,
         whole=ends_inside and not cut,
         full=not ends_inside,
-        trunc=cut,
+        trunc=cut and ends_inside,
         gap=gap,
         mac_err=bool(err) and ends_inside and not cut,
         out_len=out_len,

@@ -1,7 +1,9 @@
 import copy
 import ipaddress
 import logging
+import random
 import sys
+from contextlib import contextmanager
 
 sys.dont_write_bytecode = True
 from pathlib import Path
@@ -2046,6 +2048,171 @@ def validator_second_pass():
     assert verdict(on) == failed("ipv4", 4) and on.ip_length_code == V.IPLEN_GOOD
 
 
+@contextmanager
+def segments(count):
+    """The model and counters built for count segments per beat."""
+    saved = (rpe_config.SEGMENTS, rpe_config.LANES, rpe_config.PASS_LANES, rpe_model.SEGMENTS,
+             rpe_model.BEAT_BYTES)
+    rpe_config.SEGMENTS, rpe_config.LANES, rpe_config.PASS_LANES = count, count, count // 2
+    rpe_model.SEGMENTS, rpe_model.BEAT_BYTES = count, count * rpe_model.SEG_BYTES
+    try:
+        yield
+    finally:
+        (rpe_config.SEGMENTS, rpe_config.LANES, rpe_config.PASS_LANES, rpe_model.SEGMENTS,
+         rpe_model.BEAT_BYTES) = saved
+
+
+def spans(places):
+    return [(where.beat, where.seg, where.end_beat, where.end_seg) for where in places]
+
+
+def beat_packing():
+    with segments(4):
+        # 64-byte frames four to a beat, a forced segment taken in the same beat while it is free
+        assert spans(rpe_model.place([(64, "a")] * 5)) == [(0, 0, 0, 0), (0, 1, 0, 1), (0, 2, 0, 2),
+                                                            (0, 3, 0, 3), (1, 0, 1, 0)]
+        assert spans(rpe_model.place([(384, 0), (600, 3), (64, 0)])) == [(0, 0, 0, 2), (0, 3, 1, 3), (2, 0, 2, 0)]
+        assert spans(rpe_model.place([(200, 1), (64, 2), (129, 2), (1, "a")])) == [
+            (0, 1, 0, 2), (1, 2, 1, 2), (2, 2, 2, 3), (3, 0, 3, 0)]
+        assert spans(rpe_model.place([(128, 3), (129, "a"), (9216, "a")])) == [
+            (0, 3, 0, 3), (1, 0, 1, 1), (1, 2, 19, 1)]
+        assert rpe_model.start_beat_bytes(0) == 512 and rpe_model.start_beat_bytes(3) == 128
+    assert spans(rpe_model.place([(64, "a")] * 3 + [(300, 1)])) == [(0, 0, 0, 0), (0, 1, 0, 1), (1, 0, 1, 0),
+                                                                    (1, 1, 2, 1)]
+    try:
+        rpe_model.start_beat_bytes(2)
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("segment 2 accepted in a build of two segments")
+
+
+def segment3_hold():
+    graph = pad_graph()
+    short = pad_packet([186, 100], 600)
+    long = pad_packet([186, 100], 2000)
+    with segments(4):
+        # segment 3 waits for segment 0 of the next beat up to HOLD_WAIT - 1 idle cycles
+        for hold in range(rpe_model.HOLD_WAIT):
+            assert same_result(rpe_model.run_packet(graph, short, seg=3, hold=hold), rpe_model.run_packet(graph, short))
+        on, off = both(graph, short, seg=3, hold=rpe_model.HOLD_WAIT)
+        expect_walk(on, rpe_model.TRUNCATED, PAD_ID, 14, 1, flags=GAP | TRUNC, window=128)
+        assert same_result(on, off) and (on.out_len, on.trunc) == (128, True)
+        head = rpe_model.capture(short, seg=3, hold=rpe_model.HOLD_WAIT)
+        assert head.window[128:] == bytes(128) and head.data == short[:128]
+        head = rpe_model.capture(short[:128], seg=3, hold=40)
+        assert (head.out_len, head.cut, head.whole, head.gap) == (128, False, True, False)
+
+        # a start beat released by the wait in the other segments
+        on, off = both(graph, short, seg=2, hold=rpe_model.HOLD_WAIT)
+        expect_walk(on, rpe_model.TRUNCATED, PAD_ID, 200, 2, flags=TRUNC)
+        assert same_result(on, off) and on.out_len == 256
+        for seg, cut in ((1, 384), (0, 512)):
+            on, off = both(graph, short, seg=seg, hold=rpe_model.HOLD_WAIT)
+            expect_walk(on, rpe_model.NONE, TAIL_ID, 300, 4, (1, 2, 200))
+            expect_walk(off, rpe_model.TRUNCATED, PAD_ID, 200, 2)
+            assert (on.out_len, on.trunc, off.out_len) == (cut, True, cut)
+        on = rpe_model.run_packet(graph, pad_packet([186, 200], 600), seg=1, hold=rpe_model.HOLD_WAIT,
+                                  second_pass=True)
+        expect_walk(on, rpe_model.TRUNCATED, PAD_ID, 200, 2, (1, 2, 200))
+
+        # a later beat at the wait
+        for seg, beat, cut in ((3, 2, 640), (3, 3, 1152), (0, 2, 1024), (2, 2, 768)):
+            result = rpe_model.run_packet(graph, long, seg=seg, hold=rpe_model.HOLD_WAIT, hold_beat=beat)
+            assert (result.out_len, result.trunc) == (cut, True)
+            assert result.status == rpe_model.run_packet(graph, long).status
+            result = rpe_model.run_packet(graph, long, seg=seg, hold=rpe_model.HOLD_WAIT - 1, hold_beat=beat)
+            assert (result.out_len, result.trunc) == (2000, False)
+
+
+def four_ends():
+    graph = cpl.case("csum")
+    spoiled = bytearray(EXAMPLE_TCP4)
+    spoiled[50] ^= 0x01
+    zero = bytearray(EXAMPLE_UDP6)
+    zero[60:62] = bytes(2)
+    fragment = Ether() / IP(src="1.2.3.4", dst="5.6.7.8", flags="MF") / UDP(sport=1, dport=2, chksum=0)
+    frames = [EXAMPLE_TCP4, bytes(spoiled), bytes(zero), bytes(fragment)]
+    results = [rpe_model.run_packet(graph, frame) for frame in frames]
+    assert [result.l4_code for result in results] == [GOOD, BAD, NONE_SUM, UNVERIFIED]
+    with segments(4):
+        # four ends in one beat, each result on its own end segment
+        places = rpe_model.place([(len(frame), "a") for frame in frames])
+        assert rpe_model.end_sidebands(places, results) == {0: (0x3021, 0)}
+
+        # a long packet ending in segment 0 with three short ones behind it
+        long_frame = bytes(tcp4(bytes(range(256)) * 2 + b"x" * 100))
+        long_result = rpe_model.run_packet(graph, long_frame)
+        assert long_result.l4_code == GOOD and len(long_frame) == 666
+        places = rpe_model.place([(len(long_frame), 0)] + [(len(frame), "a") for frame in frames[1:]])
+        assert spans(places)[0] == (0, 0, 1, 1)
+        places = rpe_model.place([(600, 0)] + [(len(frame), "a") for frame in frames[1:]])
+        assert rpe_model.end_sidebands(places, [long_result] + results[1:]) == {1: (0x3021, 0)}
+    assert rpe_model.end_sidebands(rpe_model.place([(64, "a")] * 4), results) == {0: (0x21, 0), 1: (0x30, 0)}
+
+
+def pass_pairs():
+    graph = pad_graph()
+    deep = pad_packet([186, 100], 384)
+    with segments(4):
+        # resuming packets in segments 0 and 3 of one beat take the two second-pass lanes
+        places = rpe_model.place([(384, 0), (600, 3)])
+        assert [(where.beat, where.pass_lane) for where in places] == [(0, 0), (0, 1)]
+        for seg in (0, 3):
+            expect_walk(rpe_model.run_packet(graph, deep, seg=seg, second_pass=True), rpe_model.NONE, TAIL_ID, 300,
+                        4, (1, 2, 200))
+
+    # a full-window head fills three segments, so no beat starts two in a pair, or two at all with two segments
+    rng = random.Random(19)
+    for count in (2, 4):
+        with segments(count):
+            for _ in range(300):
+                packets = [(rng.choice([60, 64, 128, 200, 256, 257, 300, 384, 385, 600, 1500]),
+                            rng.choice(["a", "a", *range(count)])) for _ in range(30)]
+                starts = {}
+                for (length, _), where in zip(packets, rpe_model.place(packets)):
+                    if length > rpe_model.WINDOW_BYTES:
+                        starts.setdefault(where.beat, []).append(where.pass_lane)
+                for lanes in starts.values():
+                    assert len(lanes) == len(set(lanes)) and len(lanes) <= count // 2, lanes
+
+
+def statistics_per_cycle():
+    graph = cpl.case("five_tuple")
+    frames = [tcp_frame(), tcp_frame()[:13], tcp_frame(), bytes(Ether() / IP(proto=17) / UDP())]
+    results = [rpe_model.run_packet(graph, frame) for frame in frames]
+    with segments(4):
+        # four reports in one cycle count in full
+        stats = counters.Stats()
+        stats.add_cycle(results)
+        assert (stats.pkt_in, stats.pkt_out) == (4, 4)
+        assert stats.exc[rpe_model.NONE] == 3 and stats.exc[rpe_model.LENGTH] == 1
+        assert stats.node[1:4] == [4, 3, 3]
+        try:
+            stats.add_cycle(results + results[:1])
+        except AssertionError:
+            pass
+        else:
+            raise AssertionError("five reports taken in one cycle")
+
+        # lane 0 is the oldest, and the others of the cycle set the overflow bit
+        capture = counters.ParityCapture()
+        capture.report_cycle([(0, 3, 17), (1, 0, 2), None, (4, 5, 6)])
+        assert capture.status == 0x110303 and capture.count == 3
+        capture.write_status(3)
+        capture.report_cycle([None, None, (2, 1, 6), (3, 7, 1)])
+        assert capture.status == 0x60123 and capture.count == 5
+        capture.write_status(3)
+        capture.report_cycle([None, None, None, (3, 7, 1)])
+        assert capture.status == 0x10731 and capture.count == 6
+    try:
+        counters.Stats().add_cycle(results[:3])
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("three reports taken in one cycle of two lanes")
+
+
 def main():
     try:
         five_tuple()
@@ -2083,6 +2250,11 @@ def main():
         outer_ip_length()
         validator_ranking()
         validator_second_pass()
+        beat_packing()
+        segment3_hold()
+        four_ends()
+        pass_pairs()
+        statistics_per_cycle()
     except AssertionError as error:
         print(f"TEST model_selftest FAIL {error!r}")
         return 1
