@@ -41,12 +41,24 @@ ID_VALUE = 0x52504531
 VERSION_VALUE = 0x00010004
 PARAMS_VALUE = (rpe_config.LATENCY << 24 | rpe_config.ENTRIES << 16 | rpe_config.STAGES << 12 | 8 << 8
                 | rpe_config.SKID_DEPTH)
+REG_CAPS = 0x00C
+CAPS_VALUE = rpe_config.PASS_LANES << 12 | rpe_config.LANES << 8 | rpe_config.SEGMENTS
+
+SEGMENTS = rpe_config.SEGMENTS
+LAST_SEGMENT = SEGMENTS - 1
+SEGMENT_LIST = list(range(SEGMENTS))
+SMALL = rpe_config.SMALL
 
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
 SEEDED_TESTS = {"random", "overflow", "throughput", "linerate", "hold", "commit", "stats", "tlv_options",
                 "tlv_errors", "random_pass", "random_valid"}
 run_seed = int(os.environ.get("SIM_SEED", "1"))
+
+
+def model_segment(seg):
+    """Start segment a packet is given to the model with, segment 0 for one placed in the next free segment."""
+    return 0 if seg == "a" else int(seg)
 
 
 def test_seed(name, seed):
@@ -114,7 +126,7 @@ class Stim:
         assert not every_beat or hold < rpe_model.HOLD_WAIT
         hold_text = f"{hold}@0" if every_beat else f"{hold}@{hold_beat}" if hold_beat > 1 else f"{hold}"
         self.lines.append(f"P {ident} {port:x} {'o' if open_end else err} {seg} {hold_text} {data.hex()}")
-        model_seg = 1 if seg in (1, "1") else 0
+        model_seg = model_segment(seg)
         mode = {"second_pass": True} if self.mode else {}
         for graph, epoch in expect:
             if graph is None:
@@ -225,6 +237,15 @@ def walk_line(ident, epoch, cut, result):
     nodes = ",".join(f"{node_id:x}" for node_id in result.nodes) or "-"
     return (f"N {ident} {epoch} {cut} {result.exception:x} {nodes} {int(result.ip4_bad)} {result.l4_code:x} "
             f"{result.ip_length_code:x}")
+
+
+# graphs that need more than the four entries per stage of the small configuration, and the graph
+# that takes their place there
+SMALL_CASES = {"random": "geneve", "csum": "csum_bare", "exceptions": "exceptions_small"}
+
+
+def fitting_case(name):
+    return cpl.case(SMALL_CASES.get(name, name) if SMALL else name)
 
 
 def setup(stim, loader, graph):
@@ -362,6 +383,8 @@ def test_five_tuple(folder):
     epoch = setup(stim, loader, graph)
     stim.read(REG_ID, ID_VALUE)
     stim.read(REG_PARAMS, PARAMS_VALUE)
+    if SEGMENTS > 2:
+        stim.read(REG_CAPS, CAPS_VALUE)
     stim.read(REG_EPOCH, epoch, 7)
     stim.ops(loader.readback(1, 0, 0))
     stim.ops(loader.readback(0, 1, 0))
@@ -377,7 +400,7 @@ def test_five_tuple(folder):
             pkt = ether(rng) / ipv4(rng) / ICMP()
         else:
             pkt = ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng))
-        seg = rng.choice(["a", "a", "a", 0, 1])
+        seg = rng.choice(["a", "a", "a", *SEGMENT_LIST])
         stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], port=rng.randrange(16), seg=seg)
     stim.drain()
     return stim.save(folder)
@@ -400,7 +423,7 @@ def test_gre_ipv6_tcp(folder):
         else:
             pkt = ether(rng) / ipv6(rng) / tcp(rng)
         size = len(pkt) + rng.choice([0, 6, 64, 400, 1400])
-        stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], seg=rng.choice(["a", "a", 0, 1]))
+        stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], seg=rng.choice(["a", "a", *SEGMENT_LIST]))
     stim.drain()
     return stim.save(folder)
 
@@ -422,7 +445,7 @@ def test_gre_flags(folder):
                 inner = ipv4(rng) / udp(rng)
                 layer = gre(rng, csum, key, seq, 0x800)
             pkt = ether(rng) / ipv4(rng) / layer / inner
-            stim.packet(pad_to(rng, pkt, 64), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+            stim.packet(pad_to(rng, pkt, 64), [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.comment("routing bit and version other than 0 fail the gre condition")
     for flags in (0x4000, 0x0001, 0xB007):
         raw = bytearray(bytes(ether(rng) / ipv4(rng) / gre(rng, 1, 1, 1, 0x86DD) / ipv6(rng) / tcp(rng)))
@@ -456,7 +479,7 @@ def test_qinq(folder):
             pkt = pkt / ipv4(rng) / (tcp(rng, []) if rng.randrange(2) else udp(rng))
         else:
             pkt = pkt / ipv6(rng) / udp(rng)
-        stim.packet(pad_to(rng, pkt, rng.choice([64, 90, 300])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(pad_to(rng, pkt, rng.choice([64, 90, 300])), [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
     return stim.save(folder)
 
@@ -482,7 +505,7 @@ def test_vxlan(folder):
         else:
             pkt = ether(rng) / ipv4(rng) / udp(rng)
         size = len(pkt) + rng.choice([0, 10, 300])
-        stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(pad_to(rng, pkt, size), [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
     return stim.save(folder)
 
@@ -503,7 +526,8 @@ def test_geneve(folder):
             pkt = outer / geneve(rng, 0x800) / ipv4(rng) / udp(rng)
         else:
             pkt = outer / geneve(rng, 0x86DD, geneve_options(rng, 8)) / ipv6(rng) / tcp(rng)
-        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 32])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 32])), [(graph, epoch)],
+                    seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.comment("zero-length option at the region end")
     options = [GeneveOptions(classid=0x0102, type=1, length=1, data=b"\xde\xad\xbe\xef"),
                GeneveOptions(classid=0x0103, type=2, length=0, data=b"")]
@@ -527,7 +551,8 @@ def test_ipv6_ext(folder):
         for kind in chain:
             pkt = pkt / ext_header(rng, kind)
         pkt = pkt / (tcp(rng, []) if rng.randrange(2) else udp(rng))
-        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 20, 200])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 20, 200])), [(graph, epoch)],
+                    seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.comment("pad1 and padn beside an empty option at the region end")
     options = [Pad1(), PadN(optdata=b"\x00"), HBHOptUnknown(otype=5, optdata=b"")]
     pkt = ether(rng) / ipv6(rng) / IPv6ExtHdrHopByHop(options=options) / udp(rng)
@@ -547,7 +572,8 @@ def test_tcp_options(folder):
         options = TCP_OPTION_SETS[index % len(TCP_OPTION_SETS)]
         network = ipv4(rng) if index % 3 else ipv6(rng)
         pkt = ether(rng) / network / tcp(rng, options)
-        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 6, 100])), [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(pad_to(rng, pkt, len(pkt) + rng.choice([0, 6, 100])), [(graph, epoch)],
+                    seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
     return stim.save(folder)
 
@@ -800,9 +826,9 @@ def random_size(rng, header):
     return max(size, 1)
 
 
-def random_hash_graph(rng):
+def random_hash_graph(rng, case="random"):
     """The random graph with random hash profiles and keys on about five nodes in six, some of them shared."""
-    source = copy.deepcopy(cpl.case("random").source)
+    source = copy.deepcopy(fitting_case(case).source)
     specs = []
     for node in source["parse-nodes"]:
         if rng.randrange(6) == 0:
@@ -836,7 +862,7 @@ def random_traffic(folder, name, count):
         data = bytes(pkt)
         size = random_size(rng, len(data))
         data = pad_to(rng, data[:size], size)
-        seg = rng.choice(["a", "a", 0, 1])
+        seg = rng.choice(["a", "a", *SEGMENT_LIST])
         port = rng.randrange(16)
         err = 1 if rng.randrange(50) == 0 else 0
         stim.packet(data, [(graph, epoch)], port=port, err=err, seg=seg)
@@ -857,7 +883,7 @@ def test_throughput(folder):
     stim = Stim("throughput", 114)
     stim.knobs(idle_pct=0, bp_pct=0)
     loader = Loader()
-    graph = cpl.case("csum")
+    graph = fitting_case("csum")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
 
@@ -868,7 +894,7 @@ def test_throughput(folder):
         fault = rng.choice([None] * 12 + ["field", "field", "header", 0])
         data, _, _ = full_frame(rng, kind, rng.choice([54, 60, 64]) if kind == "tcp4" else 64, fault)
         templates.append(pad_to(rng, data, 64))
-    for index in range(20000):
+    for index in range(10000 * SEGMENTS):
         stim.packet(templates[index % len(templates)], [(graph, epoch)], port=index & 15)
     stim.drain()
     return stim.save(folder)
@@ -876,13 +902,13 @@ def test_throughput(folder):
 
 def test_linerate(folder):
     stim = Stim("linerate", 115)
-    stim.knobs(rate_gbps=400)
+    stim.knobs(rate_gbps=200 * SEGMENTS)
     loader = Loader()
-    graph = cpl.case("random")
+    graph = fitting_case("random")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     filler = bytes(rng.randrange(256) for _ in range(9216))
-    for index in range(2500):
+    for index in range(1250 * SEGMENTS):
         pick = rng.randrange(100)
         if pick < 45:
             size = 64
@@ -912,7 +938,7 @@ def test_hold(folder):
     stim = Stim("hold", 116)
     stim.knobs()
     loader = Loader()
-    graph = cpl.case("random")
+    graph = fitting_case("random")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     deep = (ether(rng) / ipv4(rng, option_words=10) / gre(rng, 1, 1, 1, 0x86DD) / ipv6(rng)
@@ -933,6 +959,52 @@ def test_hold(folder):
     stim.packet(pad_to(rng, random_packet(rng, 1), 120), [(graph, epoch)], seg=0)
     stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1)
     stim.drain()
+    return stim.save(folder)
+
+
+def test_x4_hold(folder):
+    stim = Stim("x4_hold", 162)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("bounds")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    wait = rpe_model.HOLD_WAIT
+
+    def send(total, seg, hold=0, hold_beat=1, crossing=None):
+        # blob from byte 14 to crossing, so the walk reads segment 0 of the next beat
+        crossing = crossing or rng.choice([129, 150, 200, 255, 256])
+        data = gap_chain(rng, 14, crossing - 14, total)
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=seg, hold=hold, hold_beat=hold_beat)
+
+    stim.comment("segment 3 starts at every wait, alone in the beat and behind three packets")
+    for hold in range(wait):
+        send(rng.choice([200, 256, 300, 600]), 3, hold)
+        send(64, 0, crossing=60)
+        send(64, "a", crossing=60)
+        send(rng.choice([64, 128]), "a", crossing=60)
+        send(rng.choice([200, 256, 600]), 3, hold)
+    stim.comment("segment 3 starts released by the hold wait, with the head gap flag")
+    for hold in (wait, wait + 1, 30):
+        for total in (129, 200, 600):
+            send(total, 3, hold)
+            send(120, 0, crossing=100)
+    stim.comment("one cycle short of the wait and at it after the start beat of every segment")
+    for seg in range(SEGMENTS):
+        for hold in (wait - 1, wait):
+            send(rng.choice([700, 1000]), seg, hold)
+            send(64, 0, crossing=60)
+    stim.comment("a later beat at the wait and one cycle short of it")
+    for seg in (0, 3):
+        for hold, hold_beat in ((wait - 1, 2), (wait, 2), (wait, 3)):
+            send(2000, seg, hold, hold_beat)
+            send(64, 0, crossing=60)
+    stim.comment("every beat one cycle short of the wait")
+    for seg in range(SEGMENTS):
+        data = gap_chain(rng, 14, rng.choice([150, 200, 240]), 1500)
+        stim.packet(data, [(graph, epoch)], seg=seg, hold=wait - 1, every_beat=True)
+    stim.drain()
+    stim.check_stats()
     return stim.save(folder)
 
 
@@ -984,7 +1056,7 @@ def parity_traffic(stim, graph, epoch, faults):
     expect = [(graph, epoch)]
 
     def send(pkt, size=64, **kw):
-        stim.packet(pad_to(rng, pkt, size), expect, seg=rng.choice(["a", 0, 1]), port=rng.randrange(16),
+        stim.packet(pad_to(rng, pkt, size), expect, seg=rng.choice(["a", *SEGMENT_LIST]), port=rng.randrange(16),
                     faults=faults, **kw)
 
     for _ in range(2):
@@ -1074,7 +1146,7 @@ def stats_traffic(stim, graph, epoch, count):
             pkt = ether(rng) / ipv4(rng, option_words=10) / gre(rng, 1, 1, 1, 0x800) / ipv4(rng) / udp(rng)
         size = rng.choice([14, 40, 64, 64, 200, 300])
         data = pad_to(rng, pkt, size)[:size]
-        stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", 0, 1]),
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", *SEGMENT_LIST]),
                     err=int(rng.randrange(20) == 0))
 
 
@@ -1093,7 +1165,7 @@ def test_stats(folder):
     stim = Stim("stats", 119)
     stim.knobs(idle_pct=10, bp_pct=10)
     loader = Loader()
-    graph = cpl.case("exceptions")
+    graph = fitting_case("exceptions")
     stim.comment("every counter reads zero after reset")
     stim.ops(stim.stats.reads())
     epoch = setup(stim, loader, graph)
@@ -1441,7 +1513,7 @@ def test_tlv_options(folder):
 
     def send(pkt, size=0, **kw):
         data = bytes(pkt)
-        stim.packet(pad_to(rng, data, max(size, len(data))), expect, seg=rng.choice(["a", "a", 0, 1]),
+        stim.packet(pad_to(rng, data, max(size, len(data))), expect, seg=rng.choice(["a", "a", *SEGMENT_LIST]),
                     port=rng.randrange(16), **kw)
 
     stim.comment("scapy options: geneve, hop-by-hop and destination options, tcp")
@@ -1540,7 +1612,7 @@ def test_tlv_errors(folder):
 
     def send(pkt, size=0, **kw):
         data = bytes(pkt)
-        stim.packet(pad_to(rng, data, max(size, len(data))), expect, seg=rng.choice(["a", "a", 0, 1]),
+        stim.packet(pad_to(rng, data, max(size, len(data))), expect, seg=rng.choice(["a", "a", *SEGMENT_LIST]),
                     port=rng.randrange(16), **kw)
 
     stim.comment("tcp option length 0 and 1, header cut by the region end, end past the region end")
@@ -1645,7 +1717,7 @@ def epoch_traffic(stim, name, graph, epoch):
         for _ in range(2):
             stim.packet(bytes(ether(rng) / ipv4(rng) / tcp_raw(rng, bytes([1] * 17 + [0] * 3))), expect)
     for _ in range(150 if name == "random" else 100):
-        seg = rng.choice(["a", "a", 0, 1])
+        seg = rng.choice(["a", "a", *SEGMENT_LIST])
         if name == "random":
             data = bytes(random_packet(rng))
             size = random_size(rng, len(data))
@@ -2048,7 +2120,7 @@ def test_tlv_bounds(folder):
         else:
             pkt = ether(rng) / ipv4(rng) / tcp_raw(rng, random_bounded(rng, "tcp", 4 * rng.randrange(1, 11)))
         data = bytes(pkt)
-        stim.packet(pad_to(rng, data, rng.choice([len(data), 64, 300])), expect, seg=rng.choice(["a", 0, 1]),
+        stim.packet(pad_to(rng, data, rng.choice([len(data), 64, 300])), expect, seg=rng.choice(["a", *SEGMENT_LIST]),
                     port=rng.randrange(16))
     stim.drain()
     return stim.save(folder)
@@ -2147,7 +2219,7 @@ def test_parity_tlv_stop(folder):
                     continue
                 wanted[kind] -= 1
                 stim.packet(pad_to(rng, data, rng.choice([len(data), 300])), [(graph, epoch)], port=port,
-                            seg=rng.choice(["a", 0, 1]), faults=faults)
+                            seg=rng.choice(["a", *SEGMENT_LIST]), faults=faults)
                 if kind == (True, True):
                     par_check(stim)
         assert not wanted[(True, True)], f"{title}: no tlv exception meets the bad entry"
@@ -2383,7 +2455,7 @@ def test_features(folder):
             assert depth is None or status >> 15 & 3 == depth, found
             assert headers is None or status >> 11 & 0xF == headers, found
             seen[result.exception] = seen.get(result.exception, 0) + 1
-            stim.packet(data, [(graph, epoch)], port=port, seg=rng.choice(["a", "a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], port=port, seg=rng.choice(["a", "a", *SEGMENT_LIST]))
             results.append(result)
         return results
 
@@ -2613,7 +2685,7 @@ def test_rx_framing(folder):
             stim.comment("packets ending on a full segment, some with the MAC error")
             for size in (128, 256, 384, 512, 1024):
                 stim.packet(tuple_bytes(size), expect, port=rng.randrange(16), err=rng.randrange(2),
-                            seg=rng.choice(["a", 0, 1]))
+                            seg=rng.choice(["a", *SEGMENT_LIST]))
 
             stim.comment("stray beats between closed packets")
             for count in (1, 2):
@@ -2866,6 +2938,9 @@ def csum_layer_cases(rng):
 
 def csum_check(graph, cases):
     """Stops the generator where the model disagrees with the results a frame was built to carry."""
+    # the frames are built for the csum graph, and csum_bare stops before most of their checks
+    if graph.name != "csum":
+        return
     for label, data, l4, ip4 in cases:
         result = rpe_model.run_packet(graph, data)
         seen = [check.result for check in result.ip4]
@@ -2931,7 +3006,7 @@ def full_case(rng, kind, size, fault=None):
 def test_csum_layers(folder):
     stim = Stim("csum_layers", 126)
     loader = Loader()
-    graph = cpl.case("csum")
+    graph = fitting_case("csum")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     cases = csum_layer_cases(rng)
@@ -2940,7 +3015,7 @@ def test_csum_layers(folder):
         stim.knobs(idle_pct=40, bp_pct=25, bp_mode=round_index)
         for label, data, _, _ in cases:
             stim.comment(label)
-            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", *SEGMENT_LIST]))
     stim.drain()
     stim.check_stats()
     return stim.save(folder)
@@ -2949,7 +3024,7 @@ def test_csum_layers(folder):
 def test_csum_jumbo(folder):
     stim = Stim("csum_jumbo", 127)
     loader = Loader()
-    graph = cpl.case("csum")
+    graph = fitting_case("csum")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     sizes = [257, 258, 300, 383, 384, 385, 511, 512, 513, 1000, 1500, 1519, 4000, 9215, 9216]
@@ -2971,10 +3046,10 @@ def test_csum_jumbo(folder):
     csum_check(graph, cases)
 
     for round_index, (bp_pct, bp_mode) in enumerate(((30, 0), (40, 1))):
-        stim.knobs(rate_gbps=300, bp_pct=bp_pct, bp_mode=bp_mode)
+        stim.knobs(rate_gbps=150 * SEGMENTS, bp_pct=bp_pct, bp_mode=bp_mode)
         for label, data, _, _ in cases[round_index::2]:
             stim.comment(label)
-            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
     stim.check_stats()
     return stim.save(folder)
@@ -3020,10 +3095,27 @@ def test_csum_placement(folder):
             stim.comment("packets starting in segment 1")
             for _ in range(3):
                 send(rng.choice([64, 128, 129, 255, 256, 257, 600]), 1)
+            if SEGMENTS > 2:
+                stim.comment("four ends in one beat")
+                send(rng.choice([60, 64, 100, 128]), 0)
+                for _ in range(3):
+                    send(rng.choice([64, 99, 127, 128]))
+                stim.comment("a long packet ending in segment 0 and three short ones behind it")
+                send(rng.choice([513, 600, 640, 1100, 1600, 8804]), 0)
+                for _ in range(3):
+                    send(rng.choice([60, 64, 128]))
+                stim.comment("ends in segment 3 from starts in segments 1, 2 and 3")
+                send(rng.choice([257, 300, 384]), 1)
+                send(rng.choice([129, 200, 256]), 2)
+                send(rng.choice([513, 600, 640]), 3)
+                stim.comment("a packet across the pairs of one beat, ending in segment 2")
+                send(rng.choice([60, 128]), 0)
+                send(rng.choice([129, 200, 256]), 1)
+                send(rng.choice([64, 128]))
         stim.comment("back to back at random sizes")
         for _ in range(150):
             send(rng.choice([60, 64, 64, 100, 128, 129, 200, 255, 256, 257, 300, 383, 384, 385, 500, 640, 1000,
-                             1519, 3000]), rng.choice(["a", "a", "a", 0, 1]))
+                             1519, 3000]), rng.choice(["a", "a", "a", *SEGMENT_LIST]))
         stim.drain()
     stim.check_stats()
     return stim.save(folder)
@@ -3032,7 +3124,7 @@ def test_csum_placement(folder):
 def test_csum_errors(folder):
     stim = Stim("csum_errors", 129)
     loader = Loader()
-    graph = cpl.case("csum")
+    graph = fitting_case("csum")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     expect = [(graph, epoch)]
@@ -3048,7 +3140,7 @@ def test_csum_errors(folder):
     for size in (60, 64, 200, 256, 257, 1000, 9216):
         for kind in ("tcp4", "udp6", "icmp6", "bare_icmp", "vxlan"):
             data, _, _ = full_frame(rng, kind, size, rng.choice([None, "field", "header"]))
-            send(pad_to(rng, data, size), err=1, seg=rng.choice(["a", 0, 1]))
+            send(pad_to(rng, data, size), err=1, seg=rng.choice(["a", *SEGMENT_LIST]))
     send(zero_udp, err=1)
     send(fragment, err=1)
     send(bytes(ether(rng) / ipv4(rng) / tcp(rng))[:13], err=1)
@@ -3061,14 +3153,15 @@ def test_csum_errors(folder):
     for size in (129, 200, 256, 600, 3000):
         for fault in (None, "header"):
             data, _, _ = full_frame(rng, rng.choice(["tcp4", "udp4", "vxlan"]), size, fault)
-            send(data, seg=1, hold=30)
+            send(data, seg=LAST_SEGMENT, hold=30)
             send(full_frame(rng, "udp6", 64)[0], seg=0)
-    send(zero_udp, seg=1, hold=30)
+    send(zero_udp, seg=LAST_SEGMENT, hold=30)
     send(full_frame(rng, "tcp4", 64)[0], seg=0)
 
     stim.comment("gaps short of the hold wait, at it, and after a later beat")
-    for seg, hold, beat, size in ((1, 10, 1, 300), (1, 15, 1, 600), (0, 15, 1, 600), (0, 16, 1, 600),
-                                  (0, 16, 2, 1100), (1, 16, 2, 1100), (0, 15, 2, 1100), (1, 30, 3, 2000)):
+    last = LAST_SEGMENT
+    for seg, hold, beat, size in ((last, 10, 1, 300), (last, 15, 1, 600), (0, 15, 1, 600), (0, 16, 1, 600),
+                                  (0, 16, 2, 1100), (last, 16, 2, 1100), (0, 15, 2, 1100), (last, 30, 3, 2000)):
         data, _, _ = full_frame(rng, rng.choice(["tcp6", "icmp4", "vxlan"]), size)
         send(data, seg=seg, hold=hold, hold_beat=beat)
         send(full_frame(rng, "udp4", 100)[0])
@@ -3091,7 +3184,7 @@ def test_csum_overflow(folder):
     stim = Stim("csum_overflow", 130)
     stim.knobs()
     loader = Loader()
-    graph = cpl.case("csum")
+    graph = fitting_case("csum")
     epoch = setup(stim, loader, graph)
     rng = stim.rng
     for index in range(24):
@@ -3169,13 +3262,13 @@ def test_hash_rss(folder):
     for _ in range(3):
         data = pad_to(rng, ether(rng) / ipv4(rng) / ICMP(), 64)
         expect_hash(graph, data, 0, epoch, (1, RSS_PROFILE["icmp"], 0))
-        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
         data = pad_to(rng, ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng)), 64)
         expect_hash(graph, data, 0, epoch, (0, 0, 0))
-        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
         data = pad_to(rng, ether(rng) / ipv6(rng) / ICMPv6EchoRequest(), 96)
         assert status_hash(rpe_model.run_packet(graph, data, epoch=epoch))[:2] == (1, RSS_PROFILE["ipv6"])
-        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
 
     stim.comment("the same graph committed again, its profiles members of both epochs")
@@ -3185,10 +3278,10 @@ def test_hash_rss(folder):
             net = IP(src=src, dst=dst) if family == "ipv4" else IPv6(src=src, dst=dst)
             data = pad_to(rng, ether(rng) / net / TCP(sport=sport, dport=dport), 64)
             expect_hash(graph, data, 0, epoch, (1, RSS_PROFILE["tcp4" if family == "ipv4" else "tcp6"], port_hash))
-            stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
             data = pad_to(rng, ether(rng) / net / UDP(sport=sport, dport=dport), 64)
             expect_hash(graph, data, 0, epoch, (1, RSS_PROFILE[family], addr_hash))
-            stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
     data = pad_to(rng, ether(rng) / ipv4(rng) / ICMP(), 64)
     expect_hash(graph, data, 0, epoch, (1, RSS_PROFILE["icmp"], 0))
     stim.packet(data, [(graph, epoch)])
@@ -3287,7 +3380,7 @@ def area_traffic(stim, graph, epoch, packets):
         stim.comment(title)
         for _ in range(3):
             data = pad_to(rng, pkt(), size)
-            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", "a", *SEGMENT_LIST]))
 
 
 def test_hash_areas(folder):
@@ -3342,7 +3435,7 @@ def test_hash_areas(folder):
         result = rpe_model.run_packet(geneve_graph, data, 0, epoch=epoch)
         assert result.exception == rpe_model.TLV_LENGTH and len(result.trace) == 4, result.exception
         assert status_hash(result)[1] == 7, status_hash(result)
-        stim.packet(data, [(geneve_graph, epoch)], seg=rng.choice(["a", 0, 1]))
+        stim.packet(data, [(geneve_graph, epoch)], seg=rng.choice(["a", *SEGMENT_LIST]))
 
     epoch = setup(stim, loader, qinq)
     area_traffic(stim, qinq, epoch, [
@@ -3414,7 +3507,7 @@ def test_hash_tunnel(folder):
         hold = 0 if open_end else hold
         for _ in range(3):
             data = pad_to(rng, build(), size)[:size]
-            result = rpe_model.run_packet(graph, data, port, seg=1 if seg == 1 else 0, hold=hold, epoch=epoch,
+            result = rpe_model.run_packet(graph, data, port, seg=model_segment(seg), hold=hold, epoch=epoch,
                                           open_end=open_end)
             choice = hash_choice(graph, result)
             final_depth = result.status >> 15 & 3
@@ -3436,7 +3529,7 @@ def test_hash_tunnel(folder):
             data = pad_to(rng, build(), 128)
             result = rpe_model.run_packet(graph, data, 0, epoch=epoch)
             assert hash_choice(graph, result)[1] == 1
-            stim.packet(data, [(graph, epoch)], port=rng.randrange(8), seg=rng.choice(["a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(8), seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
     return stim.save(folder)
 
@@ -3655,7 +3748,7 @@ def test_hash_config(folder):
     for _ in range(6):
         for pkt in rss_candidates(rng):
             data = pad_to(rng, pkt, rng.choice([64, 64, 200]))
-            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", *SEGMENT_LIST]))
     assert stim.counts.get(rpe_model.CONFIG, 0) >= 12
     stim.drain()
 
@@ -3725,7 +3818,7 @@ def test_hash_config(folder):
             data = pad_to(rng, pkt, rng.choice([64, 200]))
             choice = hash_choice(graph, rpe_model.run_packet(graph, data, 0, epoch=epoch))
             chosen += choice is not None and choice[0] is graph.nodes["ipv4"].hash
-            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+            stim.packet(data, [(graph, epoch)], port=rng.randrange(16), seg=rng.choice(["a", *SEGMENT_LIST]))
     assert chosen >= 4, chosen
     stim.drain()
     return stim.save(folder)
@@ -3844,7 +3937,7 @@ class PassRun:
         data = bytes(data)
         mode = {"second_pass": True} if self.stim.mode else {}
         model_kw = {key: kw[key] for key in ("err", "hold", "faults", "open_end", "hold_beat") if key in kw}
-        result = rpe_model.run_packet(self.graph, data, port, seg=1 if seg == 1 else 0, epoch=self.epoch,
+        result = rpe_model.run_packet(self.graph, data, port, seg=model_segment(seg), epoch=self.epoch,
                                       **model_kw, **mode)
         self.stim.packet(data, [(self.graph, self.epoch)], port=port, seg=seg, **kw)
         self.results.append(result)
@@ -3884,7 +3977,7 @@ def test_pass_ipv6_ext(folder):
             pkt = pkt / (routing(rng, nh) if kind == "rt" else ext_raw(rng, size, nh, kind))
         pkt = pkt / l4
         size = len(pkt) + rng.choice([0, 0, 20, 200, 1200])
-        run.send(pad_to(rng, pkt, size), seg=rng.choice(["a", "a", 0, 1]), port=rng.randrange(12))
+        run.send(pad_to(rng, pkt, size), seg=rng.choice(["a", "a", *SEGMENT_LIST]), port=rng.randrange(12))
     stim.comment("pad1 and padn beside an empty option at the end of a region in the second window")
     for size in range(144, 264, 8):
         options = [Pad1(), PadN(optdata=b"\x00"), HBHOptUnknown(otype=5, optdata=b"")]
@@ -3929,12 +4022,12 @@ def test_pass_bounds(folder):
         stim.comment(f"a blob crossing byte 256 from cursor {c}")
         for body in sorted({max(4, 257 - c), max(4, 300 - c), 120, 255}):
             for tail in (4, 3, 2):
-                send(bound_chain(c, body, tail) + far(20), 1000, expect_cursor=c, seg=rng.choice(["a", 0, 1]))
+                send(bound_chain(c, body, tail) + far(20), 1000, expect_cursor=c, seg=rng.choice(["a", *SEGMENT_LIST]))
         stim.comment(f"headers ending at c + 256 and c + 257 of cursor {c}")
         for body in (256, 257):
-            send(bound_chain(c, body, 4) + b"\x99", 1000, expect_cursor=c, seg=rng.choice(["a", 0, 1]))
+            send(bound_chain(c, body, 4) + b"\x99", 1000, expect_cursor=c, seg=rng.choice(["a", *SEGMENT_LIST]))
             for total in (c + body - 1, c + body, c + body + 1, c + 256, c + 257):
-                send(bound_chain(c, body, 4) + b"\x99", total, seg=rng.choice(["a", 0, 1]))
+                send(bound_chain(c, body, 4) + b"\x99", total, seg=rng.choice(["a", *SEGMENT_LIST]))
 
     stim.comment("a blob ending at 256 followed by one the second pass parses, and one ending at 257")
     for total in (300, 400, 1000):
@@ -3948,7 +4041,7 @@ def test_pass_bounds(folder):
         for end in (256, 257):
             head = bound_chain(c, first, 1) + blob(4, end - first, 0x44)
             for total in (c + 255, c + 256, c + 257, 1200):
-                send(head + b"\x99", total, seg=rng.choice(["a", 0, 1]))
+                send(head + b"\x99", total, seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
     stim.check_stats()
     exceptions = {r.exception for r in run.results if resumed(r)}
@@ -4015,7 +4108,7 @@ def test_pass_tunnels(folder):
                 stim.comment(title)
             pkt = build()
             size = len(bytes(pkt)) + rng.choice([0, 0, 30, 400])
-            run.send(pad_to(rng, pkt, size), seg=rng.choice(["a", "a", 0, 1]), port=rng.randrange(12))
+            run.send(pad_to(rng, pkt, size), seg=rng.choice(["a", "a", *SEGMENT_LIST]), port=rng.randrange(12))
     stim.drain()
     stim.check_stats()
     assert run.resumed_count() >= len(run.results) * 3 // 4, run.resumed_count()
@@ -4173,11 +4266,11 @@ def test_pass_csum(folder):
         stim.knobs(rate_gbps=300, bp_pct=bp_pct, bp_mode=bp_mode)
         for label, data, _, _ in cases[round_index::2]:
             stim.comment(label)
-            run.send(data, port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+            run.send(data, port=rng.randrange(16), seg=rng.choice(["a", *SEGMENT_LIST]))
         # the dissection check has no ICMPv4 node kind, so these frames stay out of it
         for label, data, _, _ in icmp_cases[round_index::2]:
             stim.comment(label)
-            run.send(data, dissect=False, port=rng.randrange(16), seg=rng.choice(["a", 0, 1]))
+            run.send(data, dissect=False, port=rng.randrange(16), seg=rng.choice(["a", *SEGMENT_LIST]))
     stim.drain()
     stim.check_stats()
     dissect_pass("pass_csum", graph, run.items, folder)
@@ -4210,7 +4303,7 @@ def test_pass_tlv(folder):
         region = bad_region(rng.choice([8, 16, 24, 32, 48, 64]) - 2)
         pkt = (ether(rng) / ipv6(rng, nh=0) / hbh_raw(region, 60) / ext_raw(rng, rng.randrange(26, 40) * 8, 6, "dst")
                / tcp(rng))
-        result = run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 100])), seg=rng.choice(["a", 0, 1]))
+        result = run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 100])), seg=rng.choice(["a", *SEGMENT_LIST]))
         assert not resumed(result) and result.exception in (rpe_model.TLV_LENGTH, rpe_model.TLV_LIMIT), \
             (result.exception, resume_point(result))
 
@@ -4221,7 +4314,7 @@ def test_pass_tlv(folder):
         pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, first, 60) / ext_raw(rng, second, 60, "dst")
                / ext_raw(rng, rng.choice([16, 24, 48, 64]), 6, "dst")
                / tcp(rng, TCP_OPTION_SETS[rng.choice([4, 6, 7])]))
-        run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 40])), seg=rng.choice(["a", 0, 1]))
+        run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 40])), seg=rng.choice(["a", *SEGMENT_LIST]))
 
         if index == 0:
             stim.comment("region errors in the second pass")
@@ -4295,7 +4388,7 @@ def test_pass_limits(folder):
         for _ in range(24):
             pkt = build()
             result = run.send(pad_to(rng, pkt, len(pkt) + rng.choice([0, 50])), port=rng.choice(ports),
-                              seg=rng.choice(["a", 0, 1]))
+                              seg=rng.choice(["a", *SEGMENT_LIST]))
             if stages is not None and resumed(result):
                 assert resume_point(result)[0] in stages, (title, resume_point(result))
     stim.drain()
@@ -4361,7 +4454,7 @@ def pass_parity_traffic(stim, graph, epoch, faults, count=40):
         port = rng.randrange(12)
         result = rpe_model.run_packet(graph, data, port, epoch=epoch, faults=faults, second_pass=True)
         met += result.exception == rpe_model.PARITY and resumed(result)
-        stim.packet(data, [(graph, epoch)], port=port, seg=rng.choice(["a", 0, 1]), faults=faults)
+        stim.packet(data, [(graph, epoch)], port=port, seg=rng.choice(["a", *SEGMENT_LIST]), faults=faults)
     return met
 
 
@@ -4446,7 +4539,7 @@ def mode_traffic(stim, graph, epoch, count):
             pkt = (ether(rng) / ipv6(rng, nh=0) / ext_raw(rng, rng.randrange(16, 24) * 8, 17) / udp(rng, 4789)
                    / VXLAN(vni=rng.randrange(1 << 24)) / ether(rng) / ipv4(rng) / udp(rng))
             data = pad_to(rng, pkt, len(pkt) + rng.choice([0, 300]))
-        stim.packet(data, [(graph, epoch)], port=rng.randrange(12), seg=rng.choice(["a", "a", 0, 1]))
+        stim.packet(data, [(graph, epoch)], port=rng.randrange(12), seg=rng.choice(["a", "a", *SEGMENT_LIST]))
 
 
 def test_pass_mode(folder):
@@ -4510,6 +4603,22 @@ def gap_chain(rng, lead, second, total):
     return pad_to(rng, data, total)[:total]
 
 
+def deep_chain(rng, total):
+    """A gap chain whose second blob mostly reaches past the head window, at either size."""
+    if rpe_config.STAGES < 3:
+        return gap_chain(rng, 14, rng.choice([243, 250, 255, 256, 257, 300]), total)
+    return gap_chain(rng, rng.choice([14, 100, 200, 229, 250]), rng.choice([60, 120, 134, 160, 180, 200, 250]),
+                     total)
+
+
+def resuming_chain(rng, total):
+    """A gap chain whose second blob crosses byte 256, so the walk resumes when total is above 256."""
+    if rpe_config.STAGES < 3:
+        return gap_chain(rng, 14, rng.choice([243, 250, 255, 257, 300]), total)
+    lead = rng.choice([14, 100, 200, 229, 250])
+    return gap_chain(rng, lead, rng.randrange(257 - lead, 420 - lead), total)
+
+
 def test_pass_gaps(folder):
     stim = Stim("pass_gaps", 158)
     stim.knobs()
@@ -4522,10 +4631,7 @@ def test_pass_gaps(folder):
     small = rpe_config.STAGES < 3
 
     def deep(total):
-        if small:
-            return gap_chain(rng, 14, rng.choice([243, 250, 255, 256, 257, 300]), total)
-        return gap_chain(rng, rng.choice([14, 100, 200, 229, 250]), rng.choice([60, 120, 134, 160, 180, 200, 250]),
-                         total)
+        return deep_chain(rng, total)
 
     stim.comment("start beat released by the hold wait, a head gap packet never resumes")
     for hold in (15, 16, 20, 30):
@@ -4616,6 +4722,46 @@ def test_pass_throughput(folder):
     return stim.save(folder)
 
 
+def test_x4_pass_pairs(folder):
+    stim = Stim("x4_pass_pairs", 163)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("bounds")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    rng = stim.rng
+    run = PassRun(stim, graph, epoch)
+    rounds = ((0, 0, 0), (20, 20, 0), (0, 30, 1))
+
+    stim.comment("deep headers in packets starting in segments 0 and 3 of one beat")
+    for idle_pct, bp_pct, bp_mode in rounds:
+        stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
+        for _ in range(40):
+            first = run.send(resuming_chain(rng, rng.randrange(257, 385)), dissect=False, port=rng.randrange(16), seg=0)
+            second = run.send(resuming_chain(rng, rng.randrange(300, 601)), dissect=False, port=rng.randrange(16),
+                              seg=3)
+            assert resumed(first) and resumed(second)
+        stim.drain()
+
+    stim.comment("back to back 300- to 600-byte frames starting in every segment")
+    for idle_pct, bp_pct, bp_mode in rounds:
+        stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
+        for _ in range(600):
+            data = resuming_chain(rng, rng.randrange(300, 601))
+            assert resumed(run.send(data, dissect=False, port=rng.randrange(16)))
+        stim.drain()
+
+    stim.comment("resuming and short packets mixed")
+    stim.knobs(idle_pct=10, bp_pct=10)
+    for _ in range(400):
+        total = rng.choice([64, 100, 128, 200, 257, 300, 384, 385, 512, 600, 1000])
+        run.send(resuming_chain(rng, total), dissect=False, port=rng.randrange(16),
+                 seg=rng.choice(["a", "a", *SEGMENT_LIST]))
+    stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
 def ip6_chain(rng, upper):
     """IPv6 with up to two extension headers, some long enough to reach past the window, before upper."""
     kinds = [rng.choice(["hbh", "dst", "rt"]) for _ in range(rng.choice([0, 1, 1, 2]))]
@@ -4666,23 +4812,30 @@ def test_random_pass(folder):
     stim = Stim("random_pass", 160)
     stim.knobs(idle_pct=30, bp_pct=10)
     loader = Loader()
-    graph = random_hash_graph(random.Random(test_seed("random_pass", 160) + 1))
+    # two stages reach past the head window only through a long blob of the bounds graph
+    case = "bounds" if SMALL else "random"
+    graph = random_hash_graph(random.Random(test_seed("random_pass", 160) + 1), case)
     epoch = setup(stim, loader, graph)
     pass_on(stim)
     rng = stim.rng
     run = PassRun(stim, graph, epoch)
     for _ in range(2500):
-        data = bytes(deep_packet(rng))
-        size = len(data) + rng.choice([0, 0, 8, 30, 100, 300, 1000])
-        if rng.randrange(8) == 0:
-            size = rng.randrange(14, max(len(data), 15))
-        data = pad_to(rng, data[:size], size)
-        seg = rng.choice(["a", "a", 0, 1])
+        if SMALL:
+            size = rng.choice([20, 64, 128, 200, 256, 257, 300, 384, 385, 512, 600, 1000, 1500])
+            data = resuming_chain(rng, size) if rng.randrange(3) else pad_to(rng, random_packet(rng), size)[:size]
+        else:
+            data = bytes(deep_packet(rng))
+            size = len(data) + rng.choice([0, 0, 8, 30, 100, 300, 1000])
+            if rng.randrange(8) == 0:
+                size = rng.randrange(14, max(len(data), 15))
+            data = pad_to(rng, data[:size], size)
+        seg = rng.choice(["a", "a", *SEGMENT_LIST])
         hold = rng.choice([0] * 30 + [15, 16])
-        # a gap after the start beat also reaches a packet that starts in the other segment of that
-        # beat, so a held packet fills its start beat or starts in segment 1
+        # a gap after the start beat also reaches a packet that starts later in that beat, so a held
+        # packet reaches the last segment of its start beat
         if hold:
-            seg = 1 if len(data) <= rpe_model.SEG_BYTES else rng.choice([0, 1])
+            places = [place for place in SEGMENT_LIST if len(data) > (LAST_SEGMENT - place) * rpe_model.SEG_BYTES]
+            seg = places[0] if len(places) == 1 else rng.choice(places)
         run.send(data, dissect=False, port=rng.randrange(16), err=int(rng.randrange(50) == 0), seg=seg, hold=hold)
     stim.drain()
     stim.check_stats()
@@ -4709,7 +4862,7 @@ def test_pass_edges(folder):
     run = PassRun(stim, graph, epoch)
 
     def send(data, port, expect):
-        result = run.send(data, dissect=False, port=port, seg=rng.choice(["a", 0, 1]))
+        result = run.send(data, dissect=False, port=port, seg=rng.choice(["a", *SEGMENT_LIST]))
         assert resumed(result) and resume_point(result) == expect, f"resume {resume_point(result)}, not {expect}"
 
     stim.comment("a root header longer than the window, handed over at stage 0 and cursor 0")
@@ -4791,6 +4944,13 @@ TESTS = {
     "pass_edges": test_pass_edges,
     **validator_tests.TESTS,
 }
+
+# tests of the four-segment build only
+if SEGMENTS == 4:
+    TESTS.update({
+        "x4_hold": test_x4_hold,
+        "x4_pass_pairs": test_x4_pass_pairs,
+    })
 
 
 def main():
