@@ -943,21 +943,23 @@ def test_hold(folder):
     rng = stim.rng
     deep = (ether(rng) / ipv4(rng, option_words=10) / gre(rng, 1, 1, 1, 0x86DD) / ipv6(rng)
             / tcp(rng, TCP_OPTION_SETS[7]))
-    for hold in range(0, 11):
-        stim.packet(pad_to(rng, random_packet(rng, 1), 200), [(graph, epoch)], seg=1, hold=hold)
-        stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1, hold=hold)
-    stim.packet(pad_to(rng, deep, 600), [(graph, epoch)], seg=1, hold=6)
+    # the last segment's window takes segment 0 of the next beat
+    last = LAST_SEGMENT
+    for hold in range(0, 11 if SEGMENTS == 2 else rpe_model.HOLD_WAIT):
+        stim.packet(pad_to(rng, random_packet(rng, 1), 200), [(graph, epoch)], seg=last, hold=hold)
+        stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=last, hold=hold)
+    stim.packet(pad_to(rng, deep, 600), [(graph, epoch)], seg=last, hold=6)
     stim.comment("hold wait boundary, one cycle short of it and at it")
-    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1, hold=15)
-    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1, hold=16)
+    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=last, hold=15)
+    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=last, hold=16)
     stim.packet(pad_to(rng, deep, 600), [(graph, epoch)], seg=0, hold=15)
     stim.packet(pad_to(rng, deep, 600), [(graph, epoch)], seg=0, hold=16)
     stim.comment("start beat released by the hold wait")
-    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1, hold=30)
+    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=last, hold=30)
     stim.packet(pad_to(rng, random_packet(rng, 1), 120), [(graph, epoch)], seg=0)
     stim.packet(pad_to(rng, deep, 600), [(graph, epoch)], seg=0, hold=30)
     stim.packet(pad_to(rng, random_packet(rng, 1), 120), [(graph, epoch)], seg=0)
-    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=1)
+    stim.packet(pad_to(rng, deep, 200), [(graph, epoch)], seg=last)
     stim.drain()
     return stim.save(folder)
 
@@ -1673,7 +1675,7 @@ def test_tlv_errors(folder):
     pkt = (ether(rng) / ipv6(rng) / hbh_raw(bytes(14) + bytes.fromhex("0107000000000000"), 60) / dst_raw(bytes.fromhex("05023344" "0500") + bytes(88), 60)
            / dst_raw(ipv6_option_bytes(rng, 62), 6) / tcp(rng, []))
     send(pkt, size=600)
-    stim.packet(pad_to(rng, bytes(pkt), 400), expect, seg=1, hold=30)
+    stim.packet(pad_to(rng, bytes(pkt), 400), expect, seg=LAST_SEGMENT, hold=30)
 
     stim.comment("random corruption of every region kind")
     for _ in range(400):
@@ -3477,12 +3479,12 @@ def test_hash_tunnel(folder):
          lambda: outer() / gre(rng, 0, 1, 0, 0x88BE) / payload(rng, 40), 128),
         ("geneve with an unknown protocol", 0, "a", 0,
          lambda: outer() / udp(rng, 6081) / geneve(rng, 0x1234, []) / payload(rng, 40), 128),
-        ("vxlan cut by the head gap in the inner ipv4", 0, 1, 16,
+        ("vxlan cut by the head gap in the inner ipv4", 0, LAST_SEGMENT, 16,
          lambda: outer(True) / udp(rng, 4789) / VXLAN(vni=7) / ether(rng) / ipv4(rng, option_words=10) / tcp(rng),
          600),
-        ("gre cut by the head gap in the inner ipv4", 0, 1, 16,
+        ("gre cut by the head gap in the inner ipv4", 0, LAST_SEGMENT, 16,
          lambda: outer(True) / gre(rng, *flags, proto=0x800) / ipv4(rng, option_words=10) / udp(rng), 600),
-        ("geneve cut by the head gap in the inner ipv4", 0, 1, 16,
+        ("geneve cut by the head gap in the inner ipv4", 0, LAST_SEGMENT, 16,
          lambda: outer(True) / udp(rng, 6081) / geneve(rng, 0x6558, geneve_options(rng, 1)) / ether(rng)
          / ipv4(rng, option_words=10) / tcp(rng), 600),
         ("vxlan without an end, closed by the next start inside the inner ipv4", 0, "a", "open",
@@ -4636,9 +4638,10 @@ def test_pass_gaps(folder):
     stim.comment("start beat released by the hold wait, a head gap packet never resumes")
     for hold in (15, 16, 20, 30):
         for _ in range(3):
-            run.send(deep(rng.choice([300, 600])), dissect=False, seg=1, hold=hold)
+            run.send(deep(rng.choice([300, 600])), dissect=False, seg=LAST_SEGMENT, hold=hold)
     stim.comment("a later beat held past the hold wait, the deep bytes missing")
-    for hold_beat in (2, 3):
+    # a start beat of four segments already holds deep bytes of a packet starting in segment 0 or 1
+    for hold_beat in (2, 3) if SEGMENTS == 2 else (1, 2, 3):
         for hold in (15, 16, 25):
             for seg in (0, 1):
                 # past a cut at 384 and short of it, and a random chain
@@ -4722,8 +4725,8 @@ def test_pass_throughput(folder):
     return stim.save(folder)
 
 
-def test_x4_pass_pairs(folder):
-    stim = Stim("x4_pass_pairs", 163)
+def test_pass_deep(folder):
+    stim = Stim("pass_deep", 163)
     stim.knobs()
     loader = Loader()
     graph = cpl.case("bounds")
@@ -4733,13 +4736,15 @@ def test_x4_pass_pairs(folder):
     run = PassRun(stim, graph, epoch)
     rounds = ((0, 0, 0), (20, 20, 0), (0, 30, 1))
 
-    stim.comment("deep headers in packets starting in segments 0 and 3 of one beat")
+    # with four segments both packets start in one beat, one in each pair, and with two the second
+    # starts in the beat in which the first ends
+    stim.comment("deep headers in packets starting in segment 0 and in the last segment")
     for idle_pct, bp_pct, bp_mode in rounds:
         stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
         for _ in range(40):
             first = run.send(resuming_chain(rng, rng.randrange(257, 385)), dissect=False, port=rng.randrange(16), seg=0)
             second = run.send(resuming_chain(rng, rng.randrange(300, 601)), dissect=False, port=rng.randrange(16),
-                              seg=3)
+                              seg=LAST_SEGMENT)
             assert resumed(first) and resumed(second)
         stim.drain()
 
@@ -4941,6 +4946,7 @@ TESTS = {
     "pass_gaps": test_pass_gaps,
     "pass_throughput": test_pass_throughput,
     "random_pass": test_random_pass,
+    "pass_deep": test_pass_deep,
     "pass_edges": test_pass_edges,
     **validator_tests.TESTS,
 }
@@ -4949,7 +4955,6 @@ TESTS = {
 if SEGMENTS == 4:
     TESTS.update({
         "x4_hold": test_x4_hold,
-        "x4_pass_pairs": test_x4_pass_pairs,
     })
 
 

@@ -14,10 +14,10 @@ from cpl_regs import (CMD_WRITE, CMD_WRITE_BAD, REG_TBL_CMD, TBL_MATCH, TBL_ROOT
                       match_image, root_image, table_command)
 import counters
 import digest
-from gen_tests import (REG_VERSION, VERSION_VALUE, Stim, blob, digest_invalid, digest_run, ether, ext_raw, fix_ipv4,
-                       geneve_option_bytes, geneve_raw, hbh_raw, ipv4, ipv6, pad_to, par_check, pass_on,
-                       payload, random_hash_graph, random_packet, random_size, set_word, setup, tcp, tcp_raw,
-                       test_seed, udp)
+from gen_tests import (REG_VERSION, SEGMENT_LIST, VERSION_VALUE, Stim, blob, digest_invalid, digest_run, ether,
+                       ext_raw, fix_ipv4, geneve_option_bytes, geneve_raw, hbh_raw, ipv4, ipv6, model_segment, pad_to,
+                       par_check, pass_on, payload, random_hash_graph, random_packet, random_size, set_word, setup,
+                       tcp, tcp_raw, test_seed, udp)
 
 # validator and rule codes, the IP length results and the status word fields of the validators
 VALIDATORS = {"none": 0, "ipv4": 1, "ipv6": 2, "tcp": 3, "udp": 4, "gre": 5, "vxlan": 6, "geneve": 7}
@@ -140,13 +140,13 @@ class Sender:
 
     def result(self, case, port, seg):
         mode = {"second_pass": True} if self.stim.mode else {}
-        return rpe_model.run_packet(self.graph, case.data, port, case.err, 1 if seg == 1 else 0, case.hold,
+        return rpe_model.run_packet(self.graph, case.data, port, case.err, model_segment(seg), case.hold,
                                     self.epoch, faults=self.faults, **mode)
 
     def send(self, case):
         rng = self.stim.rng
         port = rng.randrange(16) if case.port is None else case.port
-        seg = rng.choice(["a", "a", 0, 1]) if case.seg is None else case.seg
+        seg = rng.choice(["a", "a", *SEGMENT_LIST]) if case.seg is None else case.seg
         result = self.result(case, port, seg)
         seen = outcome(result)
         if seen != intended(case):
@@ -731,15 +731,18 @@ def ip_length_graph():
 def cut_cases(rng):
     """Long packets cut by the block after HOLD_WAIT idle cycles, the outer check unverified."""
     cases = []
+    # start beats that hold at most the head window, so that a 300-byte frame is cut too
+    short_starts = [seg for seg in SEGMENT_LIST if rpe_model.start_beat_bytes(seg) <= rpe_model.WINDOW_BYTES]
     for size in (300, 1000, 1514):
         for version in (4, 6):
             for delta in (1, 0, -20):
                 data = outer_frame(rng, version, size, delta)
                 cases.append(passing(f"outer ipv{version}, {size}-byte frame cut by the block, ip end {delta:+d}",
-                                     data, iplen=IPLEN_UNVERIFIED, hold=30, seg=rng.choice([0, 1])))
+                                     data, iplen=IPLEN_UNVERIFIED, hold=30, seg=rng.choice(short_starts)))
                 cases.append(passing("a short packet after it", outer_frame(rng, version, 100, 0), seg=0))
         data = payload_length(pad_to(rng, ether(rng) / ipv6(rng) / tcp(rng, []), size), 0)
-        cases.append(passing(f"ipv6 payload length 0, {size}-byte frame cut by the block", data, hold=30, seg=0))
+        cases.append(passing(f"ipv6 payload length 0, {size}-byte frame cut by the block", data, hold=30,
+                             seg=short_starts[0]))
         cases.append(passing("a short packet after it", outer_frame(rng, 4, 64, 0), seg=0))
     return cases
 
@@ -1567,10 +1570,10 @@ def test_random_valid(folder):
         data = pad_to(rng, data[:size], size)
         if rng.randrange(8) == 0:
             data = outer_past(rng, pkt, data)
-        seg = rng.choice(["a", "a", 0, 1])
+        seg = rng.choice(["a", "a", *SEGMENT_LIST])
         port = rng.randrange(16)
         err = 1 if rng.randrange(50) == 0 else 0
-        tally.add(rpe_model.run_packet(graph, data, port, err, 1 if seg == 1 else 0, epoch=epoch))
+        tally.add(rpe_model.run_packet(graph, data, port, err, model_segment(seg), epoch=epoch))
         stim.packet(data, [(graph, epoch)], port=port, err=err, seg=seg)
     stim.drain()
     stim.check_stats()
