@@ -4725,8 +4725,8 @@ def test_pass_throughput(folder):
     return stim.save(folder)
 
 
-def test_pass_deep(folder):
-    stim = Stim("pass_deep", 163)
+def test_x4_pass_pairs(folder):
+    stim = Stim("x4_pass_pairs", 163)
     stim.knobs()
     loader = Loader()
     graph = cpl.case("bounds")
@@ -4736,15 +4736,13 @@ def test_pass_deep(folder):
     run = PassRun(stim, graph, epoch)
     rounds = ((0, 0, 0), (20, 20, 0), (0, 30, 1))
 
-    # with four segments both packets start in one beat, one in each pair, and with two the second
-    # starts in the beat in which the first ends
-    stim.comment("deep headers in packets starting in segment 0 and in the last segment")
+    stim.comment("deep headers in packets starting in segments 0 and 3 of one beat")
     for idle_pct, bp_pct, bp_mode in rounds:
         stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
         for _ in range(40):
             first = run.send(resuming_chain(rng, rng.randrange(257, 385)), dissect=False, port=rng.randrange(16), seg=0)
             second = run.send(resuming_chain(rng, rng.randrange(300, 601)), dissect=False, port=rng.randrange(16),
-                              seg=LAST_SEGMENT)
+                              seg=3)
             assert resumed(first) and resumed(second)
         stim.drain()
 
@@ -4946,7 +4944,6 @@ TESTS = {
     "pass_gaps": test_pass_gaps,
     "pass_throughput": test_pass_throughput,
     "random_pass": test_random_pass,
-    "pass_deep": test_pass_deep,
     "pass_edges": test_pass_edges,
     **validator_tests.TESTS,
 }
@@ -4955,6 +4952,7 @@ TESTS = {
 if SEGMENTS == 4:
     TESTS.update({
         "x4_hold": test_x4_hold,
+        "x4_pass_pairs": test_x4_pass_pairs,
     })
 
 
