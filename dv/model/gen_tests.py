@@ -6,6 +6,7 @@ import os
 import random
 import sys
 import tempfile
+from collections import Counter
 
 sys.dont_write_bytecode = True
 from pathlib import Path
@@ -173,6 +174,27 @@ class Stim:
         path = Path(folder) / f"{self.name}.stim"
         path.write_text("\n".join(self.lines) + "\n")
         return path
+
+
+def packet_runs(lines):
+    """Lengths and placements of the packets queued back to back, run by run between other commands."""
+    runs = [[]]
+    for line in lines:
+        if line[0] == "P":
+            fields = line.split()
+            runs[-1].append((len(fields[6]) // 2, fields[4] if fields[4] == "a" else int(fields[4])))
+        elif line[0] not in "ENCVHM#":
+            runs.append([])
+    return [(run, rpe_model.place(run)) for run in runs if run]
+
+
+def beats_with_ends(lines, count):
+    """Beats that hold count ends, as packed by the receive driver."""
+    beats = 0
+    for _, places in packet_runs(lines):
+        ends = Counter(where.end_beat for where in places)
+        beats += sum(1 for number in ends.values() if number == count)
+    return beats
 
 
 # steering hash, read from the status word and checked against the interface rules
@@ -3119,6 +3141,8 @@ def test_csum_placement(folder):
             send(rng.choice([60, 64, 64, 100, 128, 129, 200, 255, 256, 257, 300, 383, 384, 385, 500, 640, 1000,
                              1519, 3000]), rng.choice(["a", "a", "a", *SEGMENT_LIST]))
         stim.drain()
+    if SEGMENTS > 2:
+        assert beats_with_ends(stim.lines, 4) >= 24, beats_with_ends(stim.lines, 4)
     stim.check_stats()
     return stim.save(folder)
 
@@ -4761,6 +4785,16 @@ def test_x4_pass_pairs(folder):
         run.send(resuming_chain(rng, total), dissect=False, port=rng.randrange(16),
                  seg=rng.choice(["a", "a", *SEGMENT_LIST]))
     stim.drain()
+
+    # pairs of full-window heads in one beat, one in each pair of segments
+    pairs = 0
+    for run, places in packet_runs(stim.lines):
+        heads = {}
+        for (length, _), where in zip(run, places):
+            if length > rpe_model.WINDOW_BYTES:
+                heads.setdefault(where.beat, []).append(where.pass_lane)
+        pairs += sum(1 for lanes in heads.values() if lanes == [0, 1])
+    assert pairs >= 120, pairs
     stim.check_stats()
     return stim.save(folder)
 
