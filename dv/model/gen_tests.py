@@ -4637,11 +4637,18 @@ def deep_chain(rng, total):
                      total)
 
 
-def resuming_chain(rng, total):
-    """A gap chain whose second blob crosses byte 256, so the walk resumes when total is above 256."""
+def resuming_chain(rng, total, inside=False):
+    """A gap chain whose second blob crosses byte 256, so the walk resumes when total is above 256.
+
+    inside keeps the blob and the end byte inside the packet and the second window.
+    """
     if rpe_config.STAGES < 3:
+        if inside:
+            return gap_chain(rng, 14, rng.randrange(243, min(total - 14, 256)), total)
         return gap_chain(rng, 14, rng.choice([243, 250, 255, 257, 300]), total)
     lead = rng.choice([14, 100, 200, 229, 250])
+    if inside:
+        return gap_chain(rng, lead, rng.randrange(257 - lead, min(total - lead, 256)), total)
     return gap_chain(rng, lead, rng.randrange(257 - lead, 420 - lead), total)
 
 
@@ -4763,11 +4770,15 @@ def test_x4_pass_pairs(folder):
     stim.comment("deep headers in packets starting in segments 0 and 3 of one beat")
     for idle_pct, bp_pct, bp_mode in rounds:
         stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
-        for _ in range(40):
-            first = run.send(resuming_chain(rng, rng.randrange(257, 385)), dissect=False, port=rng.randrange(16), seg=0)
-            second = run.send(resuming_chain(rng, rng.randrange(300, 601)), dissect=False, port=rng.randrange(16),
-                              seg=3)
+        for index in range(40):
+            inside = index % 4 != 3
+            first = run.send(resuming_chain(rng, rng.randrange(258, 385), inside), dissect=False,
+                             port=rng.randrange(16), seg=0)
+            second = run.send(resuming_chain(rng, rng.randrange(300, 601), inside), dissect=False,
+                              port=rng.randrange(16), seg=3)
             assert resumed(first) and resumed(second)
+            for result in (first, second) if inside else ():
+                assert result.exception not in (rpe_model.LENGTH, rpe_model.TRUNCATED), result.exception
         stim.drain()
 
     stim.comment("back to back 300- to 600-byte frames starting in every segment")
