@@ -1,16 +1,16 @@
 module rpe_tb_coverage
   import rpe_tb_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         s_axis_tvalid,
-    input logic [  1:0] s_axis_tsop,
-    input logic [  1:0] s_axis_teop,
-    input logic         m_axis_tvalid,
-    input logic         m_axis_tready,
-    input logic [  1:0] m_axis_tsop,
-    input logic [  1:0] m_axis_teop,
-    input logic         advance
+    input logic                clk,
+    input logic                rst_n,
+    input logic                s_axis_tvalid,
+    input logic [SEGMENTS-1:0] s_axis_tsop,
+    input logic [SEGMENTS-1:0] s_axis_teop,
+    input logic                m_axis_tvalid,
+    input logic                m_axis_tready,
+    input logic [SEGMENTS-1:0] m_axis_tsop,
+    input logic [SEGMENTS-1:0] m_axis_teop,
+    input logic                advance
 );
   localparam int HISTORY = 1024;
   localparam int EXC_ENCAP_LIMIT = 8;
@@ -75,7 +75,7 @@ module rpe_tb_coverage
 
   covergroup cg_framing;
     cp_side: coverpoint side {bins receive = {0}; bins transmit = {1};}
-    cp_segment: coverpoint segment {bins segment[] = {[0 : 1]};}
+    cp_segment: coverpoint segment {bins segment[] = {[0 : SEGMENTS - 1]};}
     cp_framing: coverpoint framing {
       bins start = {2'b10};
       bins end_of_packet = {2'b01};
@@ -86,7 +86,7 @@ module rpe_tb_coverage
   endgroup
 
   covergroup cg_packet;
-    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : SEGMENTS - 1]};}
     cp_exception: coverpoint exception {bins code[] = {[0 : 13]};}
     cp_depth: coverpoint depth {bins depth[] = {[0 : 3]};}
     cp_epoch: coverpoint epoch {bins epoch[] = {[0 : 1]};}
@@ -130,7 +130,7 @@ module rpe_tb_coverage
   endgroup
 
   covergroup cg_checksum;
-    cp_segment: coverpoint segment {bins segment[] = {[0 : 1]};}
+    cp_segment: coverpoint segment {bins segment[] = {[0 : SEGMENTS - 1]};}
     cp_l4_first: coverpoint l4_first {bins result[] = {[0 : 3]};}
     cp_l4_second: coverpoint l4_second {bins result[] = {[0 : 3]};}
     cp_ip4_first: coverpoint ip4_first {bins result[] = {[0 : 2]};}
@@ -167,13 +167,13 @@ module rpe_tb_coverage
       bins vxlan_reserved = {8'h62};
       bins geneve_version = {8'h71};
     }
-    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : SEGMENTS - 1]};}
     x_validator_lane: cross cp_validator, cp_lane;
   endgroup
 
   covergroup cg_hash;
     cp_valid: coverpoint hash_valid {bins none = {0}; bins valid = {1};}
-    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : SEGMENTS - 1]};}
     cp_stalled: coverpoint stalled {bins free = {0}; bins stalled = {1};}
     x_valid_lane: cross cp_valid, cp_lane;
     x_valid_stalled: cross cp_valid, cp_stalled;
@@ -193,7 +193,7 @@ module rpe_tb_coverage
       bins frame2 = {3};
       bins current = {4};
     }
-    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : SEGMENTS - 1]};}
     x_area_lane: cross cp_area, cp_lane;
   endgroup
 
@@ -212,7 +212,7 @@ module rpe_tb_coverage
       bins truncated = {2};
       bins other = {3};
     }
-    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : SEGMENTS - 1]};}
     x_end_mode: cross cp_end, cp_mode;
     x_resumed_lane: cross cp_resumed, cp_lane;
   endgroup
@@ -240,7 +240,7 @@ module rpe_tb_coverage
       bins truncated = {2};
       bins other = {3};
     }
-    cp_lane: coverpoint lane {bins lane[] = {[0 : 1]};}
+    cp_lane: coverpoint lane {bins lane[] = {[0 : SEGMENTS - 1]};}
     cp_stalled: coverpoint stalled {bins free = {0}; bins stalled = {1};}
     x_end_lane: cross cp_end, cp_lane;
     x_end_stalled: cross cp_end, cp_stalled;
@@ -269,9 +269,9 @@ module rpe_tb_coverage
     if (rst_n && m_axis_tvalid) sample_framing(1, m_axis_tsop, m_axis_teop, !m_axis_tready);
   end
 
-  function automatic void sample_framing(int port_side, logic [1:0] sop, logic [1:0] eop,
-                                         bit held);
-    for (int s = 0; s < 2; s++) begin
+  function automatic void sample_framing(int port_side, logic [SEGMENTS-1:0] sop,
+                                         logic [SEGMENTS-1:0] eop, bit held);
+    for (int s = 0; s < SEGMENTS; s++) begin
       side = port_side;
       segment = s;
       framing = {sop[s], eop[s]};

@@ -1,6 +1,8 @@
 package rpe_tb_pkg;
 
+  localparam int SEGMENTS = rpe_pkg::SEGMENTS;
   localparam int SEG_BYTES = 128;
+  localparam int BEAT_BITS = 8 * SEG_BYTES * SEGMENTS;
   localparam int MD_BITS = 1024;
   localparam int STATUS_BITS = 384;
   localparam int LATENCY = rpe_pkg::LATENCY;

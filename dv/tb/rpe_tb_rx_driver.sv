@@ -4,19 +4,19 @@ module rpe_tb_rx_driver
     input logic clk,
     input logic rst_n,
 
-    output logic          s_axis_tvalid,
-    input  logic          s_axis_tready,
-    output logic [2047:0] s_axis_tdata,
-    output logic [   1:0] s_axis_tsop,
-    output logic [   1:0] s_axis_teop,
-    output logic [  15:0] s_axis_tcount,
-    output logic [   1:0] s_axis_terr,
-    output logic [   7:0] s_axis_tport
+    output logic                  s_axis_tvalid,
+    input  logic                  s_axis_tready,
+    output logic [ BEAT_BITS-1:0] s_axis_tdata,
+    output logic [  SEGMENTS-1:0] s_axis_tsop,
+    output logic [  SEGMENTS-1:0] s_axis_teop,
+    output logic [8*SEGMENTS-1:0] s_axis_tcount,
+    output logic [  SEGMENTS-1:0] s_axis_terr,
+    output logic [4*SEGMENTS-1:0] s_axis_tport
 );
 
   // token bucket in units of 1/3072 byte, so that one cycle earns rate_gbps * 1000
   localparam longint TOKEN_SCALE = 3072;
-  localparam longint TOKEN_CAP = 600 * TOKEN_SCALE;
+  localparam longint TOKEN_CAP = 300 * SEGMENTS * TOKEN_SCALE;
 
   tb_packet current;
   int offset;
@@ -30,10 +30,10 @@ module rpe_tb_rx_driver
   endfunction
 
   task automatic junk();
-    for (int i = 0; i < 64; i++) s_axis_tdata[32*i+:32] = rng_rx.next();
-    s_axis_tcount = 16'(rng_rx.next());
-    s_axis_terr = 2'(rng_rx.next());
-    s_axis_tport = 8'(rng_rx.next());
+    for (int i = 0; i < BEAT_BITS / 32; i++) s_axis_tdata[32*i+:32] = rng_rx.next();
+    s_axis_tcount = (8 * SEGMENTS)'(rng_rx.next());
+    s_axis_terr = SEGMENTS'(rng_rx.next());
+    s_axis_tport = (4 * SEGMENTS)'(rng_rx.next());
     s_axis_tsop = '0;
     s_axis_teop = '0;
   endtask
@@ -52,10 +52,10 @@ module rpe_tb_rx_driver
       return;
     end
 
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < SEGMENTS; s++) begin
       if (current == null && rx_queue.size() != 0 && !rx_queue[0].stray) begin
         tb_packet next_packet = rx_queue[0];
-        if (!(next_packet.seg == 1 && s == 0) && !(next_packet.seg == 0 && s == 1)) begin
+        if (next_packet.seg < 0 || next_packet.seg == s) begin
           void'(rx_queue.pop_front());
           current = next_packet;
           offset = 0;

@@ -4,25 +4,25 @@ module rpe_tb_tx_monitor
     input logic clk,
     input logic rst_n,
 
-    input  logic          m_axis_tvalid,
-    output logic          m_axis_tready,
-    input  logic [2047:0] m_axis_tdata,
-    input  logic [   1:0] m_axis_tsop,
-    input  logic [   1:0] m_axis_teop,
-    input  logic [  15:0] m_axis_tcount,
-    input  logic [   1:0] m_axis_terr,
-    input  logic [   7:0] m_axis_tport,
-    input  logic [   1:0] m_axis_ttrunc,
-    input  logic [2047:0] m_axis_tmeta,
-    input  logic [ 767:0] m_axis_tstatus,
-    input  logic [   7:0] m_axis_tl4,
-    input  logic [   3:0] m_axis_tiplen,
+    input  logic                            m_axis_tvalid,
+    output logic                            m_axis_tready,
+    input  logic [           BEAT_BITS-1:0] m_axis_tdata,
+    input  logic [            SEGMENTS-1:0] m_axis_tsop,
+    input  logic [            SEGMENTS-1:0] m_axis_teop,
+    input  logic [          8*SEGMENTS-1:0] m_axis_tcount,
+    input  logic [            SEGMENTS-1:0] m_axis_terr,
+    input  logic [          4*SEGMENTS-1:0] m_axis_tport,
+    input  logic [            SEGMENTS-1:0] m_axis_ttrunc,
+    input  logic [    MD_BITS*SEGMENTS-1:0] m_axis_tmeta,
+    input  logic [STATUS_BITS*SEGMENTS-1:0] m_axis_tstatus,
+    input  logic [          4*SEGMENTS-1:0] m_axis_tl4,
+    input  logic [          2*SEGMENTS-1:0] m_axis_tiplen,
 
-    input logic       advance,
-    input logic [1:0] admit
+    input logic                advance,
+    input logic [SEGMENTS-1:0] admit
 );
 
-  localparam int BEAT_FIELDS = 2048 + 2 + 2 + 16 + 2 + 8 + 2 + 2048 + 768 + 8 + 4;
+  localparam int BEAT_FIELDS = BEAT_BITS + SEGMENTS * (1 + 1 + 8 + 1 + 4 + 1 + MD_BITS + STATUS_BITS + 4 + 2);
 
   class tb_admission;
     longint cycle;
@@ -30,9 +30,8 @@ module rpe_tb_tx_monitor
     bit frozen;
   endclass
 
-  tb_admission admissions_0[$];
-  tb_admission admissions_1[$];
-  tb_admission presented[2];
+  tb_admission admissions[SEGMENTS][$];
+  tb_admission presented[SEGMENTS];
 
   longint unstalled;
   logic [15:0] advance_history;
@@ -71,14 +70,16 @@ module rpe_tb_tx_monitor
   endfunction
 
   function automatic int pending_admissions();
-    return admissions_0.size() + admissions_1.size();
+    int total = 0;
+    for (int s = 0; s < SEGMENTS; s++) total += admissions[s].size();
+    return total;
   endfunction
 
   function automatic void clear();
-    admissions_0.delete();
-    admissions_1.delete();
-    presented[0] = null;
-    presented[1] = null;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      admissions[s].delete();
+      presented[s] = null;
+    end
     open = 0;
     open_packet = null;
     got.delete();
@@ -125,8 +126,7 @@ module rpe_tb_tx_monitor
       unstalled_seen++;
       if (unstalled_seen >= 3) break;
     end
-    if (s == 0) admissions_0.push_back(admission);
-    else admissions_1.push_back(admission);
+    admissions[s].push_back(admission);
   endfunction
 
   function automatic void cover_commit(longint admit_cycle, bit frozen);
@@ -319,7 +319,7 @@ module rpe_tb_tx_monitor
 
   function automatic void take_beat();
     bit used = 0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < SEGMENTS; s++) begin
       logic [MD_BITS-1:0] md = m_axis_tmeta[MD_BITS*s+:MD_BITS];
       logic [STATUS_BITS-1:0] status = m_axis_tstatus[STATUS_BITS*s+:STATUS_BITS];
       if (!m_axis_tsop[s] && (md != '0 || status != '0))
@@ -370,7 +370,7 @@ module rpe_tb_tx_monitor
       advance_history = '0;
     end else begin
       if (advance) unstalled++;
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < SEGMENTS; s++) begin
         if (admit[s]) begin
           if (!advance) fail($sformatf("admit[%0d] in a stalled cycle", s));
           note_admission(s);
@@ -384,11 +384,10 @@ module rpe_tb_tx_monitor
       end
 
       if (m_axis_tvalid && !refused) begin
-        for (int s = 0; s < 2; s++) begin
+        for (int s = 0; s < SEGMENTS; s++) begin
           presented[s] = null;
           if (m_axis_tsop[s]) begin
-            if (s == 0 && admissions_0.size() != 0) presented[s] = admissions_0.pop_front();
-            else if (s == 1 && admissions_1.size() != 0) presented[s] = admissions_1.pop_front();
+            if (admissions[s].size() != 0) presented[s] = admissions[s].pop_front();
             if (presented[s] == null) fail($sformatf("start in segment %0d without admission", s));
             else record_latency(presented[s]);
           end

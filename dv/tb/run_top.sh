@@ -15,6 +15,14 @@ case "${RPE_CONFIG:-full}" in
     exit 2
     ;;
 esac
+case "${RPE_SEGMENTS:-2}" in
+  2) ;;
+  4) defines="$defines +define+RPE_CONFIG_800G" ;;
+  *)
+    echo "unknown RPE_SEGMENTS $RPE_SEGMENTS" >&2
+    exit 2
+    ;;
+esac
 
 rtl_list() {
   if [ -n "$RTL_F" ]; then

@@ -8,28 +8,28 @@ module tb_top;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  logic          s_axis_tvalid;
-  logic          s_axis_tready;
-  logic [2047:0] s_axis_tdata;
-  logic [   1:0] s_axis_tsop;
-  logic [   1:0] s_axis_teop;
-  logic [  15:0] s_axis_tcount;
-  logic [   1:0] s_axis_terr;
-  logic [   7:0] s_axis_tport;
+  logic                            s_axis_tvalid;
+  logic                            s_axis_tready;
+  logic [           BEAT_BITS-1:0] s_axis_tdata;
+  logic [            SEGMENTS-1:0] s_axis_tsop;
+  logic [            SEGMENTS-1:0] s_axis_teop;
+  logic [          8*SEGMENTS-1:0] s_axis_tcount;
+  logic [            SEGMENTS-1:0] s_axis_terr;
+  logic [          4*SEGMENTS-1:0] s_axis_tport;
 
-  logic          m_axis_tvalid;
-  logic          m_axis_tready;
-  logic [2047:0] m_axis_tdata;
-  logic [   1:0] m_axis_tsop;
-  logic [   1:0] m_axis_teop;
-  logic [  15:0] m_axis_tcount;
-  logic [   1:0] m_axis_terr;
-  logic [   7:0] m_axis_tport;
-  logic [   1:0] m_axis_ttrunc;
-  logic [2047:0] m_axis_tmeta;
-  logic [ 767:0] m_axis_tstatus;
-  logic [   7:0] m_axis_tl4;
-  logic [   3:0] m_axis_tiplen;
+  logic                            m_axis_tvalid;
+  logic                            m_axis_tready;
+  logic [           BEAT_BITS-1:0] m_axis_tdata;
+  logic [            SEGMENTS-1:0] m_axis_tsop;
+  logic [            SEGMENTS-1:0] m_axis_teop;
+  logic [          8*SEGMENTS-1:0] m_axis_tcount;
+  logic [            SEGMENTS-1:0] m_axis_terr;
+  logic [          4*SEGMENTS-1:0] m_axis_tport;
+  logic [            SEGMENTS-1:0] m_axis_ttrunc;
+  logic [    MD_BITS*SEGMENTS-1:0] m_axis_tmeta;
+  logic [STATUS_BITS*SEGMENTS-1:0] m_axis_tstatus;
+  logic [          4*SEGMENTS-1:0] m_axis_tl4;
+  logic [          2*SEGMENTS-1:0] m_axis_tiplen;
 
   logic        s_axil_awvalid;
   logic        s_axil_awready;
@@ -235,6 +235,32 @@ module tb_top;
       admit_last_cycle <= cycle;
     end
     if (irq_trace_enable) irq_trace[cycle] = irq;
+  end
+
+  // Every start beat is admitted whole in one cycle. A dropped start cannot be told from the
+  // ports, so the check stops for the rest of the run once a drop is possible.
+  logic [SEGMENTS-1:0] start_beats[$];
+  bit start_check = 1;
+  bit full_beat_cov[6];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_beats.delete();
+    end else begin
+      if (tolerate_drops || dropped_expected != 0) start_check = 0;
+      if (s_axis_tvalid && s_axis_tready && s_axis_tsop != 0) start_beats.push_back(s_axis_tsop);
+      if (dut.admit != 0 && start_check) begin
+        if (start_beats.size() == 0) fail($sformatf("admit %b without a start beat", dut.admit));
+        else if (dut.admit != start_beats[0])
+          fail($sformatf("admit %b for the start beat %b", dut.admit, start_beats[0]));
+        if (start_beats.size() != 0) void'(start_beats.pop_front());
+      end
+      if (cov_enable && dut.admit == '1) begin
+        longint latest = -1;
+        foreach (commit_cycles[i]) if (commit_cycles[i] <= cycle) latest = commit_cycles[i];
+        if (latest >= 0 && cycle - latest <= 5) full_beat_cov[cycle-latest] = 1;
+      end
+    end
   end
 
   // watchdog
@@ -705,12 +731,10 @@ module tb_top;
         packet.port = fields[2].atohex();
         packet.err = fields[3] == "1";
         packet.open_end = fields[3] == "o";
-        case (fields[4])
-          "0": packet.seg = 0;
-          "1": packet.seg = 1;
-          "a": packet.seg = -1;
-          default: ok = 0;
-        endcase
+        if (fields[4] == "a") packet.seg = -1;
+        else if (is_decimal(fields[4]) && fields[4].len() == 1 && fields[4].atoi() < SEGMENTS)
+          packet.seg = fields[4].atoi();
+        else ok = 0;
         packet.hold = hold_text.atoi();
         if (!ok || !hex_bytes(fields[6], packet.data) || packet.data.size() == 0) begin
           ok = 0;
@@ -842,7 +866,7 @@ module tb_top;
   // queue copies of the pool until they fill the given number of beats
   function automatic void copy_pool(ref tb_packet pool[$], input int beats, input int first);
     int segments = 0;
-    for (int i = 0; segments < 2 * beats; i++) begin
+    for (int i = 0; segments < SEGMENTS * beats; i++) begin
       tb_packet packet = pool[(first+i)%pool.size()].copy();
       packet.seg = -1;
       packet.hold = 0;
@@ -900,6 +924,15 @@ module tb_top;
         if (!commit_cov[k][frozen])
           fail($sformatf("no admission at commit offset %0d with freeze %0d", k, frozen));
     $display("commit offsets covered, admissions at c to c+5 with and without a freeze");
+    begin
+      string offsets = "";
+      for (int k = 0; k < 6; k++) if (full_beat_cov[k]) offsets = {offsets, $sformatf(" %0d", k)};
+      $display("start beats of %0d packets admitted at commit offsets:%s", SEGMENTS, offsets);
+      // the first admission under the new epoch and the last under the old one
+      if (SEGMENTS > 2 && !(full_beat_cov[COMMIT_DELAY-1] && full_beat_cov[COMMIT_DELAY]))
+        fail($sformatf("no start beat of %0d packets admitted at commit offsets %0d and %0d",
+                       SEGMENTS, COMMIT_DELAY - 1, COMMIT_DELAY));
+    end
   endtask
 
   task automatic directed_drain();
