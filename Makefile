@@ -40,13 +40,20 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 # top-level tests of the small configuration, run in the test stage as small_<test>
 SMALL_TESTS ?= five_tuple pass_gaps csum_placement
 SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
+# top-level tests of the small 800GbE build, run in the test stage as x4s_<test>
+X4S_TESTS ?= five_tuple random random_pass overflow hold commit_offsets csum_layers csum_jumbo \
+	csum_placement csum_errors csum_overflow pass_deep stats throughput linerate
+X4S_STAGE_TESTS := $(addprefix x4s_,$(X4S_TESTS))
+# top-level tests of the full-size 800GbE build, run by make test-800g only
+X4_TESTS ?= five_tuple random throughput linerate
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
 UNIT_TESTS := $(addprefix unit_,$(UNITS))
 PY_TESTS := model_selftest dissect_check
 HEADER_TESTS := regs_header regs_pkg
-ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS) $(SMALL_STAGE_TESTS)
+ALL_TESTS := $(HEADER_TESTS) $(PY_TESTS) $(UNIT_TESTS) gen_tests $(TOP_TESTS) $(SMALL_STAGE_TESTS) \
+	$(X4S_STAGE_TESTS)
 
 # Every Verilator build compiles through one ccache, mutant copies included. Unit
 # testbenches turn output grouping off and split files small, so that a change to
@@ -95,8 +102,8 @@ cpu_format = TIMEFORMAT="$(1) %U %S %R"
 record = set +e; $(call cpu_format,$(1)); { time { ( set -e; $(2) ) > $(RESULTS)/$(1).log 2>&1; }; } 2>> $(CPU_LOG); \
 	echo "EXIT $$?" >> $(RESULTS)/$(1).log
 
-.PHONY: all lint lint-lists elab test test-small formal summary synth macro-test mutants draw-mutants \
-	clean FORCE
+.PHONY: all lint lint-lists elab test test-small test-800g formal summary synth macro-test mutants \
+	draw-mutants clean FORCE
 
 all: lint elab test
 
@@ -116,6 +123,9 @@ lint: lint-lists
 	run verilator_small $(SIDE_PRIORITY) verilator --lint-only -Wall +define+RPE_CONFIG_SMALL --top-module $(TOP) $(VLT) \
 		-f $(RTL_F) -f $(CHECKERS_F); \
 	run slang_small $(SIDE_PRIORITY) slang --top $(TOP) -Werror -DRPE_CONFIG_SMALL -f $(RTL_F) -f $(CHECKERS_F); \
+	run verilator_800g $(SIDE_PRIORITY) verilator --lint-only -Wall +define+RPE_CONFIG_800G --top-module $(TOP) $(VLT) \
+		-f $(RTL_F) -f $(CHECKERS_F); \
+	run slang_800g $(SIDE_PRIORITY) slang --top $(TOP) -Werror -DRPE_CONFIG_800G -f $(RTL_F) -f $(CHECKERS_F); \
 	exit $$status
 
 # every rtl source is listed once, and every listed file exists
@@ -149,6 +159,11 @@ ELAB_STAGES := $(shell sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' rtl/rpe_pkg
 ELAB_JOBS ?= top md_assemble md_merge_part md_merge_region tlv parse_stage_0 parse_stage_1
 ELAB_top := --top rpe_top --blackboxed-module rpe_md_assemble --blackboxed-module rpe_parse_stage \
 	--blackboxed-module rpe_tlv
+# The 800GbE build changes no module that the other jobs cut out, so its own list holds the
+# top alone. Its jobs run beside those of ELAB_JOBS.
+ELAB_800G_JOBS ?= top_800g
+ELAB_top_800g := --top rpe_top -DRPE_CONFIG_800G --blackboxed-module rpe_md_assemble \
+	--blackboxed-module rpe_parse_stage --blackboxed-module rpe_tlv
 ELAB_md_assemble := --top rpe_md_assemble --allow-toplevel-iface-ports --blackboxed-module rpe_md_merge
 ELAB_md_merge_part := --top rpe_md_merge -G LEAVES=12 -G MARKS=3
 ELAB_md_merge_region := --top rpe_md_merge -G LEAVES=16 -G MARKS=1
@@ -173,10 +188,10 @@ elab:
 	@test -n "$(ELAB_STAGES)" || { echo "elab: no CONFIG_STAGES found in rtl/rpe_pkg.sv"; exit 1; }
 	@mkdir -p $(BUILD)/elab
 	@start=$$(date +%s); pids=; \
-	$(foreach job,$(ELAB_JOBS),TMPDIR=/tmp $(SIDE_PRIORITY) yosys -q -l $(BUILD)/elab/$(job).log \
+	$(foreach job,$(ELAB_JOBS) $(ELAB_800G_JOBS),TMPDIR=/tmp $(SIDE_PRIORITY) yosys -q -l $(BUILD)/elab/$(job).log \
 		-p "$(call elab_script,$(job))" > /dev/null 2>&1 & pids="$$pids $$!"; ) \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
-	$(foreach job,$(ELAB_JOBS),job=$(job); sets=$(words $(call elab_sets,$(job))); \
+	$(foreach job,$(ELAB_JOBS) $(ELAB_800G_JOBS),job=$(job); sets=$(words $(call elab_sets,$(job))); \
 		log=$(BUILD)/elab/$$job.log; \
 		clean=$$(grep -c 'Found and reported 0 problems' $$log || true); \
 		if test "$$clean" = "$$sets" && ! grep -q '^ERROR' $$log; then \
@@ -201,8 +216,8 @@ TOP_TESTS_FIRST ?= digest epochs linerate pass_throughput random_pass random ran
 UNITS_FIRST ?= md_assemble cfg csum_window pass_handover parse_stage
 in_order = $(filter $(2),$(1)) $(filter-out $(1),$(2))
 UNIT_ORDER := $(call in_order,$(UNITS_FIRST),$(UNITS))
-TEST_ORDER := gen_tests $(addprefix unit_,$(UNIT_ORDER)) $(SMALL_STAGE_TESTS) $(PY_TESTS) $(HEADER_TESTS) \
-	$(call in_order,$(TOP_TESTS_FIRST),$(TOP_TESTS))
+TEST_ORDER := gen_tests $(addprefix unit_,$(UNIT_ORDER)) $(SMALL_STAGE_TESTS) $(X4S_STAGE_TESTS) $(PY_TESTS) \
+	$(HEADER_TESTS) $(call in_order,$(TOP_TESTS_FIRST),$(TOP_TESTS))
 ifneq ($(sort $(TEST_ORDER)),$(sort $(ALL_TESTS)))
 $(error TEST_ORDER does not hold every test exactly)
 endif
@@ -216,10 +231,11 @@ TEST_SEEDS ?=
 seed_logs = $(foreach seed,$(TEST_SEEDS),$(addprefix $(REGRESS)/seed_$(seed)/,$(addsuffix .log,$(1))))
 TEST_GOALS = $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log \
 	$(if $(SMALL_TESTS),$(SMALL)/top/build.stamp $(SMALL)/tests.stamp) \
+	$(if $(X4S_TESTS),$(X4S)/top/build.stamp $(X4S)/tests.stamp) \
 	$(foreach seed,$(TEST_SEEDS),$(REGRESS)/seed_$(seed)/tests.stamp) \
 	$(call test_logs,$(addprefix unit_,$(UNIT_ORDER))) \
 	$(call seed_logs,$(addprefix unit_,$(filter $(REGRESS_UNITS),$(UNIT_ORDER)))) \
-	$(call test_logs,$(SMALL_STAGE_TESTS) $(PY_TESTS) $(HEADER_TESTS)) \
+	$(call test_logs,$(SMALL_STAGE_TESTS) $(X4S_STAGE_TESTS) $(PY_TESTS) $(HEADER_TESTS)) \
 	$(call test_logs,$(filter $(TOP_TESTS),$(TOP_TESTS_FIRST))) \
 	$(call seed_logs,$(call in_order,$(REGRESS_TOP_FIRST),$(REGRESS_TOP))) \
 	$(call test_logs,$(filter-out $(TOP_TESTS_FIRST),$(TOP_TESTS)))
@@ -233,7 +249,7 @@ test:
 
 summary:
 	@$(PYTHON) dv/summarize.py --results $(RESULTS) --known dv/known_failures.txt \
-		--figures $(BUILD)/top/logs $(ALL_TESTS)
+		--figures $(BUILD)/top/logs --figures $(X4S)/top/logs $(ALL_TESTS)
 
 $(RESULTS):
 	@mkdir -p $@
@@ -440,6 +456,65 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(SMALL_STAGE_TESTS))): $(RESULTS)/smal
 			|| { tail -40 $(SMALL)/top/logs/small_$*.log; false; })
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
+# small 800GbE build, with its own testbench build and stimulus
+
+X4S := $(BUILD)/x4s
+X4S_STIM := $(sort $(foreach test,$(X4S_TESTS),$(or $(STIM_OF_$(test)),$(test))))
+X4S_RUN := env RPE_CONFIG=small RPE_SEGMENTS=4 VERILATOR_JOBS=$(VERILATOR_JOBS) TB_BUILD=$(abspath $(X4S)/top) \
+	STIM_DIR=$(abspath $(X4S)/tests) sh dv/tb/run_top.sh
+
+$(X4S)/top/build.stamp: FORCE
+	@mkdir -p $(X4S)/top
+	@rm -f $@
+	@set +e; $(call cpu_format,x4s_build); { time { ( set -e; $(call need,verilator); $(call need_file,dv/tb/run_top.sh); \
+		timeout $(TOP_BUILD_TIMEOUT) $(X4S_RUN) build ) > $(X4S)/top/build.out 2>&1; }; } 2>> $(CPU_LOG) \
+		&& echo ok > $@ || echo failed > $@
+	@echo "small 800GbE testbench build: $$(cat $@)"
+
+$(X4S)/tests.stamp: FORCE
+	@rm -rf $(X4S)/tests $@
+	@mkdir -p $(X4S)/tests
+	@$(call cpu_format,x4s_gen_tests); { time { RPE_CONFIG=small RPE_SEGMENTS=4 $(PYTHON) dv/model/gen_tests.py \
+		--out $(X4S)/tests $(addprefix --test ,$(X4S_STIM)) > $(X4S)/gen_tests.log 2>&1; }; } 2>> $(CPU_LOG) \
+		|| { tail -20 $(X4S)/gen_tests.log; echo "small 800GbE stimulus FAILED"; exit 1; }
+	@touch $@
+
+$(addprefix $(RESULTS)/,$(addsuffix .log,$(X4S_STAGE_TESTS))): $(RESULTS)/x4s_%.log: $(X4S)/top/build.stamp \
+		$(X4S)/tests.stamp FORCE | $(RESULTS)
+	@$(call record,x4s_$*,test "$$(cat $(X4S)/top/build.stamp)" = ok \
+			|| { tail -40 $(X4S)/top/build.out; echo "BUILD-ERROR small 800GbE testbench"; false; }; \
+		test -f $(X4S)/tests/$(or $(STIM_OF_$*),$*).stim \
+			|| { echo "missing stimulus $(X4S)/tests/$(or $(STIM_OF_$*),$*).stim"; false; }; \
+		timeout $(TOP_TIMEOUT) $(X4S_RUN) $* $(SIM_SEED) x4s_$* \
+			|| { tail -40 $(X4S)/top/logs/x4s_$*.log; false; })
+	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
+
+# full-size 800GbE build, outside CI because its testbench build takes more CPU time than CI has
+
+X4 := $(BUILD)/x4
+X4_STIM := $(sort $(foreach test,$(X4_TESTS),$(or $(STIM_OF_$(test)),$(test))))
+X4_RUN := env RPE_SEGMENTS=4 VERILATOR_JOBS=$(TOP_VERILATOR_JOBS) TB_BUILD=$(abspath $(X4)/top) \
+	STIM_DIR=$(abspath $(X4)/tests) sh dv/tb/run_top.sh
+
+test-800g:
+	@$(call need,verilator timeout $(PYTHON))
+	@rm -rf $(X4)/tests $(X4)/results
+	@mkdir -p $(X4)/tests $(X4)/results
+	@RPE_SEGMENTS=4 $(PYTHON) dv/model/gen_tests.py --out $(X4)/tests $(addprefix --test ,$(X4_STIM)) \
+		> $(X4)/gen_tests.log 2>&1 || { tail -20 $(X4)/gen_tests.log; echo "test-800g: stimulus FAILED"; exit 1; }
+	@start=$$(date +%s); \
+	timeout $(TOP_BUILD_TIMEOUT) $(X4_RUN) build > $(X4)/build.out 2>&1 \
+		|| { tail -40 $(X4)/build.out; echo "test-800g: build FAILED"; exit 1; }; \
+	echo "test-800g: testbench built in $$(( $$(date +%s) - start )) s"
+	@status=0; for test in $(X4_TESTS); do \
+		if timeout $(TOP_TIMEOUT) $(X4_RUN) $$test $(SIM_SEED) > /dev/null; then \
+			echo "test-800g: $$test PASS"; \
+		else \
+			tail -20 $(X4)/top/logs/$$test.log; echo "test-800g: $$test FAILED"; status=1; \
+		fi; \
+		grep -h -E '^(latency min|throughput|offered)' $(X4)/top/logs/$$test.log | sed "s/^/test-800g: $$test: /"; \
+	done; exit $$status
+
 # proofs, every dv/formal/<proof>/<name>.sby and each of its tasks run from its own folder
 # into build/formal, FORMAL_JOBS at a time
 
@@ -638,7 +713,7 @@ draw-mutants:
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw \
-		$(BUILD)/small $(BUILD)/formal $(BUILD)/synth $(BUILD)/macro
+		$(BUILD)/small $(BUILD)/x4s $(BUILD)/x4 $(BUILD)/formal $(BUILD)/synth $(BUILD)/macro
 
 FORCE:
 

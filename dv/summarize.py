@@ -58,7 +58,7 @@ def main():
     parser.add_argument("--results", type=pathlib.Path, required=True)
     parser.add_argument("--known", type=pathlib.Path, required=True)
     parser.add_argument("--tail", type=int, default=15)
-    parser.add_argument("--figures", type=pathlib.Path)
+    parser.add_argument("--figures", type=pathlib.Path, action="append", default=[])
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -98,9 +98,9 @@ def main():
     print("\n".join(report))
 
     # measured figures of the top-level tests
-    if args.figures is not None:
+    for folder in args.figures:
         for test in args.tests:
-            log = args.figures / f"{test}.log"
+            log = folder / f"{test}.log"
             if log.exists():
                 for line in log.read_text(errors="replace").splitlines():
                     if FIGURE_LINE.match(line):
