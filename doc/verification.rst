@@ -63,9 +63,10 @@ packet commands is therefore issued while those packets are in flight.
        1 sets the MAC error on its end. ``err`` ``o`` sends the packet
        without an end. Its length must then be a multiple of 128, and the
        next packet must take the next free segment at once, so that
-       normalisation rule 2 closes it. ``seg`` 0 or 1 forces the start
-       segment (segment 0 of that beat stays idle for 1), and ``a`` takes
-       the next free segment, which packs packets back to back. ``hold``
+       normalisation rule 2 closes it. ``seg`` forces the start segment
+       (0 or 1, or 0 to 3 in the 800GbE build), and the segments of that
+       beat before it stay idle. ``a`` takes the next free segment, which
+       packs packets back to back. ``hold``
        is a decimal count of idle cycles inserted right after the packet's
        first beat, for the head gap and missing next beat cases, or
        ``n@b`` for n idle cycles after its beat b, where ``n@0`` inserts
@@ -172,8 +173,8 @@ a packet in the next free segment unless the ``P`` command forces one, and
 after the packet's beat that the ``P`` command names (its start beat unless
 told otherwise) it inserts the ``hold`` idle cycles. Before
 each beat it draws one idle cycle with probability ``idle_pct``. With
-``rate_gbps`` set, a token bucket paces the beats, capped at a little over
-two beats of credit. A packet sent without an end leaves its last segment
+``rate_gbps`` set, a token bucket paces the beats, capped at 300 bytes of
+credit per segment of a beat (600 bytes in the 400GbE build). A packet sent without an end leaves its last segment
 without ``teop``, and a stray beat is a valid beat with neither start nor
 end. Idle segments, the data of idle beats, the bytes past
 a packet's end, and every sideband field that is not meaningful carry
@@ -229,6 +230,14 @@ A commit is recorded in cycle c, the cycle in which the later of its
 address and data handshakes completes, and removed again if it is not
 answered with ``OKAY``. A packet admitted in cycle a is predicted to carry
 the epoch flipped once for every commit with c + 4 <= a.
+
+Every accepted receive beat that holds a start is queued with its start
+bits, and every cycle with ``dut.admit`` set must show exactly the start
+bits of the oldest queued beat, which is then removed. All packets of one
+start beat are therefore admitted in one cycle and share an epoch. A start
+dropped by the skid FIFO cannot be told apart at the ports, so the check
+stops for the rest of a run once a packet without an ``E`` line has been
+sent or an overflow procedure has begun.
 
 Commands and reset
 ------------------
@@ -304,7 +313,10 @@ packets from that file, with their own ``E`` lines.
        trials, 20 of them with ``m_axis_tready`` held low for one to three
        cycles around the commit. Every admission at c to c+5 must be seen
        with and without a stall in the three unstalled cycles before it,
-       and every packet must carry the predicted epoch.
+       and every packet must carry the predicted epoch. The offsets at
+       which a start beat of packets in every segment was admitted are
+       printed, and in the 800GbE build such a beat must be admitted at
+       c+3 (the last admission in the old epoch) and at c+4.
    * - ``drain``
      - ``drain``, else ``commit``
      - After a commit on an idle link and under traffic, a membership
@@ -460,6 +472,62 @@ after ``READ`` while the tables are loaded, m213 on the statistics
 counters, and m024, m152 and m212 on the bound checkers
 (``rpe_parse_stage_checker``, ``rpe_lane_checker`` and
 ``rpe_cfg_checker``).
+
+800GbE build
+============
+
+The testbench takes ``SEGMENTS`` from ``rpe_pkg``, so one set of sources
+builds for two and for four segments per beat. The port widths, the
+driver's segment loop and its random idle data, the monitor's admission
+queues and per-segment sideband checks, and the segment and lane bins of
+the covergroups all follow it. ``dv/tb/run_top.sh`` adds
+``+define+RPE_CONFIG_800G`` when ``RPE_SEGMENTS`` is 4, and the generator
+reads the same variable. At two segments the testbench draws the same
+random streams as before, so every 400GbE test runs exactly as it did.
+
+``make test`` builds the small 800GbE testbench (``RPE_CONFIG=small
+RPE_SEGMENTS=4``) into ``build/x4s/top``, draws its stimulus into
+``build/x4s/tests`` and runs each test of ``X4S_TESTS`` as ``x4s_<test>``,
+so CI runs them. The latency figure is that of the small configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - what it covers
+   * - ``x4s_five_tuple``
+     - the tuple parser on TCP and UDP in every segment
+   * - ``x4s_random``, ``x4s_random_pass``
+     - random graphs and packets packed back to back from every segment,
+       with the second pass off and on
+   * - ``x4s_overflow``
+     - the overflow procedure of `Directed tests`_ on four segments
+   * - ``x4s_hold``
+     - packets starting in segment 3 at every wait up to ``HOLD_WAIT`` and
+       past it, whose windows take segment 0 of the next beat
+   * - ``x4s_commit_offsets``
+     - commits at c to c+5 with start beats of four packets admitted at
+       c+3 and c+4
+   * - ``x4s_csum_layers``, ``x4s_csum_jumbo``, ``x4s_csum_placement``,
+       ``x4s_csum_errors``, ``x4s_csum_overflow``
+     - the checksum tests with up to four ends in one beat
+   * - ``x4s_pass_deep``
+     - deep headers in packets starting in segments 0 and 3 of one beat,
+       and back-to-back frames of 300 to 600 bytes starting in every
+       segment with the second pass on (design review finding 19)
+   * - ``x4s_stats``
+     - the clear under traffic of `Directed tests`_
+   * - ``x4s_throughput``
+     - 40,000 back-to-back 64-byte frames at four per clock, no drop
+   * - ``x4s_linerate``
+     - 64- to 9,216-byte frames offered at 800 Gb/s, no drop
+
+``make test-800g`` builds the full-size 800GbE testbench into
+``build/x4/top`` and runs ``X4_TESTS`` (``five_tuple``, ``random``,
+``throughput`` and ``linerate``) from stimulus drawn with
+``RPE_SEGMENTS=4``, printing the latency and rate lines of each. It is not
+part of CI because its testbench build costs more CPU time than CI has.
 
 Proofs
 ======
@@ -2334,6 +2402,14 @@ boxes.
    * - ``parse_stage_1``
      - ``rpe_parse_stage``, ``PASS`` 1, each ``STAGE``
      - none
+   * - ``top_800g``
+     - ``rpe_top`` with ``RPE_CONFIG_800G``
+     - ``rpe_md_assemble``, ``rpe_parse_stage``, ``rpe_tlv``
+
+The jobs of the 800GbE build are listed apart in ``ELAB_800G_JOBS`` and run
+beside the others. The four-segment build changes no module that a job
+cuts out, so only its top is read again, and a change of ``SEGMENTS`` must
+keep it that way or add the cut module's own job to that list.
 
 Almost all the time of a flat read goes into ``read_slang`` over the merge
 trees and the parse stages, and into ``check`` over the netlist they leave.
