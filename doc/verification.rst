@@ -504,24 +504,27 @@ so CI runs them. The latency figure is that of the small configuration.
    * - ``x4s_overflow``
      - the overflow procedure of `Directed tests`_ on four segments
    * - ``x4s_hold``
-     - packets starting in segment 3 at every wait up to ``HOLD_WAIT`` and
-       past it, whose windows take segment 0 of the next beat
+     - packets starting in segment 3 at every wait from 0 to ``HOLD_WAIT``
+       + 1 and at 30 cycles, alone in their beat and behind three packets,
+       and starts in every segment one cycle short of the wait and at it
+       (stimulus ``x4_hold``)
    * - ``x4s_commit_offsets``
      - commits at c to c+5 with start beats of four packets admitted at
        c+3 and c+4
    * - ``x4s_csum_layers``, ``x4s_csum_jumbo``, ``x4s_csum_placement``,
        ``x4s_csum_errors``, ``x4s_csum_overflow``
      - the checksum tests with up to four ends in one beat
-   * - ``x4s_pass_deep``
-     - deep headers in packets starting in segments 0 and 3 of one beat,
-       and back-to-back frames of 300 to 600 bytes starting in every
-       segment with the second pass on (design review finding 19)
+   * - ``x4s_pass_pairs``
+     - with the second pass on, packets that both resume in segments 0
+       and 3 of one beat, and 1,800 back-to-back frames of 300 to 600
+       bytes that all resume and start in every segment (stimulus
+       ``x4_pass_pairs``, design review finding 19)
    * - ``x4s_stats``
      - the clear under traffic of `Directed tests`_
    * - ``x4s_throughput``
      - 40,000 back-to-back 64-byte frames at four per clock, no drop
    * - ``x4s_linerate``
-     - 64- to 9,216-byte frames offered at 800 Gb/s, no drop
+     - 5,000 frames of 64 to 9,216 bytes offered at 800 Gb/s, no drop
 
 ``make test-800g`` builds the full-size 800GbE testbench into
 ``build/x4/top`` and runs ``X4_TESTS`` (``five_tuple``, ``random``,
