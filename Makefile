@@ -268,7 +268,7 @@ $(RESULTS)/regs_header.log: FORCE | $(RESULTS)
 
 $(RESULTS)/regs_pkg.log: FORCE | $(RESULTS)
 	@mkdir -p $(BUILD)/sw
-	@sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' rtl/rpe_pkg.sv | sed -n -E \
+	@sed -e '/^`ifdef RPE_CONFIG_SMALL/,/^`else/d' -e '/^`ifdef RPE_CONFIG_800G/,/^`else/d' rtl/rpe_pkg.sv | sed -n -E \
 		-e "s/^ *localparam +logic +\[[0-9]+:0\] +([A-Z_0-9]+) *= *[0-9]+'h([0-9a-fA-F_]+);.*/#define PKG_\1 0x\2/p" \
 		-e "s/^ *localparam +int +([A-Z_0-9]+) *= *([0-9]+);.*/#define PKG_\1 \2/p" \
 		-e "s/^ *localparam +int +([A-Z_0-9]+) *= *(CONFIG_[A-Z_0-9]+);.*/#define PKG_\1 PKG_\2/p" \
