@@ -41,12 +41,9 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 SMALL_TESTS ?= five_tuple pass_gaps csum_placement
 SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 # top-level tests of the small 800GbE build, run in the test stage as x4s_<test>
-X4S_TESTS ?= five_tuple random random_pass overflow hold commit_offsets csum_layers csum_jumbo \
-	csum_placement csum_errors csum_overflow pass_pairs stats throughput linerate
+X4S_TESTS ?= five_tuple random random_pass overflow hold x4_hold commit_offsets csum_layers csum_jumbo \
+	csum_placement csum_errors csum_overflow x4_pass_pairs stats throughput linerate
 X4S_STAGE_TESTS := $(addprefix x4s_,$(X4S_TESTS))
-# tests whose four-segment stimulus has a name of its own
-X4_TEST_OF_hold := x4_hold
-X4_TEST_OF_pass_pairs := x4_pass_pairs
 # top-level tests of the full-size 800GbE build, run by make test-800g only
 X4_TESTS ?= five_tuple random throughput linerate
 
@@ -462,9 +459,7 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(SMALL_STAGE_TESTS))): $(RESULTS)/smal
 # small 800GbE build, with its own testbench build and stimulus
 
 X4S := $(BUILD)/x4s
-x4_test = $(or $(X4_TEST_OF_$(1)),$(1))
-x4_stim = $(or $(STIM_OF_$(1)),$(call x4_test,$(1)))
-X4S_STIM := $(sort $(foreach test,$(X4S_TESTS),$(call x4_stim,$(test))))
+X4S_STIM := $(sort $(foreach test,$(X4S_TESTS),$(or $(STIM_OF_$(test)),$(test))))
 X4S_RUN := env RPE_CONFIG=small RPE_SEGMENTS=4 VERILATOR_JOBS=$(VERILATOR_JOBS) TB_BUILD=$(abspath $(X4S)/top) \
 	STIM_DIR=$(abspath $(X4S)/tests) sh dv/tb/run_top.sh
 
@@ -488,16 +483,16 @@ $(addprefix $(RESULTS)/,$(addsuffix .log,$(X4S_STAGE_TESTS))): $(RESULTS)/x4s_%.
 		$(X4S)/tests.stamp FORCE | $(RESULTS)
 	@$(call record,x4s_$*,test "$$(cat $(X4S)/top/build.stamp)" = ok \
 			|| { tail -40 $(X4S)/top/build.out; echo "BUILD-ERROR small 800GbE testbench"; false; }; \
-		test -f $(X4S)/tests/$(call x4_stim,$*).stim \
-			|| { echo "missing stimulus $(X4S)/tests/$(call x4_stim,$*).stim"; false; }; \
-		timeout $(TOP_TIMEOUT) $(X4S_RUN) $(call x4_test,$*) $(SIM_SEED) x4s_$* \
+		test -f $(X4S)/tests/$(or $(STIM_OF_$*),$*).stim \
+			|| { echo "missing stimulus $(X4S)/tests/$(or $(STIM_OF_$*),$*).stim"; false; }; \
+		timeout $(TOP_TIMEOUT) $(X4S_RUN) $* $(SIM_SEED) x4s_$* \
 			|| { tail -40 $(X4S)/top/logs/x4s_$*.log; false; })
 	@grep -E '^\s*TEST ' $@ | tail -1 || echo "$(notdir $(basename $@)): no TEST line"
 
 # full-size 800GbE build, outside CI because its testbench build takes more CPU time than CI has
 
 X4 := $(BUILD)/x4
-X4_STIM := $(sort $(foreach test,$(X4_TESTS),$(call x4_stim,$(test))))
+X4_STIM := $(sort $(foreach test,$(X4_TESTS),$(or $(STIM_OF_$(test)),$(test))))
 X4_RUN := env RPE_SEGMENTS=4 VERILATOR_JOBS=$(TOP_VERILATOR_JOBS) TB_BUILD=$(abspath $(X4)/top) \
 	STIM_DIR=$(abspath $(X4)/tests) sh dv/tb/run_top.sh
 
@@ -513,7 +508,7 @@ test-800g:
 	echo "test-800g: testbench built in $$(( $$(date +%s) - start )) s"
 	@status=0; \
 	$(foreach test,$(X4_TESTS),log=$(X4)/top/logs/$(test).log; start=$$(date +%s); \
-		if timeout $(TOP_TIMEOUT) $(X4_RUN) $(call x4_test,$(test)) $(SIM_SEED) $(test) > /dev/null; then \
+		if timeout $(TOP_TIMEOUT) $(X4_RUN) $(test) $(SIM_SEED) > /dev/null; then \
 			echo "test-800g: $(test) PASS in $$(( $$(date +%s) - start )) s"; \
 		else \
 			tail -20 $$log; echo "test-800g: $(test) FAILED"; status=1; \

@@ -504,21 +504,23 @@ so CI runs them. The latency figure is that of the small configuration.
    * - ``x4s_overflow``
      - the overflow procedure of `Directed tests`_ on four segments
    * - ``x4s_hold``
+     - ``hold`` with the packets that wait for their next beat starting in
+       segment 3, at every wait up to ``HOLD_WAIT`` - 1
+   * - ``x4s_x4_hold``
      - packets starting in segment 3 at every wait from 0 to ``HOLD_WAIT``
        + 1 and at 30 cycles, alone in their beat and behind three packets,
        and starts in every segment one cycle short of the wait and at it
-       (stimulus ``x4_hold``)
    * - ``x4s_commit_offsets``
      - commits at c to c+5 with start beats of four packets admitted at
        c+3 and c+4
    * - ``x4s_csum_layers``, ``x4s_csum_jumbo``, ``x4s_csum_placement``,
        ``x4s_csum_errors``, ``x4s_csum_overflow``
      - the checksum tests with up to four ends in one beat
-   * - ``x4s_pass_pairs``
+   * - ``x4s_x4_pass_pairs``
      - with the second pass on, packets that both resume in segments 0
        and 3 of one beat, and 1,800 back-to-back frames of 300 to 600
-       bytes that all resume and start in every segment (stimulus
-       ``x4_pass_pairs``, design review finding 19)
+       bytes that all resume and start in every segment (design review
+       finding 19)
    * - ``x4s_stats``
      - the clear under traffic of `Directed tests`_
    * - ``x4s_throughput``
