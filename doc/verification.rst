@@ -2315,7 +2315,9 @@ step.
 
 Make runs as many jobs as ``nproc`` reports. Each Verilator build gets half
 of them, and at least two, so that the unit and top-level builds of the test
-stage fit in 24 GB side by side.
+stage fit in 24 GB side by side. The small 800GbE testbench is built in the
+test stage beside the small 400GbE one, and the full-size 800GbE build is
+linted and elaborated but not simulated.
 
 Compiler cache
 --------------
