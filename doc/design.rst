@@ -10,19 +10,22 @@ interfaces listed below.
 
 ::
 
-   s_axis -> rpe_ingress ---------------------------------------------+
-             normalise, skid FIFO, head capture, epoch stamp, root     |
-                 | head_if_0           | head_if_1                   beat_if
-                 v                     v                               |
-              rpe_lane 0            rpe_lane 1                         |
-              12 x rpe_parse_stage, 2 x rpe_tlv, rpe_lane_tail         |
-                 |  ^ match_if_0       |  ^ match_if_1                 |
-                 |  +-- rpe_match_bank (12 x rpe_xmatch) --+           |
-                 | lane_out_0          | lane_out_1                    v
-                 +---------------------+-------------------------> rpe_egress -> m_axis
+   s_axis -> rpe_ingress ----------------------------------------------+
+             normalise, skid FIFO, head capture, epoch stamp, root,    |
+             one deep capture per pair of segments                     |
+                 | head_if[i]                      | deep_if[p]      beat_if
+                 v                                 v                   |
+              g_lane[i].u_lane --> pass_slot --> g_pass[p].u_handover  |
+              (one per segment)                    |                   |
+                 |                                 v                   |
+              g_lane[i].u_lane_delay -- tap --> g_pass[p].u_lane       |
+                 | lane_out[i]                     | pass_out[p]       v
+                 +---------------------------------+-------------> rpe_egress -> m_axis
+              every lane <-> match_if[] <-> rpe_match_bank (12 x rpe_xmatch)
    s_axil -> rpe_cfg -- tbl_if --> rpe_match_bank
                     -- prof_if --> roots to rpe_ingress, profiles to the lanes
                     -- epoch_if <-> admissions and departures
+                    <- packet_report[i] from rpe_egress (parity capture, statistics)
 
 Units and interfaces
 ====================
@@ -38,8 +41,9 @@ modules (``rtl/*_checker.sv``).
    * - unit
      - modules inside it
    * - ``rpe_top``
-     - ``rpe_ingress``, two head lanes and one second-pass lane
-       (``rpe_lane``), ``rpe_pass_handover``, two ``rpe_lane_delay``,
+     - ``rpe_ingress``, one head lane (``rpe_lane``) and one
+       ``rpe_lane_delay`` per segment, one ``rpe_pass_handover`` and one
+       second-pass ``rpe_lane`` per pair of segments,
        ``rpe_match_bank``, ``rpe_egress`` and ``rpe_cfg``
    * - ``rpe_ingress``
      - ``rpe_rx_normalise``, ``rpe_skid_fifo`` (with ``rpe_ram_1r1w``),
@@ -77,6 +81,65 @@ modules (``rtl/*_checker.sv``).
        ``rpe_par_capture``, ``rpe_digest`` (with ``rpe_digest_image``,
        ``rpe_sha256_pad`` and ``rpe_sha256_core``) and ``rpe_stats`` (with
        ``rpe_stats_counter``)
+
+``rpe_top`` takes its counts from the package, so one RTL serves both
+builds. Head lane i (``g_lane[i]``) takes the packets that start in
+segment i, and second-pass lane p (``g_pass[p]``) serves the packets that
+start in segments 2p and 2p + 1 with its own handover and deep capture
+port. In every ``rpe_xmatch`` the match port of head lane i is i and that
+of second-pass lane p is ``LANES`` + p.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - count
+     - constant
+     - 400GbE
+     - 800GbE
+   * - segments per beat
+     - ``SEGMENTS``
+     - 2
+     - 4
+   * - head lanes and lane delays
+     - ``LANES``
+     - 2
+     - 4
+   * - handovers and second-pass lanes
+     - ``PASS_LANES``
+     - 1
+     - 2
+   * - comparator sets and action read ports per ``rpe_xmatch``
+     - ``MATCH_LANES``
+     - 3
+     - 6
+   * - copies of the advance register
+     - ``ADVANCE_COPIES``
+     - 8
+     - 14
+
+A second-pass lane merges onto the partial result of the head lane that
+handed the packet over. Within a pair at most one packet per beat can
+resume, so the lane takes the tap of lane 2p + 1 when that tap holds a
+resumed packet and the tap of lane 2p otherwise. With neither, the lane
+has no valid slot and drops its result.
+
+``rpe_egress`` registers ``advance`` and drives the macro enables of its
+own delay line from it. Every other unit instance (the ingress,
+``rpe_cfg``, each head lane, lane delay, handover and second-pass lane)
+gets its own copy of that register, kept apart in synthesis, so that no
+copy drives the macro pins of more than one unit. ``rpe_top_checker``
+asserts that every copy equals ``advance`` in every cycle.
+
+``rpe_cfg`` and ``rpe_stats`` take one walk report per head lane (the
+report of the packet that starts in that segment, merged with its second
+pass) and one admission and one transmit start and end per segment. The
+statistics capture a cycle's events in registers, count them in a tree of
+adds per node id and a short sum per packet counter (at most four packets
+or 48 node visits per cycle in the 800GbE build), and add the registered
+increment to each 48-bit counter, whose add is split at bit 32 with a
+registered carry. Epoch control counts admissions and departures over
+every segment in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -646,10 +709,11 @@ cycles, that the hash is zero without it, and that both hold while
 Second pass
 ===========
 
-The second pass is built from the lane's own modules. A third
-``rpe_lane`` (parameter ``PASS`` = 1) runs after the head lanes, and every
-``rpe_xmatch`` has a third comparator set and action read port for it.
-With ``PASS_CTRL`` bit 0 clear the third lane never sees a valid slot, the
+The second pass is built from the lane's own modules. One more
+``rpe_lane`` (parameter ``PASS`` = 1) per pair of segments runs after the
+head lanes, and every ``rpe_xmatch`` has a comparator set and action read
+port for each of them. With ``PASS_CTRL`` bit 0 clear no second-pass lane
+ever sees a valid slot, the
 lane output delays are wires, and the payload delay line reads at L + 1,
 so the block is cycle for cycle release 1.2.
 
@@ -664,9 +728,10 @@ so the block is cycle for cycle release 1.2.
        with ``TRUNCATED`` on a full-window packet without a head gap leaves
        the slot as it entered, with ``resumed`` and ``resume_stage`` set.
    * - w + 38
-     - ``rpe_pass_handover`` takes the resumed slot after the last head
-       stage, from either lane. At most one lane holds one in a cycle,
-       because two packets that extend past the window cannot start in one
+     - ``rpe_pass_handover`` of the pair takes the resumed slot after the
+       last head stage, from either lane of its pair. At most one lane of
+       a pair holds one in a cycle, because two packets that extend past
+       the window cannot start in the two segments of one pair in one
        beat.
    * - w + 38 + W
      - after a wait of W cycles (``pass_wait``, 0 here and 25 at the small

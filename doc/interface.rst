@@ -122,6 +122,11 @@ Ports
      - 1
      - level, ``PAR_STATUS`` bits 0 and 1 and their enable
 
+The widths above are those of the 400GbE build. The 800GbE build
+(``RPE_CONFIG_800G``) carries four segments per beat, so every field given
+for segment s is repeated for segments 2 and 3 and each stream port doubles
+in width. Software reads the build from ``CAPS``.
+
 The top-level parameters are ``SKID_DEPTH`` (64) and ``HOLD_WAIT`` (16).
 
 Receive stream
@@ -1522,6 +1527,12 @@ and ``wstrb`` are ignored, and every write is a full word.
      - ``VERSION``
      - RO
      - 31:16 major release, 15:0 minor release, 0x00010004 (release 1.4)
+   * - 0x00c
+     - ``CAPS``
+     - RO
+     - 7:0 segments per beat, 11:8 head lanes, 15:12 second-pass lanes,
+       other bits 0. It reads 0x00001202 in the 400GbE build and
+       0x00002404 in the 800GbE build.
    * - 0x010
      - ``EPOCH``
      - RO
@@ -1782,7 +1793,7 @@ active epoch and setting their idle membership bits, and then writes
 ``COMMIT``.
 
 A commit whose write takes effect in cycle c governs every packet admitted
-in cycle c+4 or later, and no packet admitted earlier. Both packets of one
+in cycle c+4 or later, and no packet admitted earlier. All packets of one
 start beat are admitted in the same cycle and so always share an epoch.
 ``EPOCH`` shows the new active epoch, and the drain as busy, from cycle
 c+1. The drain ends in the first cycle, at c+4 or later, in which no packet
@@ -1857,10 +1868,11 @@ cycles before its start beat is first presented with ``m_axis_tvalid``
 report is taken in that cycle and shows in the registers and ``irq`` from
 the next cycle on. A report that arrives while ``PAR_STATUS`` bit 0 is
 clear sets bit 0 and latches its table, stage and index. A report that
-arrives while bit 0 is set, and the second of two reports in one cycle,
-set bit 1 (overflow). When both lanes report in one cycle, lane 0's report
-is the older one and is latched. Every report adds one to ``PAR_COUNT``,
-which stops at 0xffffffff.
+arrives while bit 0 is set, and every report after the first in one cycle,
+set bit 1 (overflow). Reports of one cycle are ordered by the start segment
+of their packets, so when several arrive together the report of the packet
+in the lowest segment is the older one and is latched. Every report adds
+one to ``PAR_COUNT``, which stops at 0xffffffff.
 
 Bits 0 and 1 of ``PAR_STATUS`` are write-one-to-clear. Writing 1 to bit 0
 clears bit 0 and the table, stage and index fields, writing 1 to bit 1
@@ -1869,8 +1881,8 @@ clears bit 1, and a bit written as 0 keeps its value. A write of
 ``PAR_COUNT`` clears it to 0. A clear and the reports of the same cycle
 take effect in that order, so those reports meet bit 0 as the write left
 it. A report in the cycle of a write that clears bit 0 is thus latched as a
-new first error, and a ``PAR_COUNT`` written in the cycle of one or two
-reports reads 1 or 2 afterwards. ``irq`` is high while ``IRQ_ENABLE`` bit
+new first error, and a ``PAR_COUNT`` written in the cycle of n reports
+reads n afterwards. ``irq`` is high while ``IRQ_ENABLE`` bit
 0 is set and ``PAR_STATUS`` bit 0 or bit 1 is set. A driver that reads
 ``PAR_STATUS`` and writes back exactly the bits it read therefore never
 loses an error reported after its read, because that error leaves bit 0 or
@@ -1893,7 +1905,7 @@ the hold register unchanged.
    * - counter
      - counts
    * - ``PKT_IN``
-     - packets admitted (window close), both segments
+     - packets admitted (window close), every segment
    * - ``PKT_OUT``
      - start segments accepted on the transmit port (``m_axis_tvalid``,
        ``m_axis_tready`` and ``m_axis_tsop`` high)
@@ -1902,7 +1914,7 @@ the hold register unchanged.
        per packet in its report cycle. Codes 14 and 15 are never produced
        and read as 0.
    * - ``NODE[n]``
-     - visits of node id n by either lane
+     - visits of node id n by any lane, in both passes
    * - ``IP4_BAD``
      - packets with at least one bad IPv4 header check, counted once per
        packet in its report cycle
@@ -1923,8 +1935,10 @@ A walk visits every node it processed up to and including its stop node.
 The stop node counts even when it failed its checks. After a TLV exception
 at the node of stage k, only the nodes of stages 0 to k count. A packet
 with ``NO_ROOT`` or a root parity error visits no node. The visits of a walk
-are counted in its report cycle (see `Parity`_), and both lanes can each
-deliver a walk of twelve visits in every cycle without loss. An admission
+are counted in its report cycle (see `Parity`_), and every head lane can
+deliver a walk of twelve visits in every cycle without loss, so a counter
+can take up to four packets and a node counter up to 48 visits in one cycle
+in the 800GbE build. An admission
 is counted in its window close cycle and a start segment in the cycle it
 is accepted.
 
@@ -2037,13 +2051,14 @@ Requests that meet
      - the digest ends, busy and valid read 0
    * - a commit effective in cycle c and an admission in cycle c+3 or c+4
      - c+3 is stamped with the old epoch, c+4 with the new one
-   * - two packets in one start beat and a commit
-     - both take the same epoch
+   * - packets of one start beat and a commit
+     - all take the same epoch
    * - a receive beat while the skid FIFO is full and the pipeline frozen
      - the beat is dropped by normalisation rule 3
-   * - parity reports from both lanes in one cycle
-     - lane 0's report is latched if none is, ``PAR_COUNT`` adds 2 and the
-       overflow bit is set
+   * - parity reports of several packets in one cycle
+     - the report of the packet in the lowest segment is latched if none
+       is, ``PAR_COUNT`` adds the number of reports and the overflow bit is
+       set
    * - a ``PAR_STATUS`` clear and a parity report in one cycle
      - the clear acts first, so the report meets bit 0 as the write left it
        and is latched as a new first error when bit 0 was cleared
