@@ -3,6 +3,6 @@
 # opt_clean removes the logic behind them before the wide structs are split
 # the drain flag is cut too, because it gates only a PASS_CTRL write, which the harness makes
 # at most once, on the empty block before the first beat
-select -assert-count 12 w:dut.lane_out_0.out w:dut.lane_out_1.out w:dut.lane_out_2.out w:dut.delayed_report_0.report w:dut.delayed_report_1.report w:dut.report_if_2.report w:dut.u_egress.l4 w:dut.prof_if.root w:dut.epoch_if.active w:dut.deep_if.read w:dut.deep_if.index w:dut.u_cfg.block_empty
-cutpoint w:dut.lane_out_0.out w:dut.lane_out_1.out w:dut.lane_out_2.out w:dut.delayed_report_0.report w:dut.delayed_report_1.report w:dut.report_if_2.report w:dut.u_egress.l4 w:dut.prof_if.root w:dut.epoch_if.active w:dut.deep_if.read w:dut.deep_if.index w:dut.u_cfg.block_empty
+select -assert-count 12 w:dut.lane_out*.out w:dut.pass_out*.out w:dut.delayed_report*.report w:dut.pass_report*.report w:dut.u_egress.l4 w:dut.prof_if.root w:dut.epoch_if.active w:dut.deep_if*.read w:dut.deep_if*.index w:dut.u_cfg.block_empty
+cutpoint w:dut.lane_out*.out w:dut.pass_out*.out w:dut.delayed_report*.report w:dut.pass_report*.report w:dut.u_egress.l4 w:dut.prof_if.root w:dut.epoch_if.active w:dut.deep_if*.read w:dut.deep_if*.index w:dut.u_cfg.block_empty
 opt_clean
