@@ -36,8 +36,7 @@ module rpe_deep_capture
   localparam logic [DEEP_LEN_W-1:0] SEG_LEN = DEEP_LEN_W'(SEG_BYTES);
   localparam int LIVE_CYCLES = LAT_HEAD + LAT_WALK + pass_wait(HOLD_WAIT);
 
-  // only a packet starting in the lower segment of a pair below the last two segments has deep
-  // segments in its own start beat
+  // only the packets of a pair below the last pair can have deep segments in their own start beat
   localparam bit EARLY = (2 * PAIR + 2 <= LAST);
 
   // sizing
@@ -59,8 +58,8 @@ module rpe_deep_capture
   end
 
   // segment position in the open packet of this pair
-  // each segment finds the last start at or before it, so no position is carried from segment to
-  // segment across the beat
+  // each segment looks back for the last start in the beat, so that no chain of increments runs
+  // across four segments
   logic                                 open_q;
   logic [POSITION_W-1:0]                position_q;
   logic                                 open_d;
