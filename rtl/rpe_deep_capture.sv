@@ -130,8 +130,8 @@ module rpe_deep_capture
   always_comb begin
     take_a  = advance && beat_valid && (hit_a != '0);
     take_b  = advance && beat_valid && (hit_b != '0);
-    early_a = (hit_a & fresh) != '0;
-    early_b = (hit_b & fresh) != '0;
+    early_a = EARLY && ((hit_a & fresh) != '0);
+    early_b = EARLY && ((hit_b & fresh) != '0);
 
     seg_a   = beat_data[0+:SEG_W];
     end_a   = beat_eop[0];
@@ -307,6 +307,24 @@ module rpe_deep_capture
     end
   end
 
+  // the RAM address pins take their own copy of both indices, so that their heavily loaded nets
+  // stay off the byte count path
+  logic [DEEP_IDX_W-1:0] ram_next_index;
+  logic [DEEP_IDX_W-1:0] ram_current_index;
+  logic [DEEP_IDX_W-1:0] ram_index;
+
+  (* keep *) always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_next_index    <= '0;
+      ram_current_index <= '0;
+    end else if (allocate_now) begin
+      ram_next_index    <= (ram_next_index == INDEX_LAST) ? '0 : ram_next_index + INDEX_STEP;
+      ram_current_index <= ram_next_index;
+    end
+  end
+
+  assign ram_index = allocate ? ram_next_index : ram_current_index;
+
   // halves of every entry
   logic                  read_now;
   logic [DEEP_IDX_W-1:0] read_index;
@@ -323,7 +341,7 @@ module rpe_deep_capture
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (write_a),
-      .wr_addr(write_index),
+      .wr_addr(ram_index),
       .wr_data(data_a),
       .rd_en  (read_now),
       .rd_addr(read_index),
@@ -337,7 +355,7 @@ module rpe_deep_capture
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (write_b),
-      .wr_addr(write_index),
+      .wr_addr(ram_index),
       .wr_data(data_b),
       .rd_en  (read_now),
       .rd_addr(read_index),

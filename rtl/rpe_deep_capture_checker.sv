@@ -17,6 +17,7 @@ module rpe_deep_capture_checker
     input logic                  write_a,
     input logic                  write_b,
     input logic [DEEP_IDX_W-1:0] write_index,
+    input logic [DEEP_IDX_W-1:0] ram_index,
 
     input logic                  read_now,
     input logic [DEEP_IDX_W-1:0] read_index,
@@ -200,6 +201,9 @@ module rpe_deep_capture_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (advance && allocate) |-> (live_q[next_index] == '0));
 
+  a_ram_index :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_index == write_index);
+
   a_write_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
       (write_a || write_b) |-> used_q[write_index] || allocate);
@@ -249,6 +253,7 @@ bind rpe_deep_capture rpe_deep_capture_checker #(
     .write_a    (write_a),
     .write_b    (write_b),
     .write_index(write_index),
+    .ram_index  (ram_index),
     .read_now   (read_now),
     .read_index (read_index),
     .read_count (read_count),
