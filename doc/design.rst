@@ -317,7 +317,10 @@ because its pair starts at most one packet of three segments or more per
 beat, and a held segment never falls on the half that the current beat
 writes. ``rpe_deep_capture_checker`` asserts both, and that no half of an
 entry is written twice between allocations. The write index does not
-depend on ``advance``, because every write needs ``advance`` anyway.
+depend on ``advance``, because every write needs ``advance`` anyway. The
+RAM address pins take their own registered copy of both indices, so that
+their nets, which load every macro column, stay off the path to the entry
+byte counts. ``a_ram_index`` checks that the copies equal the indices.
 
 A capture allocates at most two entries in three cycles with two segments
 per beat, and at most one per cycle with four. An entry must stay until
