@@ -36,8 +36,7 @@ module rpe_deep_capture
   localparam logic [DEEP_LEN_W-1:0] SEG_LEN = DEEP_LEN_W'(SEG_BYTES);
   localparam int LIVE_CYCLES = LAT_HEAD + LAT_WALK + pass_wait(HOLD_WAIT);
 
-  // only a packet starting in the lower segment of a pair below the last two segments has deep
-  // segments in its own start beat
+  // only the packets of a pair below the last pair can have deep segments in their own start beat
   localparam bit EARLY = (2 * PAIR + 2 <= LAST);
 
   // sizing
@@ -59,8 +58,8 @@ module rpe_deep_capture
   end
 
   // segment position in the open packet of this pair
-  // each segment finds the last start at or before it, so no position is carried from segment to
-  // segment across the beat
+  // each segment looks back for the last start in the beat, so that no chain of increments runs
+  // across four segments
   logic                                 open_q;
   logic [POSITION_W-1:0]                position_q;
   logic                                 open_d;
@@ -131,8 +130,8 @@ module rpe_deep_capture
   always_comb begin
     take_a  = advance && beat_valid && (hit_a != '0);
     take_b  = advance && beat_valid && (hit_b != '0);
-    early_a = (hit_a & fresh) != '0;
-    early_b = (hit_b & fresh) != '0;
+    early_a = EARLY && ((hit_a & fresh) != '0);
+    early_b = EARLY && ((hit_b & fresh) != '0);
 
     seg_a   = beat_data[0+:SEG_W];
     end_a   = beat_eop[0];
@@ -308,6 +307,24 @@ module rpe_deep_capture
     end
   end
 
+  // the RAM address pins take their own copy of both indices, so that their heavily loaded nets
+  // stay off the byte count path
+  logic [DEEP_IDX_W-1:0] ram_next_index;
+  logic [DEEP_IDX_W-1:0] ram_current_index;
+  logic [DEEP_IDX_W-1:0] ram_index;
+
+  (* keep *) always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_next_index    <= '0;
+      ram_current_index <= '0;
+    end else if (allocate_now) begin
+      ram_next_index    <= (ram_next_index == INDEX_LAST) ? '0 : ram_next_index + INDEX_STEP;
+      ram_current_index <= ram_next_index;
+    end
+  end
+
+  assign ram_index = allocate ? ram_next_index : ram_current_index;
+
   // halves of every entry
   logic                  read_now;
   logic [DEEP_IDX_W-1:0] read_index;
@@ -324,7 +341,7 @@ module rpe_deep_capture
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (write_a),
-      .wr_addr(write_index),
+      .wr_addr(ram_index),
       .wr_data(data_a),
       .rd_en  (read_now),
       .rd_addr(read_index),
@@ -338,7 +355,7 @@ module rpe_deep_capture
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (write_b),
-      .wr_addr(write_index),
+      .wr_addr(ram_index),
       .wr_data(data_b),
       .rd_en  (read_now),
       .rd_addr(read_index),
