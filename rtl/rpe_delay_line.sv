@@ -10,6 +10,8 @@ module rpe_delay_line
     input logic clk,
     input logic rst_n,
     input logic advance,
+    // the value advance takes in the next cycle out of reset
+    input logic advance_next,
 
     // delay select and its restart
     input logic pass_enable,
@@ -101,16 +103,33 @@ module rpe_delay_line
 
   assign sum_ptr = wr_ptr - ADDR_W'(SUM_LAG);
 
+  // Every payload bank takes its macro enables from flip-flops of its own, loaded with what
+  // advance and the write bank will be in the next cycle. A gate behind advance cannot drive the
+  // 64 macro pins of a 4,096-bit bank within the cycle. Bubbles are written as well, because
+  // only the framing marks a beat valid.
+  logic [BANKS-1:0] data_write_q;
+  logic [BANKS-1:0] data_read_q;
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic data_write;
+    logic write_after;
     logic sum_write;
 
     if (BANKS > 1) begin : g_select
-      assign data_write = (wr_ptr[ADDR_W-1:ROW_W] == BANK_W'(b));
-      assign sum_write  = (sum_ptr[ADDR_W-1:ROW_W] == BANK_W'(b));
+      assign write_after = rst_n ? (wr_next[ADDR_W-1:ROW_W] == BANK_W'(b)) : (b == 0);
+      assign sum_write   = (sum_ptr[ADDR_W-1:ROW_W] == BANK_W'(b));
     end else begin : g_single
-      assign data_write = 1'b1;
-      assign sum_write  = 1'b1;
+      assign write_after = 1'b1;
+      assign sum_write   = 1'b1;
+    end
+
+    (* keep *) always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        data_write_q[b] <= write_after;
+        data_read_q[b]  <= 1'b1;
+      end else begin
+        data_write_q[b] <= advance_next && write_after;
+        data_read_q[b]  <= advance_next;
+      end
     end
 
     rpe_ram_1r1w #(
@@ -119,10 +138,10 @@ module rpe_delay_line
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (advance && beat_in.valid && data_write),
+        .wr_en  (data_write_q[b]),
         .wr_addr(wr_ptr[ROW_W-1:0]),
         .wr_data(beat_in.data),
-        .rd_en  (advance),
+        .rd_en  (data_read_q[b]),
         .rd_addr(rd_ptr[ROW_W-1:0]),
         .rd_data(bank_data[b])
     );

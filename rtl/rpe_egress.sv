@@ -73,6 +73,7 @@ module rpe_egress
       .clk        (clk),
       .rst_n      (rst_n),
       .advance    (advance),
+      .advance_next(m_axis_tready || !m_axis_tvalid),
       .pass_enable(pass_enable),
       .pass_clear (pass_clear),
       .beat_in    (beat_in.beat),
