@@ -206,6 +206,18 @@ takes one write and one read per unstalled cycle in SRAM
 (``rpe_ram_1r1w``), with the per-segment framing in reset flip-flops
 beside it.
 
+Each payload bank of the delay line takes its macro write and read enables
+straight from two flip-flops of its own (``data_write_q`` and
+``data_read_q``). They are loaded in the cycle before with the value that
+``advance`` takes next (``m_axis_tready || !m_axis_tvalid``, or 1 in
+reset) and, for the write enable, with the bank of the next write address.
+A bank of the 800GbE build is 64 macros wide, and a gate behind the
+``advance`` register cannot drive 64 enable pins within the cycle before
+layout buffers the net. A bubble is written like a beat, because only the
+framing marks a beat valid. ``rpe_delay_line_checker`` asserts in every
+cycle out of reset that the read enables equal ``advance`` and the write
+enables equal ``advance`` for the bank of the write address only.
+
 TLV engine
 ==========
 
