@@ -93,7 +93,7 @@ module rpe_csum_check
     for (int s = 0; s < SEGMENTS; s++) begin
       wide       = (SEGS_W + 2)'(packet_q.segs) + (SEGS_W + 2)'(s);
       carried[s] = (wide > (SEGS_W + 2)'({SEGS_W{1'b1}})) ? '1 : wide[SEGS_W-1:0];
-      earlier[s]  = carried[s];
+      earlier[s] = carried[s];
       for (int t = 0; t < s; t++) begin
         if (ahead_sop[t]) begin
           earlier[s] = SEGS_W'(s - t);
@@ -182,15 +182,13 @@ module rpe_csum_check
     run_low  = run_q[CSUM_W-1:0];
     run_high = run_q[RUN_W-1:CSUM_W];
     for (int s = 0; s < SEGMENTS; s++) begin
+      operand[s] = '0;
       fresh = 1'b0;
-      for (int t = SEGMENTS - 1; t >= 0; t--) begin
-        operand[s][t] = '0;
-        if (t <= s) begin
-          fresh = fresh || ((t < s) && starts[t+1]);
-          operand[s][t] = fresh ? '0 : addend[t];
-        end
+      for (int t = s; t >= 0; t--) begin
+        operand[s][t] = fresh ? '0 : addend[t];
+        fresh = fresh || starts[t];
       end
-      keep_run[s] = !(fresh || starts[0]);
+      keep_run[s] = !fresh;
     end
     for (int s = 0; s < SEGMENTS; s++) begin
       end_run[s] = RUN_W'(keep_run[s] ? run_low : '0) + RUN_W'(keep_run[s] ? run_high : '0);
