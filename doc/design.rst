@@ -699,8 +699,8 @@ so the block is cycle for cycle release 1.2.
        same packet leaves its lane output delay. ``rpe_egress`` takes it in
        place of that output, and its walk report in place of the head
        lane's. A packet that starts in segment s takes the output of
-       second-pass lane s/2, which in the 800GbE build serves segments 2p
-       and 2p + 1.
+       second-pass lane s/2 (rounded down), so in the 800GbE build lane p
+       serves segments 2p and 2p + 1.
 
 Cursors stay window offsets inside every lane, and ``base`` gives the
 packet offset of window byte 0. The stage adds ``base`` to the cursor in
@@ -777,12 +777,14 @@ cycles.
      - end-around carry added twice, giving 16 bits
 
 The sums are held in a second ``rpe_ram_1r1w`` of 64 words of 16 bits per
-segment (32 bits, or 64 in the 800GbE build) beside the payload RAM. A sum is written three cycles after its beat, at
+segment (32 bits, or 64 in the 800GbE build) beside the payload RAM. A sum
+is written three cycles after its beat, at
 that beat's own address (the write pointer minus 3), so its path through
 the line is three cycles shorter and it still comes out with its beat. The
 sums are kept in a RAM rather than in flip-flops because 64 words would
 take 2,048 flip-flops (4,096 in the 800GbE build) and a 64-to-1 read mux,
-more area than one ``fakeregfile_64x64`` column. They cannot share the payload RAM's words,
+more area than one ``fakeregfile_64x64`` column. They cannot share the
+payload RAM's words,
 because its one write port is taken by the next beat when the sum is
 ready. The RAM needs no reset, since a sum is only used beside framing
 that the reset flip-flops mark valid.
@@ -822,7 +824,8 @@ left, so one beat can end the packet that continues into it, start and end
 others, and start the packet that stays open. A beat ends up to two
 packets, or four in the 800GbE build. A start segment takes its packet's
 lane parts (delivered in this same cycle), clears the running sum and the
-segment count, and marks the packet's next segment as held in the window unless the
+segment count, and marks the packet's next segment as held in the window
+unless the
 status word's head gap flag is set. Every later segment of the packet adds
 its sum.
 
@@ -833,9 +836,10 @@ from the sum after the segment before it. Its operands are the carried-in
 sum (its low 16 bits and its carries), masked off when a start of the beat
 lies at or before the segment, and the sum of every segment of the beat up
 to this one that the running sum adds, masked off when a start lies
-between the two. Each position is then one carry-save tree and one carry-propagate add
-of up to six operands, and no end waits on the position before it. The
-sum after the last segment becomes the new running sum.
+between the two. Each position is then one carry-save tree and one
+carry-propagate add of up to six operands, and no end waits on the
+position before it. The sum after the last segment becomes the new
+running sum.
 
 The packet length at an end segment is 128 times the number of segments
 before it plus its count, where a count of 0 or above 128 counts as 128.
@@ -895,7 +899,8 @@ start segments of the next beat, a segment count that never wraps, and a
 segment sum that leaves the line beside its own beat. The last property
 recomputes every sum byte by byte as the beat enters. ``dv/unit/csum_check``
 runs ``rpe_egress`` against its own reference from the packet bytes, with
-packets of 1 to 9,216 bytes, starts in every segment, head gap packets,
+packets of 1 to 9,216 bytes, starts in every segment, head gap packets
+(in the last segment),
 several ends in one beat, MAC error and truncated ends, backpressure that
 freezes every step, a reset in mid-packet and packets longer than 2^17
 bytes. Its checks with ``nonzero_from`` set have the lane sum formed as the
