@@ -510,13 +510,17 @@ SYNTH_TOP_BLACKBOXES := rpe_parse_stage rpe_xmatch rpe_md_extract rpe_md_assembl
 SYNTH_TAIL_BLACKBOXES ?= rpe_md_extract rpe_md_assemble rpe_toeplitz
 # units whose resource sharing pass runs for over half an hour
 SYNTH_NOSHARE ?= rpe_tlv
+# defines of another build (RPE_CONFIG_800G), whose figures go to a folder of their own
+# (build/synth-RPE_CONFIG_800G)
+SYNTH_DEFINES ?=
+SYNTH_DIR = $(BUILD)/synth$(subst $() ,,$(addprefix -,$(strip $(SYNTH_DEFINES))))
 
 synth:
 	@$(call need,yosys sta)
 	@test -d "$${FLOW_HOME:-}/platforms/asap7" || { echo "error: FLOW_HOME holds no asap7 platform"; exit 1; }
-	@SYNTH_BUILD=$(abspath $(BUILD)/synth) SYNTH_TOP_BLACKBOXES="$(SYNTH_TOP_BLACKBOXES)" \
-		SYNTH_TAIL_BLACKBOXES="$(SYNTH_TAIL_BLACKBOXES)" SYNTH_NOSHARE="$(SYNTH_NOSHARE)" \
-		bash syn/run_synth.sh $(SYNTH_UNITS)
+	@SYNTH_BUILD=$(abspath $(SYNTH_DIR)) SYNTH_DEFINES="$(SYNTH_DEFINES)" \
+		SYNTH_TOP_BLACKBOXES="$(SYNTH_TOP_BLACKBOXES)" SYNTH_TAIL_BLACKBOXES="$(SYNTH_TAIL_BLACKBOXES)" \
+		SYNTH_NOSHARE="$(SYNTH_NOSHARE)" bash syn/run_synth.sh $(SYNTH_UNITS)
 
 # layout on ASAP7 with OpenROAD-flow-scripts, each unit from syn/pnr/<unit>/config.mk
 # into build/pnr/<unit> from a clean folder, then the figures of every unit
@@ -638,7 +642,7 @@ draw-mutants:
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw \
-		$(BUILD)/small $(BUILD)/formal $(BUILD)/synth $(BUILD)/macro
+		$(BUILD)/small $(BUILD)/formal $(BUILD)/synth $(BUILD)/synth-* $(BUILD)/macro
 
 FORCE:
 

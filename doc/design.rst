@@ -1091,6 +1091,12 @@ The Liberty files are used where they lie in
 per unit and ``report.txt``, which holds the table printed by the target,
 the named paths, and each unit's worst setup path in full.
 
+Another build is synthesized by naming its defines in ``SYNTH_DEFINES``
+(``make synth SYNTH_DEFINES=RPE_CONFIG_800G``), which the frontend reads as
+``-D`` options beside ``SYNTHESIS`` and ``RPE_ASAP7_MACROS``. Its results go
+to a folder named after the defines (``build/synth-RPE_CONFIG_800G``), so the
+figures of the 400GbE build are kept.
+
 Constraints
 -----------
 
@@ -1191,8 +1197,8 @@ each lane delay since the lane output gained the IP length part. Both
 tests then passed on that build, ``five_tuple`` with 240 of 240 packets at
 a latency of 52 cycles, and ``pass_ipv6_ext`` with 295 of 295 packets at a
 latency of 90 cycles with the second pass on, each packet as the model
-gives it. No full ``make macro-test`` run with the new check has been
-made.
+gives it. The whole target with this check passed on commit bb28854
+(see `Results`_).
 
 Results
 -------
@@ -1201,8 +1207,10 @@ Every unit was measured on one tree (commit 4db37b5) with ``make synth
 SYNTH_UNITS=<unit>``, one unit at a time, except ``rpe_cfg``. Its table
 command refusal was then rewritten as one named term per line with the same
 logic, so ``rpe_cfg`` was measured again on the final tree (commit
-b841f71), whose RTL differs from 4db37b5 in ``rpe_table_ctrl`` alone. The
-figures were gathered
+b841f71), whose RTL differs from 4db37b5 in ``rpe_table_ctrl`` alone.
+``rpe_deep_capture`` and ``rpe_top`` were measured again on commit bb28854,
+which gives every unit of the top its own copy of ``advance`` and takes
+``advance`` out of the deep capture write index. The figures were gathered
 into one report by ``syn/run_synth.sh --report-only``. Cells include the
 buffers that ABC inserts, and macros counts the ``fakeregfile_64x64``
 instances. Slack is the worst setup slack of the unit at 2,604 ps, and
@@ -1334,15 +1342,16 @@ registers of the unit, and it leaves out the port budgets.
        half hold register
      - 1,455.5, depth 23 (SHA-256 round register to ``partial``)
    * - ``rpe_deep_capture``
-     - 17,030
-     - 1,415
+     - 17,015
+     - 1,310
      - 2,426
      - 32
-     - 786.1
-     - 9
-     - ``deep.index`` through the entry select to the read byte count,
-       within its 651 ps input budget
-     - 1,232.4, depth 15 (``current_index`` to the entry byte counts)
+     - 179.7
+     - 10
+     - ``allocate`` through the write index, one unbuffered net to 32
+       macro address pins, to the entry byte counts ``count_q``, within
+       its 651 ps input budget
+     - 690.1, depth 10 (``current_index`` to the entry byte counts)
    * - ``rpe_pass_handover``
      - 130,991
      - 15,061
@@ -1373,15 +1382,15 @@ registers of the unit, and it leaves out the port budgets.
        unbuffered macro enable net
      - 876.1, depth 6 (write address to the ring valid bit)
    * - ``rpe_top``
-     - 1,073,207
-     - 114,265
-     - 169,566
+     - 1,075,707
+     - 115,605
+     - 169,575
      - 182
-     - -558.0
-     - 11
-     - ``advance`` register through two unbuffered macro enable nets to
-       the deep capture byte counts ``u_ingress.u_deep.count_q``, with the
-       leaf units as black boxes
+     - 383.3
+     - 7
+     - ``advance`` register of ``rpe_egress`` through one unbuffered
+       macro enable net to the write enable of a delay line macro, with
+       the leaf units as black boxes
      - the same path
 
 The window is timed alone and inside the tail, and ``make synth`` without
@@ -1390,21 +1399,28 @@ The window is timed alone and inside the tail, and ``make synth`` without
 ``syn/synth.tcl`` with the parameter set: ``rpe_lane_tail`` +226.6 ps (187,190 cells) and
 ``rpe_csum_window`` +349.7 ps (86,715 cells).
 
-The top misses setup by 558.0 ps, so ``make synth`` fails on this tree.
-On the final tree (commit b841f71) it misses by 554.7 ps with 1,075,485
-cells, on the same path to the deep capture's ``trunc_q``.
-Its worst path is the worst path of ``rpe_ingress``, but it starts at the
-``advance`` register instead of a port with a 651 ps budget. That register
-drives 124 loads (593 fF, most of them macro pins) with a slew of 2.1 ns
-and takes 1,055 ps, and the deep capture write select then drives 37
-macro enables and takes another 1,059 ps. The path is 11 cells deep. The
-top has grown from 397,364 cells on release 1.0 to 1,073,207, and it was
-not run in between.
+Before commit bb28854 the top missed setup by 554.7 ps (commit b841f71,
+1,075,485 cells). The single ``advance`` register drove 124 loads (593 fF,
+most of them the read enables of the delay line and lane delay macros) and
+took 1,055 ps, and the deep capture write index, which depended on
+``advance``, then drove 37 macro address pins and took another 1,059 ps.
+The top now keeps a copy of ``advance`` for each unit it enables, each
+marked ``keep`` because Yosys merges identical flip-flops, and
+``rpe_top_checker`` asserts that every copy equals ``advance``. The deep
+capture selects its write index from ``allocate`` alone, which is safe
+because every write needs ``advance``. The netlist holds eight of these
+flip-flops. The copy for ``rpe_cfg`` is merged with the ``advance``
+register of ``rpe_egress``, which carries no ``keep``, so ``rpe_cfg``
+shares that register. Its net now drives the 66 delay line read enables
+and one buffer tree (330.5 fF, 633.6 ps), and each lane delay copy drives
+its 26 read enables.
 
 The top holds 182 macros, two more than the memory table above, because
-each lane delay ring takes 26 columns on this tree (the ``rpe_lane_delay``
-row) where that table gives 25. ``make macro-test`` counted those columns
-on an earlier tree of release 1.4 and was not run on this one.
+each lane delay ring takes 26 columns (the ``rpe_lane_delay`` row) where
+that table gives 25. On commit bb28854 ``make macro-test`` found all 9 RAMs
+in 182 ``fakeregfile_64x64`` models, and ``five_tuple`` (240 packets,
+latency 52) and ``pass_ipv6_ext`` (295 packets, latency 90 with the second
+pass) passed, every packet as the model gives it.
 
 At its defaults ``rpe_lane_delay`` is one ring and a wire. At the
 parameters of the top (``DELAY`` = 38, ``TAP_DELAY`` = 34) it was timed on an earlier tree of

@@ -15,7 +15,18 @@ elif [ "${1:-}" = --sta-only ]; then
 fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${SYNTH_BUILD:-$root/build/synth}
+
+# another build (SYNTH_DEFINES, for example RPE_CONFIG_800G) gets its own folder, so that the
+# figures of the default build are never overwritten
+defines=${SYNTH_DEFINES:-}
+folder=synth
+for define in $defines; do
+  case $define in
+    [!A-Za-z_]* | *[!A-Za-z0-9_]*) echo "error: bad define $define"; exit 1 ;;
+  esac
+  folder=$folder-$define
+done
+build=${SYNTH_BUILD:-$root/build/$folder}
 timeout_s=${SYNTH_TIMEOUT:-3600}
 memory_kb=${SYNTH_MEMORY_KB:-8000000}
 platform=$FLOW_HOME/platforms/asap7
@@ -51,6 +62,7 @@ export SYNTH_MACRO_LIBS=$macro_libs
 export SYNTH_PERIOD=2604
 export SYNTH_FILE_LIST=$root/rtl/rpe.f
 export SYNTH_NOSHARE=${SYNTH_NOSHARE:-}
+export SYNTH_DEFINES=$defines
 export TMPDIR=/tmp
 
 status=0
@@ -88,8 +100,10 @@ for unit in "$@"; do
   cells=$(awk '$NF == "cells" { value = $1 } END { print value + 0 }' "$out/stat.txt")
   flops=$(awk '$NF ~ /^DFF/ { sum += $1 } END { print sum + 0 }' "$out/stat.txt")
   buffers=$(awk '$NF ~ /^BUF/ { sum += $1 } END { print sum + 0 }' "$out/stat.txt")
+  macros=$(awk '$NF ~ /^fake/ { sum += $1 } END { print sum + 0 }' "$out/stat.txt")
   grep '^RESULT ' "$out/sta.log" | tail -1 \
-    | sed "s/^RESULT /cells=$cells flops=$flops buffers=$buffers seconds=$seconds /" > "$out/summary.txt"
+    | sed "s/^RESULT /cells=$cells flops=$flops buffers=$buffers macros=$macros seconds=$seconds /" \
+    > "$out/summary.txt"
   echo "$unit: $(cat "$out/summary.txt")"
 done
 
@@ -97,10 +111,10 @@ done
 field() { sed -n "s/.*\b$1=\([^ ]*\).*/\1/p" "$2"; }
 report=$build/report.txt
 {
-  echo "ASAP7 RVT slow corner, clock 2604 ps, cells include buffers"
+  echo "ASAP7 RVT slow corner, clock 2604 ps, cells include buffers${defines:+, defines $defines}"
   echo
-  printf '%-16s %9s %8s %8s %9s %6s %9s  %s\n' unit cells buffers flops slack depth internal \
-    "start -> end"
+  printf '%-16s %9s %8s %8s %6s %9s %6s %9s  %s\n' unit cells buffers flops macros slack depth \
+    internal "start -> end"
   for unit in "$@"; do
     summary=$build/$unit/summary.txt
     if ! grep -q 'slack=' "$summary" 2> /dev/null; then
@@ -114,10 +128,10 @@ report=$build/report.txt
     elif [ "$(field flops "$summary")" = 0 ]; then
       note=" (no registers, body pending)"
     fi
-    printf '%-16s %9s %8s %8s %9s %6s %9s  %s -> %s%s\n' "$unit" "$(field cells "$summary")" \
-      "$(field buffers "$summary")" "$(field flops "$summary")" "$(field slack "$summary")" \
-      "$(field depth "$summary")" "$(field internal "$summary")" "$(field start "$summary")" \
-      "$(field end "$summary")" "$note"
+    printf '%-16s %9s %8s %8s %6s %9s %6s %9s  %s -> %s%s\n' "$unit" "$(field cells "$summary")" \
+      "$(field buffers "$summary")" "$(field flops "$summary")" "$(field macros "$summary")" \
+      "$(field slack "$summary")" "$(field depth "$summary")" "$(field internal "$summary")" \
+      "$(field start "$summary")" "$(field end "$summary")" "$note"
   done
   echo
   for unit in "$@"; do
@@ -134,7 +148,7 @@ report=$build/report.txt
 awk 'NR > 2 && /^$/ { exit } NR > 2' "$report"
 
 # a unit that did not run, or a violated setup check, fails the target
-violated=$(awk 'NR > 3 && /^$/ { exit } NR > 3 && $5 ~ /^-/ { print $1 }' "$report")
+violated=$(awk 'NR > 3 && /^$/ { exit } NR > 3 && $6 ~ /^-/ { print $1 }' "$report")
 if [ -n "$violated" ]; then
   echo "setup not met:" $violated
   status=1

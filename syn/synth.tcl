@@ -26,6 +26,9 @@ set slang_args [list -D SYNTHESIS -D RPE_ASAP7_MACROS --ignore-assertions \
 foreach module $::env(SYNTH_BLACKBOXES) {
   lappend slang_args --blackboxed-module $module
 }
+foreach define $::env(SYNTH_DEFINES) {
+  lappend slang_args -D $define
+}
 read_slang {*}$slang_args
 hierarchy -check -top $unit
 
