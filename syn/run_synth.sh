@@ -128,8 +128,10 @@ report=$build/report.txt
     elif [ "$(field flops "$summary")" = 0 ]; then
       note=" (no registers, body pending)"
     fi
+    # summaries written before the macro count was kept show a dash, so the columns stay aligned
+    macros=$(field macros "$summary")
     printf '%-16s %9s %8s %8s %6s %9s %6s %9s  %s -> %s%s\n' "$unit" "$(field cells "$summary")" \
-      "$(field buffers "$summary")" "$(field flops "$summary")" "$(field macros "$summary")" \
+      "$(field buffers "$summary")" "$(field flops "$summary")" "${macros:--}" \
       "$(field slack "$summary")" "$(field depth "$summary")" "$(field internal "$summary")" \
       "$(field start "$summary")" "$(field end "$summary")" "$note"
   done
