@@ -678,7 +678,7 @@ MACRO_MODELS := dv/models/asap7/fakeregfile_64x64.sv
 MACRO_RAMS := u_ingress.u_fifo.u_ram u_ingress.g_deep[0].u_deep.u_ram_a u_ingress.g_deep[0].u_deep.u_ram_b \
 	u_egress.u_line.g_bank[0].u_ram u_egress.u_line.g_bank[1].u_ram \
 	u_egress.u_line.g_bank[0].u_sum_ram u_egress.u_line.g_bank[1].u_sum_ram \
-	u_lane_delay_0.g_section[0].g_ring.u_ram u_lane_delay_1.g_section[0].g_ring.u_ram
+	g_lane[0].u_lane_delay.g_section[0].g_ring.u_ram g_lane[1].u_lane_delay.g_section[0].g_ring.u_ram
 MACRO_RUN := env TB_BUILD=$(abspath $(BUILD)/macro) STIM_DIR=$(abspath $(BUILD)/macro/tests) \
 	VERILATOR_JOBS=$(TOP_VERILATOR_JOBS) RTL_F=$(abspath $(BUILD)/macro/files.f) sh dv/tb/run_top.sh
 
