@@ -1611,7 +1611,7 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x008
      - ``VERSION``
      - RO
-     - 31:16 major release, 15:0 minor release, 0x00010004 (release 1.4)
+     - 31:16 major release, 15:0 minor release, 0x00010005 (release 1.5)
    * - 0x00c
      - ``CAPS``
      - RO

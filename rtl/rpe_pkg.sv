@@ -823,8 +823,8 @@ package rpe_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5250_4531;
 
-  // release 1.4, major in bits 31:16 and minor in bits 15:0
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
+  // release 1.5, major in bits 31:16 and minor in bits 15:0
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0005;
 
   // segments per beat, head lanes and second-pass lanes of this build
   localparam int CAPS_SEGMENTS_SHIFT = 0;

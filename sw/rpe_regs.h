@@ -38,7 +38,7 @@
 #define RPE_REG_STATS_NODE(node) (0x600u + 8u * (unsigned)(node))
 
 #define RPE_ID_VALUE 0x52504531u
-#define RPE_VERSION_VALUE 0x00010004u
+#define RPE_VERSION_VALUE 0x00010005u
 #define RPE_TBL_DATA_WORDS 16u
 
 /* bus responses */

@@ -21,7 +21,7 @@ module tb_cfg;
   localparam logic [11:0] A_PKT_IN = 12'h480;
 
   localparam logic [31:0] ID_EXPECTED = 32'h5250_4531;
-  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0004;
+  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0005;
   // segments per beat in 7:0, head lanes in 11:8, second-pass lanes in 15:12
 `ifdef RPE_CONFIG_800G
   localparam logic [31:0] CAPS_EXPECTED = 32'h0000_2404;
