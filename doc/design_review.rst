@@ -10,7 +10,7 @@ to 26 come from the review of the checksum validation plan, rows 27 and
 28 from the review of the steering hash plan, rows 29 to 31 from the
 review of the second pass plan, and rows 32 and 33 from the same review's
 cases for the per-layer validators. Row 34 comes from a review of the
-validators as built. The
+validators as built, and row 35 from the review of the 800GbE build. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. A run that covers only part of a case
@@ -387,3 +387,22 @@ says which part.
        above its minimum), ``valid_refusal`` (the refusal at the ports,
        and the case above with both checksum kinds set, ending at the inner
        IPv4 with rule 4)
+   * - 35
+     - In the 800GbE build one beat can start packets that resume in
+       segments 0 and 3, so a single deep capture would need two 256-byte
+       reads in one cycle from RAMs of one read port, and another beat can
+       write the deep bytes of two packets into the same half RAM. Packets
+       over 256 bytes arrive at up to 4/3 per cycle, so a shared capture of
+       32 entries is overwritten while live.
+     - high
+     - One deep capture per second-pass lane (``g_deep[p]``), serving the
+       packets that start in segments 2p and 2p + 1, each with its own two
+       half RAMs of one write and one read port and 64 entries in the
+       800GbE build. ``a_no_live_overwrite`` checks that no live entry is
+       taken again, and ``a_one_full_head`` that each pair admits at most
+       one full-window head per beat.
+     - ``x4s_x4_pass_pairs`` (small 800GbE build: 256 beats with resuming
+       packets in segments 0 and 3, and back-to-back 300- to 600-byte
+       frames starting in every segment, second pass on),
+       ``unit_deep_capture_800g``, and the ``ingress/full_head_four``
+       proof
