@@ -13,6 +13,7 @@ MODULE = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
 PROCEDURAL = re.compile(r"\balways(_ff|_comb|_latch)?\b")
 COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
 DISABLE = re.compile(r"^@\(\s*posedge\s+\w+\s*\)\s*(?:disable\s+iff\s*\([^)]*\)\s*)?")
+BUILDS = ("400g", "800g")
 
 
 class ReportError(Exception):
@@ -84,13 +85,18 @@ def merge_sources(points, root):
     return [(fields, count) for _, (fields, count) in sorted(merged.items())]
 
 
-def read_exclusions(path):
+def read_exclusions(path, build):
     exclusions = []
     errors = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.split("#", 1)[0].strip()
         if not text:
             continue
+        first = text.split(None, 1)[0]
+        if first in BUILDS:
+            if first != build:
+                continue
+            text = text.split(None, 1)[1] if len(text.split(None, 1)) > 1 else ""
         fields = text.split(None, 2)
         if len(fields) < 3 or ":" not in fields[0]:
             errors.append(f"{path}:{number}: expected <file>:<line> <kind> <reason>")
@@ -105,10 +111,12 @@ def read_exclusions(path):
     return exclusions
 
 
-def apply_exclusions(points, exclusions, path):
+def apply_exclusions(points, exclusions, path, files):
     kept = []
     used = set()
     errors = []
+    if files is not None:
+        exclusions = [exclusion for exclusion in exclusions if exclusion[0] in files]
     for fields, count in points:
         match = None
         for exclusion in exclusions:
@@ -196,22 +204,31 @@ def main():
     parser.add_argument("--root", type=pathlib.Path, default=pathlib.Path.cwd())
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--unit-target", type=float, default=80.0)
+    parser.add_argument("--build", choices=BUILDS, default="400g")
+    parser.add_argument("--files", nargs="+")
+    parser.add_argument("--list-missed", action="store_true")
     args = parser.parse_args()
     root = args.root.resolve()
+    files = set(args.files) if args.files else None
 
     try:
         points = merge_sources(read_data(args.data), root)
-        exclusions = read_exclusions(args.exclusions)
+        exclusions = read_exclusions(args.exclusions, args.build)
+        if files is not None:
+            absent = sorted(name for name in files if not (root / name).is_file())
+            if absent:
+                raise ReportError(f"listed files not found: {', '.join(absent)}")
 
         # rtl only, the bound checkers and the testbench left out
         design = [(fields, count) for fields, count in points
                   if fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/")
-                  and not fields["f"].endswith("_checker.sv")]
+                  and not fields["f"].endswith("_checker.sv")
+                  and (files is None or fields["f"] in files)]
         covers = [(fields, count) for fields, count in points if fields["t"] == "user"]
         bins = [(fields, count) for fields, count in points if fields["t"] == "covergroup"]
         if not design:
             raise ReportError(f"{args.data} holds no rtl/ line or branch points")
-        design, excluded = apply_exclusions(design, exclusions, args.exclusions)
+        design, excluded = apply_exclusions(design, exclusions, args.exclusions, files)
 
         rtl_data = args.out / "rtl.dat"
         write_data(rtl_data, design)
@@ -251,7 +268,8 @@ def main():
         print(f"{file_name:36} {format_figure(line)} {format_figure(branch)}")
     line_percent = percent(*total["line"])
     branch_percent = percent(*total["branch"])
-    print(f"{'total rtl/':36} {format_figure(total['line'])} {format_figure(total['branch'])}")
+    total_name = "total rtl/" if files is None else f"total of {len(files)} files"
+    print(f"{total_name:36} {format_figure(total['line'])} {format_figure(total['branch'])}")
     low_units = [file_name for file_name, line, branch in sorted(rows)
                  if percent(*line) < args.unit_target or percent(*branch) < args.unit_target]
     # a module that no testbench elaborates has no points at all, which is told
@@ -262,6 +280,8 @@ def main():
         file_name = str(path.relative_to(root))
         if file_name in measured or file_name.endswith("_checker.sv"):
             continue
+        if files is not None and file_name not in files:
+            continue
         code = COMMENT.sub("", path.read_text())
         if MODULE.search(code) and PROCEDURAL.search(code):
             unmeasured.append(file_name)
@@ -270,6 +290,15 @@ def main():
             print(f"{file_name:36} {'no line or branch points':>43}")
     print(f"{excluded} points excluded by {args.exclusions}, checkers and testbench not counted")
     print(f"annotated sources in {annotated}")
+    if args.list_missed:
+        print("")
+        print("points never hit")
+        missed = sorted((fields["f"], int(fields["l"]), fields["t"], fields.get("o", ""))
+                        for fields, count in design if count == 0)
+        for file_name, line_number, kind, name in missed:
+            print(f"  {file_name}:{line_number} {kind} {name}")
+        if not missed:
+            print("  none")
 
     print("")
     print("cover points")
