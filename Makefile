@@ -725,9 +725,8 @@ FORCE:
 # every top-level test two at a time, then each unit testbench is rebuilt likewise
 # and run alone, and the merged data is reported for rtl/ without the bound checkers
 
-.PHONY: coverage
+.PHONY: coverage coverage-800g
 
-COV := $(BUILD)/cov
 COV_TARGET ?= 90
 COV_UNIT_TARGET ?= 80
 COV_VERILATOR_JOBS ?= 2
@@ -735,8 +734,32 @@ COV_PARALLEL ?= 2
 COV_UNIT_PARALLEL ?= 1
 COV_BUILD_TIMEOUT ?= 7200
 COV_RUN_TIMEOUT ?= 3600
+
+# COVERAGE_SEGMENTS=4 measures the small 800GbE build instead, over the x4s tests
+# and the four-segment unit testbenches, and reports only the files that build changed
+COVERAGE_SEGMENTS ?= 2
+COV_800G_FILES ?= rtl/rpe_cfg.sv rtl/rpe_csum_check.sv rtl/rpe_deep_capture.sv rtl/rpe_delay_line.sv \
+	rtl/rpe_egress.sv rtl/rpe_epoch_ctrl.sv rtl/rpe_head_capture.sv rtl/rpe_ingress.sv \
+	rtl/rpe_match_bank.sv rtl/rpe_par_capture.sv rtl/rpe_pkg.sv rtl/rpe_rx_normalise.sv \
+	rtl/rpe_skid_fifo.sv rtl/rpe_stats.sv rtl/rpe_top.sv rtl/rpe_xmatch.sv
+ifeq ($(COVERAGE_SEGMENTS),4)
+COV := $(BUILD)/cov_x4s
+COV_TESTS := $(X4S_TESTS)
+COV_UNITS ?= $(filter %_800g,$(UNITS))
+COV_DEFINES := +define+RPE_CONFIG_SMALL +define+RPE_CONFIG_800G
+COV_GEN := RPE_CONFIG=small RPE_SEGMENTS=4 $(PYTHON) dv/model/gen_tests.py $(addprefix --test ,$(X4S_STIM))
+COV_REPORT_ARGS := --build 800g --list-missed --files $(COV_800G_FILES)
+else ifeq ($(COVERAGE_SEGMENTS),2)
+COV := $(BUILD)/cov
+COV_TESTS := $(TOP_TESTS)
 COV_UNITS ?= $(UNITS)
-COV_TOP_DATA := $(addprefix $(COV)/data/,$(addsuffix .dat,$(TOP_TESTS)))
+COV_DEFINES :=
+COV_GEN := $(PYTHON) dv/model/gen_tests.py
+COV_REPORT_ARGS :=
+else
+$(error COVERAGE_SEGMENTS must be 2 or 4)
+endif
+COV_TOP_DATA := $(addprefix $(COV)/data/,$(addsuffix .dat,$(COV_TESTS)))
 COV_UNIT_DATA := $(addprefix $(COV)/data/unit_,$(addsuffix .dat,$(COV_UNITS)))
 COV_DATA := $(COV_TOP_DATA) $(COV_UNIT_DATA)
 COV_FLAGS := --coverage-line --coverage-user
@@ -751,7 +774,7 @@ coverage:
 	@$(call need_file,dv/coverage/exclusions.txt)
 	@rm -rf $(COV)/data $(COV)/logs $(COV)/annotated $(COV)/tests $(COV)/merged.dat $(COV)/rtl.dat
 	@mkdir -p $(COV)/data $(COV)/logs
-	@$(PYTHON) dv/model/gen_tests.py --out $(COV)/tests > $(COV)/logs/gen_tests.log 2>&1 \
+	@$(COV_GEN) --out $(COV)/tests > $(COV)/logs/gen_tests.log 2>&1 \
 		|| { tail -20 $(COV)/logs/gen_tests.log; echo "coverage: stimulus generation failed"; exit 1; }
 	@echo "coverage: building the top-level testbench"
 	@for list in $(RTL_F) $(CHECKERS_F); do \
@@ -761,7 +784,7 @@ coverage:
 	@for list in rtl tb; do cmp -s $(COV)/$$list.f.new $(COV)/$$list.f && rm $(COV)/$$list.f.new \
 		|| mv $(COV)/$$list.f.new $(COV)/$$list.f; done
 	@start=$$(date +%s); \
-	timeout $(COV_BUILD_TIMEOUT) verilator --binary -j $(COV_VERILATOR_JOBS) --top-module tb_top \
+	timeout $(COV_BUILD_TIMEOUT) verilator --binary -j $(COV_VERILATOR_JOBS) --top-module tb_top $(COV_DEFINES) \
 		--x-assign unique --x-initial unique --assert \
 		-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD $(COV_FLAGS) -CFLAGS -O1 \
 		-Mdir $(COV)/obj -o tb_top $(CURDIR)/dv/tb/tb_build.vlt -f $(COV)/rtl.f -f $(COV)/tb.f > $(COV)/build.log 2>&1 \
@@ -779,10 +802,13 @@ coverage:
 	status=0; \
 	$(PYTHON) dv/coverage/coverage_report.py --data $(COV)/merged.dat \
 		--exclusions dv/coverage/exclusions.txt --out $(COV) --target $(COV_TARGET) \
-		--unit-target $(COV_UNIT_TARGET) || status=$$?; \
+		--unit-target $(COV_UNIT_TARGET) $(COV_REPORT_ARGS) || status=$$?; \
 	if test -n "$$missing"; then \
 		echo "coverage: FAILED, no data from$$missing, so the figures above leave those runs out"; status=1; fi; \
 	exit $$status
+
+coverage-800g:
+	@$(MAKE) --no-print-directory coverage COVERAGE_SEGMENTS=4
 
 # a passing run leaves through $$finish (+finish), which writes the data file
 $(COV_TOP_DATA): $(COV)/data/%.dat: FORCE
