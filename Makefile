@@ -748,7 +748,7 @@ COV_TESTS := $(X4S_TESTS)
 COV_UNITS ?= $(filter %_800g,$(UNITS))
 COV_DEFINES := +define+RPE_CONFIG_SMALL +define+RPE_CONFIG_800G
 COV_GEN := RPE_CONFIG=small RPE_SEGMENTS=4 $(PYTHON) dv/model/gen_tests.py $(addprefix --test ,$(X4S_STIM))
-COV_REPORT_ARGS := --build 800g --list-missed --files $(COV_800G_FILES)
+COV_REPORT_ARGS := --build 800g --list-missed --covers-reported-only --files $(COV_800G_FILES)
 else ifeq ($(COVERAGE_SEGMENTS),2)
 COV := $(BUILD)/cov
 COV_TESTS := $(TOP_TESTS)

@@ -207,15 +207,16 @@ def main():
     parser.add_argument("--build", choices=BUILDS, default="400g")
     parser.add_argument("--files", nargs="+")
     parser.add_argument("--list-missed", action="store_true")
+    parser.add_argument("--covers-reported-only", action="store_true")
     args = parser.parse_args()
     root = args.root.resolve()
-    files = set(args.files) if args.files else None
+    selected = set(args.files) if args.files else None
 
     try:
         points = merge_sources(read_data(args.data), root)
         exclusions = read_exclusions(args.exclusions, args.build)
-        if files is not None:
-            absent = sorted(name for name in files if not (root / name).is_file())
+        if selected is not None:
+            absent = sorted(name for name in selected if not (root / name).is_file())
             if absent:
                 raise ReportError(f"listed files not found: {', '.join(absent)}")
 
@@ -223,12 +224,12 @@ def main():
         design = [(fields, count) for fields, count in points
                   if fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/")
                   and not fields["f"].endswith("_checker.sv")
-                  and (files is None or fields["f"] in files)]
+                  and (selected is None or fields["f"] in selected)]
         covers = [(fields, count) for fields, count in points if fields["t"] == "user"]
         bins = [(fields, count) for fields, count in points if fields["t"] == "covergroup"]
         if not design:
             raise ReportError(f"{args.data} holds no rtl/ line or branch points")
-        design, excluded = apply_exclusions(design, exclusions, args.exclusions, files)
+        design, excluded = apply_exclusions(design, exclusions, args.exclusions, selected)
 
         rtl_data = args.out / "rtl.dat"
         write_data(rtl_data, design)
@@ -268,7 +269,7 @@ def main():
         print(f"{file_name:36} {format_figure(line)} {format_figure(branch)}")
     line_percent = percent(*total["line"])
     branch_percent = percent(*total["branch"])
-    total_name = "total rtl/" if files is None else f"total of {len(files)} files"
+    total_name = "total rtl/" if selected is None else f"total of {len(selected)} listed files"
     print(f"{total_name:36} {format_figure(total['line'])} {format_figure(total['branch'])}")
     low_units = [file_name for file_name, line, branch in sorted(rows)
                  if percent(*line) < args.unit_target or percent(*branch) < args.unit_target]
@@ -280,7 +281,7 @@ def main():
         file_name = str(path.relative_to(root))
         if file_name in measured or file_name.endswith("_checker.sv"):
             continue
-        if files is not None and file_name not in files:
+        if selected is not None and file_name not in selected:
             continue
         code = COMMENT.sub("", path.read_text())
         if MODULE.search(code) and PROCEDURAL.search(code):
@@ -345,18 +346,31 @@ def main():
         misses.append(f"{len(low_units)} files under {args.unit_target:g}% ({', '.join(low_units)})")
     if not bins:
         misses.append("no covergroup bins in the data")
-    if missed_bins:
-        misses.append(f"{len(missed_bins)} covergroup bins never hit")
     if unmeasured:
         misses.append(f"{len(unmeasured)} modules not elaborated ({', '.join(unmeasured)})")
+    cover_misses = []
+    if missed_bins:
+        cover_misses.append(f"{len(missed_bins)} covergroup bins never hit")
     if missed_covers:
-        misses.append(f"{len(missed_covers)} cover points never hit ({', '.join(missed_covers)})")
+        cover_misses.append(f"{len(missed_covers)} cover points never hit ({', '.join(missed_covers)})")
+    # the 800GbE report runs only a subset of the tests, so its bins are shown but not judged
+    if args.covers_reported_only:
+        for miss in cover_misses:
+            print(f"coverage: not judged, {miss}")
+        target = (f"{args.target:g}% of lines and of branches over the listed files, "
+                  f"{args.unit_target:g}% in every one, and every one with procedural code elaborated")
+    else:
+        misses += cover_misses
+        target = (f"{args.target:g}% of lines and of branches in total, {args.unit_target:g}% in every "
+                  "file, every module elaborated, and every cover point and covergroup bin hit")
     if misses:
         print(f"coverage: target MISSED, {'; '.join(misses)}")
-        print(f"coverage: the target is {args.target:g}% of lines and of branches in total, "
-              f"{args.unit_target:g}% in every file, every module elaborated, and every cover point "
-              "and covergroup bin hit")
+        print(f"coverage: the target is {target}")
         return 1
+    if args.covers_reported_only:
+        print(f"coverage: target met, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
+              f"every listed file at {args.unit_target:g}% or more")
+        return 0
     print(f"coverage: target met, lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
           f"every file at {args.unit_target:g}% or more, every cover point and bin hit")
     return 0
