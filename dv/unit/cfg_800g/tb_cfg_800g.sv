@@ -1,0 +1,5 @@
+module tb_cfg_800g;
+
+  tb_cfg tb ();
+
+endmodule

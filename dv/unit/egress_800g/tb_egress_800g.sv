@@ -1,0 +1,5 @@
+module tb_egress_800g;
+
+  tb_egress tb ();
+
+endmodule
