@@ -2298,6 +2298,93 @@ code (Verilator's slow code), whose last group alone took about 13 minutes
 at ``-O1``. The unit coverage builds compile at Verilator's default ``-Os``
 in one group each, and the build of ``unit_md_assemble`` took 17 minutes.
 
+Coverage of the 800GbE build
+----------------------------
+
+``make coverage-800g`` (the same as ``make coverage COVERAGE_SEGMENTS=4``)
+measures the small 800GbE build, built with ``RPE_CONFIG_SMALL`` and
+``RPE_CONFIG_800G`` into ``build/cov_x4s``. It runs the top-level tests of
+``X4S_TESTS`` on the stimulus of ``RPE_CONFIG=small RPE_SEGMENTS=4``, and
+the unit testbenches whose directory ends in ``_800g``. Those build the
+testbench of the unit of the same name with ``RPE_CONFIG_800G``, so they
+check against the same reference code. The build, the runs, the merge,
+the report script and the failure rules are those of ``make coverage``.
+The report counts only the files that the 800GbE build changed, listed in
+``COV_800G_FILES``, and gives their total as the block figure. It then
+lists every point of those files never hit.
+
+The cover points and covergroup bins are printed as for ``make coverage``
+but do not decide the target, because the 800GbE test set leaves out the
+tests of the TLV engine, flag fields, validators and parity. The target is
+90% of lines and of branches over the listed files, 80% in every one of
+them, and every listed file with procedural code elaborated.
+
+A line of ``dv/coverage/exclusions.txt`` that begins with ``400g`` or
+``800g`` applies to that report only, for a point that one build can
+reach and the other cannot. A line without it applies to both. Exclusions
+of files outside ``COV_800G_FILES`` are not checked by the 800GbE report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - file
+     - lines
+     - branches
+     - points missed
+   * - ``rpe_par_capture``
+     - 8 of 8 (100%)
+     - 11 of 14 (78.6%)
+     - a parity report (lines 57 and 91) and the ``PAR_COUNT``
+       saturation (line 96)
+   * - ``rpe_deep_capture``
+     - 19 of 19 (100%)
+     - 61 of 62 (98.4%)
+     - the ``return`` arm of ``position_carried`` (line 372)
+   * - ``rpe_rx_normalise``
+     - 15 of 15 (100%)
+     - 25 of 26 (96.2%)
+     - the ``return`` arm of ``normalised_count`` (line 263)
+   * - ``rpe_skid_fifo``
+     - 3 of 3 (100%)
+     - 13 of 14 (92.9%)
+     - the ``return`` arm of ``ptr_next`` (line 140)
+   * - ``rpe_cfg``, ``rpe_csum_check``, ``rpe_delay_line``,
+       ``rpe_egress``, ``rpe_epoch_ctrl``, ``rpe_head_capture``,
+       ``rpe_match_bank``, ``rpe_stats``, ``rpe_top``, ``rpe_xmatch``
+     - 175 of 175 (100%)
+     - 145 of 145 (100%)
+     - none
+   * - total of the listed files
+     - 220 of 220 (100%)
+     - 255 of 261 (97.7%)
+     - target missed in ``rpe_par_capture``
+
+The table gives the run of ``make coverage-800g`` on the merge of the
+800GbE work. Fifteen of the 16 ``X4S_TESTS`` passed, and all five
+four-segment unit testbenches (``cfg``, ``csum_check``, ``deep_capture``,
+``egress`` and ``ingress``). ``x4_pass_pairs`` failed on the admission
+check of its start beats, so its points are not in the figures and the
+target fails for that reason as well. One exclusion applies (the
+``rpe_delay_line`` clear arm, line 185). 21 of 31 cover points and 324 of
+656 covergroup bins were hit. ``c_write_at_bound`` of the deep capture
+checker is among the cover points missed.
+
+``rpe_ingress`` has instances and continuous assignments only, and
+``rpe_pkg`` is a package, so neither has points. The ``return`` arms are
+those that Verilator never counts, as in the 400GbE figures. The
+``PAR_COUNT`` saturation needs 2\ :sup:`32` reports, as in the 400GbE
+build.
+
+``rpe_par_capture`` stays under 80% until the small 800GbE build runs
+parity traffic. The unit testbench of ``rpe_cfg`` ties every report to
+zero, so only a top-level test can raise a parity event. The generator's
+``parity``, ``parity_capture`` and ``par_clear`` do not fit the four
+entries per stage of the small configuration, so those tests must be given
+graphs that fit it before they can join ``X4S_TESTS``. The same limit
+keeps ``valid_ip_length`` out, which leaves the IP length bins of
+``cg_checksum`` unhit in this build.
+
 Continuous integration
 ======================
 
