@@ -50,6 +50,13 @@ LAST_SEGMENT = SEGMENTS - 1
 SEGMENT_LIST = list(range(SEGMENTS))
 SMALL = rpe_config.SMALL
 
+# parity reports sent in one beat. The small builds use every lane, and the full size keeps two so
+# that its stimulus does not change.
+REPORT_LANES = rpe_config.LANES if SMALL else 2
+
+# ethertype of the small parity graph, which carries gre right behind ethernet to reach it by stage 1
+GRE_SMALL_TYPE = 0x88B5
+
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
 SEEDED_TESTS = {"random", "overflow", "throughput", "linerate", "hold", "commit", "stats", "tlv_options",
@@ -263,7 +270,8 @@ def walk_line(ident, epoch, cut, result):
 
 # graphs that need more than the four entries per stage of the small configuration, and the graph
 # that takes their place there
-SMALL_CASES = {"random": "geneve", "csum": "csum_bare", "exceptions": "exceptions_small"}
+SMALL_CASES = {"random": "geneve", "csum": "csum_bare", "exceptions": "exceptions_small",
+               "gre_ipv6_tcp": "gre_small"}
 
 
 def fitting_case(name):
@@ -314,6 +322,12 @@ def ipv4(rng, **kw):
     layer = IP(src=ipv4_addr(rng), dst=ipv4_addr(rng), ttl=rng.randrange(1, 256), id=rng.randrange(65536), **kw)
     if options:
         layer.options = [b"\x01" * (4 * options - 1) + b"\x00"]
+    return layer
+
+
+def ipv4_alert(rng):
+    layer = ipv4(rng)
+    layer.options = [b"\x94\x04" + rng.randrange(65536).to_bytes(2, "big")]
     return layer
 
 
@@ -1103,16 +1117,23 @@ def parity_traffic(stim, graph, epoch, faults):
     stim.comment("gre cut short, and a runt")
     send(bytes(ether(rng) / ipv4(rng) / gre(rng, 1, 1, 1, 0x86DD))[:36], size=0)
     stim.packet(bytes(ether(rng) / ipv4(rng))[:13], expect, err=1, faults=faults)
+    if SMALL:
+        stim.comment("gre behind ethernet, and ipv4 options")
+        for _ in range(2):
+            flags = [rng.randrange(2) for _ in range(3)]
+            send(ether(rng, GRE_SMALL_TYPE) / gre(rng, *flags, proto=0x800) / ipv4(rng) / tcp(rng, []))
+            send(ether(rng) / ipv4_alert(rng) / tcp(rng, []))
 
 
 def test_parity(folder):
     stim = Stim("parity", 118)
     stim.knobs(idle_pct=5)
     loader = Loader(keep_idle=True)
-    graph = cpl.case("gre_ipv6_tcp")
+    graph = fitting_case("gre_ipv6_tcp")
+    limit = rpe_config.STAGES if SMALL else 3
     source = copy.deepcopy(graph.source)
-    source["parsers"][0]["limits"]["headers"] = 3
-    limited = cpl.load_graph(source, "gre_ipv6_tcp_headers3")
+    source["parsers"][0]["limits"]["headers"] = limit
+    limited = cpl.load_graph(source, f"{graph.name}_headers{limit}")
     gre_flags = graph.nodes["gre"].flags
     epoch = setup(stim, loader, graph)
     parity_traffic(stim, graph, epoch, loader.faults(epoch))
@@ -1125,6 +1146,14 @@ def test_parity(folder):
         ("gre flag-field profile", graph, ("profile", gre_flags)),
         ("root entry", graph, ("root", "gre_parser")),
     ]
+    if SMALL:
+        cases = [
+            ("ipv4 to tcp at stage 1", graph, ("match", 1, "ipv4", 0)),
+            ("ether to gre at stage 0", graph, ("match", 0, "ether", 1)),
+            ("gre to ipv4 at stage 1, matched at the header limit", limited, ("match", 1, "gre", 0)),
+            ("gre flag-field profile", graph, ("profile", gre_flags)),
+            ("root entry", graph, ("root", "gre_parser")),
+        ]
     for title, bad_graph, role in cases:
         stim.comment(f"bad parity in {title}")
         stim.ops(loader.load(bad_graph))
@@ -1815,7 +1844,7 @@ def par_check(stim):
 def par_candidates(rng):
     """Packets over gre_ipv6_tcp and tcp_options that end at every stage of those graphs."""
     flags = [rng.randrange(2) for _ in range(3)]
-    return [
+    candidates = [
         ether(rng) / ipv4(rng) / tcp(rng, []),
         ether(rng) / ipv4(rng) / udp(rng),
         ether(rng) / ipv6(rng) / tcp(rng, TCP_OPTION_SETS[2]),
@@ -1825,6 +1854,12 @@ def par_candidates(rng):
         ether(rng) / ARP(psrc=ipv4_addr(rng), pdst=ipv4_addr(rng)),
         ether(rng) / ipv4(rng) / ICMP(),
     ]
+    if SMALL:
+        candidates += [
+            ether(rng, GRE_SMALL_TYPE) / gre(rng, *flags, proto=0x800) / ipv4(rng) / udp(rng),
+            ether(rng) / ipv4_alert(rng) / tcp(rng, []),
+        ]
+    return candidates
 
 
 def par_packets(stim, graph, epoch, faults, meets, count, seg="a"):
@@ -1849,7 +1884,7 @@ def test_parity_capture(folder):
     stim = Stim("parity_capture", 121)
     stim.knobs(idle_pct=5)
     loader = Loader(keep_idle=True)
-    graph = cpl.case("gre_ipv6_tcp")
+    graph = fitting_case("gre_ipv6_tcp")
     options = cpl.case("tcp_options")
     stim.comment("reset values, and the register block responses")
     stim.ops(stim.capture.reads())
@@ -1867,6 +1902,15 @@ def test_parity_capture(folder):
         ("gre flag-field profile", graph, ("profile", graph.nodes["gre"].flags), 1),
         ("tcp option profile", options, ("profile", options.nodes["tcp"].tlvs), 0),
     ]
+    if SMALL:
+        cases = [
+            ("root entry", graph, ("root", "gre_parser"), 1),
+            ("gre to ipv4 at stage 1, not the hit", graph, ("match", 1, "gre", 0), 0),
+            ("ether to ipv4 at stage 0, the hit", graph, ("match", 0, "ether", 0), 1),
+            ("ipv4 to tcp at stage 1, the hit", graph, ("match", 1, "ipv4", 0), 0),
+            ("gre flag-field profile", graph, ("profile", graph.nodes["gre"].flags), 1),
+            ("ipv4 option profile", graph, ("profile", graph.nodes["ipv4"].tlvs), 0),
+        ]
     for title, bad_graph, role, enable in cases:
         stim.comment(f"bad parity in the {title}, irq {'enabled' if enable else 'disabled'}")
         stim.ops(loader.load(bad_graph))
@@ -1906,9 +1950,9 @@ def test_parity_capture(folder):
         stim.ops(stim.capture.reads())
         par_write(stim, counters.REG_PAR_COUNT, 0xFFFFFFFF)
         stim.ops(stim.capture.reads())
-        stim.comment("two lanes report in one cycle")
+        stim.comment("two lanes report in one cycle" if REPORT_LANES == 2 else "every lane reports in one cycle")
         stim.knobs(idle_pct=0)
-        par_packets(stim, bad_graph, epoch, faults, True, 2, seg=0)
+        par_packets(stim, bad_graph, epoch, faults, True, REPORT_LANES, seg=0)
         stim.knobs(idle_pct=5)
         par_check(stim)
         par_reset(stim)
@@ -2303,7 +2347,7 @@ def test_par_clear(folder):
     stim = Stim("par_clear", 124)
     stim.knobs()
     loader = Loader()
-    graph = cpl.case("gre_ipv6_tcp")
+    graph = fitting_case("gre_ipv6_tcp")
     rng = stim.rng
 
     stim.comment("version and id")
@@ -2314,7 +2358,7 @@ def test_par_clear(folder):
 
     stim.comment("one epoch with a bad stage 1 match entry, the other with a bad gre flag profile")
     bad = {}
-    for role in (("profile", graph.nodes["gre"].flags), ("match", 1, "ipv4", 2)):
+    for role in (("profile", graph.nodes["gre"].flags), ("match", 1, "ipv4", 0 if SMALL else 2)):
         stim.ops(loader.load(graph))
         key = loader.locate(role)
         stim.ops(loader.write_bad(*key))
@@ -2358,7 +2402,7 @@ def test_par_clear(folder):
         par_check(stim)
     stim.knobs(idle_pct=0)
     reports = []
-    for seg in (0, "a"):
+    for seg in (0, *["a"] * (REPORT_LANES - 1)):
         data, port, result = par_pick(rng, graph, loader.active, bad[loader.active])
         stim.packet(data, [(graph, loader.active)], port=port, seg=seg, faults=bad[loader.active], report=False)
         reports.append(result.par)
