@@ -42,7 +42,8 @@ SMALL_TESTS ?= five_tuple pass_gaps csum_placement
 SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 # top-level tests of the small 800GbE build, run in the test stage as x4s_<test>
 X4S_TESTS ?= five_tuple random random_pass overflow hold x4_hold commit_offsets csum_layers csum_jumbo \
-	csum_placement csum_errors csum_overflow x4_pass_pairs stats throughput linerate
+	csum_placement csum_errors csum_overflow x4_pass_pairs stats throughput linerate parity parity_capture \
+	par_clear
 X4S_STAGE_TESTS := $(addprefix x4s_,$(X4S_TESTS))
 # top-level tests of the full-size 800GbE build, run by make test-800g only
 X4_TESTS ?= five_tuple random throughput linerate
