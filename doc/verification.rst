@@ -523,6 +523,11 @@ so CI runs them. The latency figure is that of the small configuration.
        finding 19)
    * - ``x4s_stats``
      - the clear under traffic of `Directed tests`_
+   * - ``x4s_parity``, ``x4s_parity_capture``, ``x4s_par_clear``
+     - the parity tests on graph ``gre_small``, with bad entries in the
+       root table, at stages 0 and 1 and in the flag-field and TLV
+       profiles, met in every segment, and reports from all four lanes in
+       one cycle
    * - ``x4s_throughput``
      - 40,000 back-to-back 64-byte frames at four per clock, no drop
    * - ``x4s_linerate``
@@ -2315,7 +2320,7 @@ lists every point of those files never hit.
 
 The cover points and covergroup bins are printed as for ``make coverage``
 but do not decide the target, because the 800GbE test set leaves out the
-tests of the TLV engine, flag fields, validators and parity. The target is
+tests of the TLV engine, flag fields and validators. The target is
 90% of lines and of branches over the listed files, 80% in every one of
 them, and every listed file with procedural code elaborated.
 
@@ -2376,14 +2381,17 @@ those that Verilator never counts, as in the 400GbE figures. The
 ``PAR_COUNT`` saturation needs 2\ :sup:`32` reports, as in the 400GbE
 build.
 
-``rpe_par_capture`` stays under 80% until the small 800GbE build runs
-parity traffic. The unit testbench of ``rpe_cfg`` ties every report to
-zero, so only a top-level test can raise a parity event. The generator's
-``parity``, ``parity_capture`` and ``par_clear`` do not fit the four
-entries per stage of the small configuration, so those tests must be given
-graphs that fit it before they can join ``X4S_TESTS``. The same limit
-keeps ``valid_ip_length`` out, which leaves the IP length bins of
-``cg_checksum`` unhit in this build.
+The unit testbench of ``rpe_cfg`` ties every report to zero, so only a
+top-level test can raise a parity event in ``rpe_par_capture``. At the
+small configuration ``parity``, ``parity_capture`` and ``par_clear`` load
+``gre_small`` in place of ``gre_ipv6_tcp``, which does not fit four entries
+per stage, and all three are in ``X4S_TESTS``. In the small 800GbE build
+``parity_capture`` and ``par_clear`` send one packet per lane in one beat,
+so all four lanes report in the same cycle, and ``parity`` sends walks that
+meet a bad entry in every segment. The table above was measured before
+these tests were added, and ``make coverage-800g`` has not been run on
+them. ``valid_ip_length`` still does not fit, which leaves the IP length
+bins of ``cg_checksum`` unhit in this build.
 
 Continuous integration
 ======================
