@@ -1,8 +1,10 @@
 # Rosalind-PPE
 
 Rosalind-PPE is a programmable packet parser for the receive path of a
-400GbE DPU. It takes a 2,048-bit AXI4-Stream of two 128-byte segments per
-beat, parses the first 256 bytes of up to two packets per clock against a
+400GbE DPU, and in its 800GbE build of an 800GbE DPU. It takes a 2,048-bit
+AXI4-Stream of two 128-byte segments per beat (4,096 bits and four segments
+in the 800GbE build), parses the first 256 bytes of up to one packet per
+segment and clock against a
 parse graph loaded over AXI4-Lite, and emits a 128-byte metadata block and a
 status word beside each packet's first segment at a fixed latency. The parse
 semantics are those of the kernel parser and its Common Parser Language
@@ -13,19 +15,19 @@ parses as the kernel would.
  s_axis ─► rpe_ingress ──────────────────────────────────────────┐
            normalise, skid FIFO (SRAM), head capture,            │ beats
            epoch stamp, root lookup, deep capture (SRAM) ─┐      │
-              │ head 0            │ head 1                │ rpe_seg_sum
+              │ head 0            │ head 1 (to 3)         │ rpe_seg_sum
               ▼                   ▼                       │      ▼
-          rpe_lane 0          rpe_lane 1                  │ payload delay
+          rpe_lane 0          rpe_lane 1 (to 3)           │ payload delay
           12 x rpe_parse_stage, 2 x rpe_tlv,              │ line (SRAM),
           rpe_lane_tail (rpe_csum_window, rpe_toeplitz)   │ L or L2
               │ handed-over walks ─► rpe_pass_handover ◄──┘      │
               │                      (wait, window shift)        │
               │                              ▼                   │
-              │                      rpe_lane 2 (second pass)    │
+              │                 second-pass rpe_lane per pair    │
               │                              │                   │
-              │  ▲ rpe_match_bank (12 x rpe_xmatch, 3 lanes) ▲   │
+              │  ▲ rpe_match_bank (12 x rpe_xmatch, 3 or 6) ▲    │
               ▼                              │                   ▼
-          rpe_lane_delay 0, 1 (SRAM) ── partial result ─┘   rpe_egress ─► m_axis
+          rpe_lane_delay per lane (SRAM) ── partial ───┘    rpe_egress ─► m_axis
               └── metadata, status, L4 parts, walk reports ─►  (rpe_csum_check)
  s_axil ─► rpe_cfg: registers, table commands, epochs and commit, roots, profiles,
                     second-pass mode, rpe_par_capture (irq), rpe_digest (SHA-256),
@@ -47,24 +49,30 @@ parses as the kernel would.
 - Per-layer validators (IPv4, IPv6, TCP, UDP, GRE, VXLAN, Geneve) at no added
   cycle. A table write is refused (SLVERR) when its minimum length does not
   cover the validator's bytes or its IP validator lacks its own checksum kind.
+- An 800GbE build (`RPE_CONFIG_800G`) of four segments per beat from the same
+  RTL: four parse lanes, two second-pass lanes each with its own deep capture,
+  six comparator sets in every `rpe_xmatch`, the egress checksum chained over
+  four segments, statistics at four packets per cycle, and the same latencies.
+  `CAPS` gives the segment and lane counts.
 
 The specification is `doc/interface.rst`, the design `doc/design.rst`, the
 test plan `doc/verification.rst` and the registers `sw/rpe_regs.h` (`VERSION`
-reads 1.4, 0x00010004).
+reads 1.5, 0x00010005).
 
 ## Build and test
 
 | target | what it runs | in CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped file lists, full and small configuration | yes |
-| `make elab` | Yosys in seven jobs for latches, loops, undriven and multiply driven nets, the cut parse stage, TLV engine and assembler asserted free of input to output paths and the merge trees asserted registered | yes |
-| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, and the top-level tests (`five_tuple` also as `small_five_tuple`), each ending with the statistics counters compared with the model | yes |
+| `make lint` | Verilator `-Wall` and slang on the shipped file lists, full and small configuration and the full 800GbE build | yes |
+| `make elab` | Yosys in eight jobs, one of them the full 800GbE top, for latches, loops, undriven and multiply driven nets, the cut parse stage, TLV engine and assembler asserted free of input to output paths and the merge trees asserted registered | yes |
+| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, the top-level tests (`five_tuple` also as `small_five_tuple`), and the small 800GbE build's own testbench with its 19 tests (`x4s_*`), each ending with the statistics counters compared with the model | yes |
+| `make test-800g` | the full-size 800GbE testbench with `five_tuple`, `random`, `throughput` and `linerate`. Its build takes about 45 CPU minutes, more than CI can spend beside the other builds, so it runs once per release | no |
 | `make mutants` | every planted fault of `dv/mutants`, drawn at least two per RTL module and planted in one copy behind a run-time row select, with the rows that cannot change an output proved equivalent in Yosys and ABC (`dv/mutants/equivalent.rst`) | yes |
 | `make test-small` | `five_tuple` at the small configuration, with its own stimulus and expected values from the model | no |
 | `make formal` | every SymbiYosys proof under `dv/formal`, with its result and depth. A failed, undecided or timed-out proof fails the target | no |
-| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size | no |
+| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size (`SYNTH_DEFINES=RPE_CONFIG_800G` for the 800GbE build) | no |
 | `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models | no |
-| `make coverage` | line and branch coverage of `rtl/`, cover points and covergroups over the top-level and unit tests | no |
+| `make coverage` | line and branch coverage of `rtl/`, cover points and covergroups over the top-level and unit tests. `make coverage-800g` measures the files the 800GbE build changed, over the small 800GbE tests and the four-segment unit testbenches | no |
 | `make regress` | the randomized top-level tests and every unit testbench on each seed of `SEEDS` | seed 2 |
 | `make pnr` | OpenROAD flow on ASAP7 for each unit of `PNR_UNITS`, then a table of the routed figures | no |
 | `make gate-test` | the routed `rpe_xmatch` netlist in Icarus from unknown values, and its unit testbench on it in Verilator | no |
@@ -77,6 +85,9 @@ The test command is `make test`.
 The full sizes (12 stages, 32 entries per stage, 64-byte TLV regions, latency
 52) are the default, and `RPE_CONFIG_SMALL` (model `RPE_CONFIG=small`) builds
 2 stages, 4 entries and 16-byte regions at latency 22 (`doc/design.rst`).
+`RPE_CONFIG_800G` (model `RPE_SEGMENTS=4`) builds four segments per beat and
+combines with either size. Window, stages, tables, registers and latencies
+are those of the 400GbE build, and the deep captures hold 64 entries each.
 
 ## Measured results
 
@@ -85,22 +96,25 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, window close to metadata out | fixed, at most 56 cycles | 52 cycles in every packet of every top-level test with the second pass off, and L2 of 90 cycles in every packet of the second-pass tests, each with maximum minus minimum 0. L2 lies above the 56-cycle target because the second pass runs after the first, and the second pass is off after reset, so the target holds for the block as released | `make test` |
+| latency, window close to metadata out | fixed, at most 56 cycles | 52 cycles in every packet of every top-level test with the second pass off, and L2 of 90 cycles in every packet of the second-pass tests, each with maximum minus minimum 0. L2 lies above the 56-cycle target because the second pass runs after the first, and the second pass is off after reset, so the target holds for the block as released. The small 800GbE build gives 22 cycles (55 with the second pass) in every `x4s_*` test, and the full 800GbE build 52 in `make test-800g` | `make test` |
 | checksum results | every result as the specification gives it | Every top-level test, the five `csum_*` tests among them, compares the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge | `make test` |
 | steering hash | every hash as the specification gives it, and the published receive-side scaling examples | `hash_rss` passes the published key with its five IPv4 and three IPv6 examples, against the published values and the model. The other `hash_*` tests, `five_tuple` and `random` compare bits 348 to 383 of every status word with the model, and `unit_toeplitz` checks 30,885 packets against a bit-serial model | `make test` |
 | second pass | every result as the specification gives it, latency exactly L2 | The twelve second-pass tests and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model over 29,000 packets, of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window | `make test` |
 | per-layer validators | every result as the specification gives it, no added cycle | The seven validator tests compare every status word, `m_axis_tiplen` and every counter with the model over 4,426 packets built by scapy for their outcomes, with every rule of every validator failing in `valid_rules`, all four IP length results in `valid_ip_length` and the latency still 52 (90 with the second pass). `unit_validate` checks 309,866 vectors against a rule model of its own, and `valid_refusal` and `unit_cfg` check the refusal of every validator one byte below its minimum length and of each IP validator with every other checksum kind, and `valid_refusal` runs an IPv4 in IPv4 packet whose inner layer fails rule 4 against its outer one | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles (768.0 Mpps) with no drop and about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` |
+| 64-byte frames at 800GbE, back to back | 1,536 Mpps against the 1,190 Mpps of 800GbE, 40,000 packets, no drop | `x4s_throughput`: 40,000 packets in 10,000 cycles (1,536.0 Mpps), no drop, at the small size. The full-size figure is under `make test-800g` | `make test` |
+| 64- to 9,216-byte mix at 800 Gb/s | no drop | `x4s_linerate`: 5,000 packets offered at 800.2 Gb/s in 20,580 cycles, no drop | `make test` |
+| 800GbE second pass (deep captures per pair) | every result as the model gives it | `x4s_x4_pass_pairs` runs 2,440 packets, of which 256 beats start resuming packets in segments 0 and 3 together and 1,800 are back-to-back 300- to 600-byte frames in every segment, second pass on, with every metadata block, status word and counter as the model gives it | `make test` |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s with no drop, half of them with an L4 range to the frame's end (`linerate`), and 600 packets at 400.0 Gb/s with the second pass on, no drop (`pass_throughput`) | `make test` |
 | randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, 30 of 30 cover points and 492 of 492 bins (`cg_checksum` 36 of 36), over every top-level test and all 17 unit testbenches. `rpe_validate` is at 25 of 25 lines and 18 of 18 branches, and `cg_validation` at 40 of 40 bins | `make coverage` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, over every top-level test and all 17 unit testbenches, not measured again on release 1.5. The 16 files the 800GbE build changed, over the 19 small 800GbE tests and five four-segment unit testbenches: lines 100% (223 of 223) and branches 98.5% (265 of 269), every file at 92.9% or more with 1 exclusion. The report was run again by hand after the exclusion's line number was corrected | `make coverage`, `make coverage-800g` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth | All 56 runs passed on release 1.4 (tree 4db37b5, the validator inside the bounds harnesses) in 719 s, two at a time, each inside its 900 s limit, the longest `frame_order_pass` at 184 s. Depths and gaps are under known issues | `make formal` |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by every unit run alone, the worst being `rpe_ingress` at +196.3 ps (68,189 cells, 64 macros) and `rpe_parse_stage` at +220.1 ps (105,347 cells). Not met by the top: -554.7 ps on the final tree b841f71 (1,075,485 cells, 182 macros) and -558.0 ps on 4db37b5, on the `advance` register's unbuffered macro enable nets (known issues). Every other unit on tree 4db37b5, and `rpe_cfg` (+927.7 ps) on the final tree, per unit in `doc/design.rst` | `make synth` |
+| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth, and at four segments the window and full-window head proofs | All 58 runs passed on release 1.5 (tree 8d8ee96) in 934 s, three at a time, each inside its 900 s limit, the longest `frame_order_pass` at 397 s. At four segments, `ingress_window_four` and `ingress_full_head_four` (no cycle admits more than two full-window heads, none two in one pair of segments) are unbounded, by induction at depth 2 | `make formal` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by the top on tree 8d8ee96 at +632.8 ps (1,073,440 cells, 182 macros, units black-boxed), after each unit got its own copy of the `advance` register and the deep capture's write index lost its `advance` term (-554.7 ps on release 1.4). Met at full size in the 800GbE build by `rpe_ingress` +278.5 ps (162,100 cells, 128 macros), `rpe_egress` +510.9 ps (231,250 cells, 130 macros), `rpe_xmatch` with six comparator sets +273.8 ps (222,867 cells) and `rpe_stats` +403.8 ps (42,320 cells), whose RTL equals the final tree's. Every other unit as in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | The release 1.4 review tree (b841f71) took 14 min 51 s and 95.7 CPU minutes on 8 cores with an empty HOME, beside one synthesis run, every check passing (90 tests, seed 2 28 of 28). Release 1.4 took 46 min 40 s and 92.9 CPU minutes on 2 cores (`taskset -c 0,1`), not measured again. Steps in `doc/verification.rst` | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | Release 1.4 (tree 4db37b5): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name. `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. The RAM check was rewritten for the testbench's unit classes and run on that build, not in a whole new run of the target | `make macro-test` |
+| ASAP7 macro path | `five_tuple` with the same expected values | Tree bb28854 (the release 1.4 RTL with the `advance` copies): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name, and `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. Not run on the 800GbE RTL | `make macro-test` |
 | planted faults | every row caught, at most two waived | 189 rows in the clean-clone `.ci/run` of tree b841f71: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. The four rows in the checksum kind refusal (m291 to m294) are caught by `unit_cfg` | `make mutants` |
 
 ## Known issues
@@ -109,7 +123,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 |---|---|
 | proofs bounded or at the small configuration | The framing, epoch, minimum-length and TLV timing proofs are bounded (order 30 cycles or 40 with the second pass, latency 28, L2 50, epochs 16, minimum length 6, TLV timing 8), every proof but the window and full-window head proofs runs at the small configuration, and the chain of header and TLV lemmas is checked by reading. |
 | gaps in the proofs | The read side of the epochs, the handover wait RAM returning each slot unchanged, a TLV feed lemma of the second-pass lane, a mode switch between packets and L2 past 15 cycles or with the full ingress are not proved, and an unbounded `abc pdr` run of L2 gave no result in 18 minutes. |
-| top misses setup before placement | At 2,604 ps the top fails by 554.7 ps on the final tree: the `advance` register drives 124 loads, most of them macro pins that synthesis does not buffer, and a deep capture write select drives 37 macro enables. Each unit alone meets timing. The RTL fix (a copy of `advance` per macro group) was not made, and the top has never been laid out. |
+| macro nets unbuffered before placement | The worst paths of the top and of the 800GbE units still run through nets that drive 32 to 129 RAM macro pins (1.05 to 1.13 ns each), which only layout buffers. The `rpe_cfg` copy of `advance` is merged by synthesis with the `rpe_egress` register, which carries no keep attribute. The 800GbE top was not synthesized, and no top has been laid out. |
 | no proof of the validators | No harness proves what the validators read or decide, or the table command refusals. They rest on simulation, and the bounds harnesses leave the validator and checksum kind fields free. |
 | waived mutants | m232 (`rpe_toeplitz` area select) and m242 (`rpe_match_bank` read select) change an output only for values that other units never pass, so the module proof cannot show them equivalent. |
 | sixth doubling step | With at most 16 TLVs per region the sixth pointer-doubling step, which the specification asks for, cannot change an output, so a fault in it cannot be caught. |
@@ -120,7 +134,10 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four checks. |
 | elab splits the design | `make elab` cuts out `rpe_md_assemble`, `rpe_md_merge`, `rpe_parse_stage` and `rpe_tlv`, because a flat check takes over ten minutes, and `make elab ELAB_JOBS=flat` runs it. |
 | mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
-| 800GbE build not built | The four-segment build of the architecture is not started, so the block has the 400GbE ports only. |
+| 800GbE planted faults | 21 rows drawn in the lines the 800GbE build changed were run with four-segment tests: 19 caught and 1 proved, but the row that ties a second-pass lane's head input to ones in `rpe_top` survives. The lane never reads that input, and the module proof cannot take the whole top, so the rows are not yet in the table and `make mutants` runs no fault at four segments. |
+| 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, and `make test-800g` runs no checksum test. The `x4s_*` randomized tests are not in `make regress`. |
+| 800GbE checks not reached | The deep capture cover point `c_write_at_bound` is never hit at four segments, the start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
+| stimulus load check | The generator does not check a round's offered load against the skid FIFO under backpressure, so an overflowing round is found only in simulation. |
 | elab path check and memories | The input to output path check of `make elab` follows combinational cells only, not an asynchronous memory read. None of the cut modules holds a memory. |
 | coverage points not reached | One line and five branches of `rtl/` stay missed: the `PAR_COUNT` saturation (2^32 reports), two `return` arms Verilator does not count, and `section_delay` of `rpe_lane_delay`, which runs only at elaboration. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
