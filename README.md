@@ -127,7 +127,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | no proof of the validators | No harness proves what the validators read or decide, or the table command refusals. They rest on simulation, and the bounds harnesses leave the validator and checksum kind fields free. |
 | waived mutants | m232 (`rpe_toeplitz` area select) and m242 (`rpe_match_bank` read select) change an output only for values that other units never pass, so the module proof cannot show them equivalent. |
 | sixth doubling step | With at most 16 TLVs per region the sixth pointer-doubling step, which the specification asks for, cannot change an output, so a fault in it cannot be caught. |
-| one small configuration | Sizes are chosen per build by `RPE_CONFIG_SMALL`, only `five_tuple` runs small, and the window and the four rules per node are the same in both. |
+| one small configuration | Sizes are chosen per build by `RPE_CONFIG_SMALL`, only three 400GbE tests run small, and the window and the four rules per node are the same in both. |
 | synthesis split at unit boundaries | The frontend refuses interface ports on a black box, so the paths between the top's leaf units, and those around the extractor and assembler of `rpe_lane_tail`, are covered only by the port budgets of `syn/rpe.sdc`. |
 | layout of one unit only | Only the small `rpe_xmatch` is routed, because detailed routing of `rpe_ingress` needs more than the machine's 24 GB, and the deep capture RAMs and the larger units, too large for one run on the machine, were not laid out. |
 | port delays in layout | The layout constraints time ports from one of the unit's own flip-flops, which assumes one balanced clock tree for every unit. |
