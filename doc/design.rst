@@ -1615,15 +1615,15 @@ registers of the unit, and it leaves out the port budgets.
        unbuffered macro enable net
      - 876.1, depth 6 (write address to the ring valid bit)
    * - ``rpe_top``
-     - 1,075,707
-     - 115,605
-     - 169,575
+     - 1,073,440
+     - 115,596
+     - 169,590
      - 182
-     - 383.3
-     - 7
-     - ``advance`` register of ``rpe_egress`` through one unbuffered
-       macro enable net to the write enable of a delay line macro, with
-       the leaf units as black boxes
+     - 632.8
+     - 10
+     - write address register of the first lane delay ring through one
+       unbuffered net to its macro address pins and on to the ring valid
+       bit, with the leaf units as black boxes
      - the same path
 
 The window is timed alone and inside the tail, and ``make synth`` without
@@ -1647,6 +1647,17 @@ register of ``rpe_egress``, which carries no ``keep``, so ``rpe_cfg``
 shares that register. Its net now drives the 66 delay line read enables
 and one buffer tree (330.5 fF, 633.6 ps), and each lane delay copy drives
 its 26 read enables.
+
+The ``rpe_top`` row is of tree 8d8ee96, release 1.5 with its generate
+loops over lanes and pairs, in the 400GbE build. On commit bb28854, the
+release 1.4 RTL with the ``advance`` copies, the top gave +383.3 ps
+(1,075,707 cells) on the ``rpe_egress`` ``advance`` register's net to the
+delay line write enables. The 800GbE top was not synthesized. Its units
+whose logic grows were, with ``make synth SYNTH_DEFINES=RPE_CONFIG_800G``
+on RTL equal to that of tree 8d8ee96: ``rpe_ingress`` +278.5 ps (162,100
+cells, 128 macros), ``rpe_egress`` +510.9 ps (231,250 cells, 130 macros),
+``rpe_xmatch`` with six comparator sets +273.8 ps (222,867 cells) and
+``rpe_stats`` +403.8 ps (42,320 cells).
 
 The top holds 182 macros, two more than the memory table above, because
 each lane delay ring takes 26 columns (the ``rpe_lane_delay`` row) where
