@@ -1621,9 +1621,9 @@ registers of the unit, and it leaves out the port budgets.
      - 182
      - 632.8
      - 10
-     - write address register of the first lane delay ring through one
-       unbuffered net to its macro address pins and on to the ring valid
-       bit, with the leaf units as black boxes
+     - write address register of the first lane delay ring (32 loads,
+       mostly macro address pins) through an unbuffered net of 34 loads
+       (888 ps) to the ring valid bit, with the leaf units as black boxes
      - the same path
 
 The window is timed alone and inside the tail, and ``make synth`` without
