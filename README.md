@@ -102,8 +102,8 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | second pass | every result as the specification gives it, latency exactly L2 | The twelve second-pass tests and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model over 29,000 packets, of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window | `make test` |
 | per-layer validators | every result as the specification gives it, no added cycle | The seven validator tests compare every status word, `m_axis_tiplen` and every counter with the model over 4,426 packets built by scapy for their outcomes, with every rule of every validator failing in `valid_rules`, all four IP length results in `valid_ip_length` and the latency still 52 (90 with the second pass). `unit_validate` checks 309,866 vectors against a rule model of its own, and `valid_refusal` and `unit_cfg` check the refusal of every validator one byte below its minimum length and of each IP validator with every other checksum kind, and `valid_refusal` runs an IPv4 in IPv4 packet whose inner layer fails rule 4 against its outer one | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles (768.0 Mpps) with no drop and about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` |
-| 64-byte frames at 800GbE, back to back | 1,536 Mpps against the 1,190 Mpps of 800GbE, 40,000 packets, no drop | `x4s_throughput`: 40,000 packets in 10,000 cycles (1,536.0 Mpps), no drop, at the small size. The full-size figure is under `make test-800g` | `make test` |
-| 64- to 9,216-byte mix at 800 Gb/s | no drop | `x4s_linerate`: 5,000 packets offered at 800.2 Gb/s in 20,580 cycles, no drop | `make test` |
+| 64-byte frames at 800GbE, back to back | 1,536 Mpps against the 1,190 Mpps of 800GbE, 40,000 packets, no drop | `x4s_throughput`: 40,000 packets in 10,000 cycles (1,536.0 Mpps), no drop, at the small size. The full-size 800GbE build gives the same 40,000 packets in 10,000 cycles, no drop (tree da1315e) | `make test`, `make test-800g` |
+| 64- to 9,216-byte mix at 800 Gb/s | no drop | `x4s_linerate`: 5,000 packets offered at 800.2 Gb/s in 20,580 cycles, no drop, and the same at full size, where `five_tuple`, `random`, `throughput` and `linerate` pass at latency 52 (tree da1315e, testbench built in 1,410 s at two jobs) | `make test`, `make test-800g` |
 | 800GbE second pass (deep captures per pair) | every result as the model gives it | `x4s_x4_pass_pairs` runs 2,440 packets, of which 256 beats start resuming packets in segments 0 and 3 together and 1,800 are back-to-back 300- to 600-byte frames in every segment, second pass on, with every metadata block, status word and counter as the model gives it | `make test` |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s with no drop, half of them with an L4 range to the frame's end (`linerate`), and 600 packets at 400.0 Gb/s with the second pass on, no drop (`pass_throughput`) | `make test` |
 | randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed | `make regress` |
