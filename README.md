@@ -113,9 +113,9 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by the top on tree 8d8ee96 at +632.8 ps (1,073,440 cells, 182 macros, units black-boxed), after each unit got its own copy of the `advance` register and the deep capture's write index lost its `advance` term (-554.7 ps on release 1.4). Met at full size in the 800GbE build by `rpe_ingress` +278.5 ps (162,100 cells, 128 macros), `rpe_egress` +510.9 ps (231,250 cells, 130 macros), `rpe_xmatch` with six comparator sets +273.8 ps (222,867 cells) and `rpe_stats` +403.8 ps (42,320 cells), whose RTL equals the final tree's. Every other unit as in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | The release 1.4 review tree (b841f71) took 14 min 51 s and 95.7 CPU minutes on 8 cores with an empty HOME, beside one synthesis run, every check passing (90 tests, seed 2 28 of 28). Release 1.4 took 46 min 40 s and 92.9 CPU minutes on 2 cores (`taskset -c 0,1`), not measured again. Steps in `doc/verification.rst` | `.ci/run` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.5 (tree da1315e) with an empty HOME, every check passing (114 tests, seed 2 33 of 33): 71 min 0 s and 139.9 CPU minutes on 2 cores (`taskset -c 0,1`), and 32 min 29 s and 124.6 CPU minutes on 4 cores (`taskset -c 2-5`), both at once beside the full-size 800GbE tests. The 8-core figure was not measured, and the 4-core run bounds it | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Tree bb28854 (the release 1.4 RTL with the `advance` copies): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name, and `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. Not run on the 800GbE RTL | `make macro-test` |
-| planted faults | every row caught, at most two waived | 189 rows in the clean-clone `.ci/run` of tree b841f71: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. The four rows in the checksum kind refusal (m291 to m294) are caught by `unit_cfg` | `make mutants` |
+| planted faults | every row caught, at most two waived | 189 rows in both clean-clone `.ci/run` runs of tree da1315e: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. Rows whose lines the 800GbE build rewrote carry the same fault on the new line (m012 and m027 proved again). No row is drawn at four segments yet (known issues) | `make mutants` |
 
 ## Known issues
 
