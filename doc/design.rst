@@ -343,7 +343,8 @@ in the odd segment of a pair therefore ends a packet that started in the
 even segment, and each pair starts at most one such packet per beat. In
 the 800GbE build two can start in one beat only in segments 0 and 3.
 ``a_one_full_head`` in ``rpe_ingress_checker`` checks this for every
-pair, and the ``ingress/full_head`` proofs show it.
+pair and ``a_full_heads_apart`` the two segments, and the
+``ingress/full_head`` proofs show both.
 
 Deep capture
 ------------

@@ -1213,6 +1213,16 @@ induction, and a bounded run of 12 cycles on it, with the invariants left
 out, reaches two full heads in one cycle. ``a_one_full_head`` in the
 ingress checker states the property for simulation.
 
+``ingress/full_head_four`` runs the same harness in the small 800GbE build,
+where each pair of segments has its own form of these invariants. Two more
+invariants hold for every two segments of a beat: a FIFO entry or a popped
+read register that starts packets in both has an end between them, and a
+lookup register or a head pair no more than two segments apart has the end
+of the first (for heads, no ``full`` on the first). Two full heads in one
+cycle then lie in segments 0 and 3, which the proof asserts beside the
+per-pair property and which ``a_full_heads_apart`` states for simulation.
+The proof is unbounded, by induction at depth 2.
+
 TLV engine
 ----------
 

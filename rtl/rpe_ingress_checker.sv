@@ -265,9 +265,13 @@ module rpe_ingress_checker
         !(&(head_valid[2*p+:2] & head_full[2*p+:2])));
   end
 
+  // two in one beat start only in the first and the last segment
+  localparam logic [SEGMENTS-1:0] FIRST_AND_LAST = SEGMENTS'(1) | (SEGMENTS'(1) << (SEGMENTS - 1));
+
   a_full_heads_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(head_valid & head_full) <= 2);
+      ($countones(head_valid & head_full) <= 1)
+      || ((SEGMENTS > 2) && ((head_valid & head_full) == FIRST_AND_LAST)));
 
   c_look :
   cover property (@(posedge clk) disable iff (!rst_n) rd_en && !rd_pop);

@@ -82,6 +82,8 @@ module rpe_full_head_formal
       .rx_stray     (rx_stray)
   );
 
+  localparam logic [SEGMENTS-1:0] FIRST_AND_LAST = SEGMENTS'(1) | (SEGMENTS'(1) << (SEGMENTS - 1));
+
   // a beat that starts a packet in both segments of a pair ends the first in its own segment, from
   // the fifo entry through the read and lookup registers to the heads
   always_comb begin
@@ -101,8 +103,28 @@ module rpe_full_head_formal
         assert (!(head_valid[2*p] && head_full[2*p] && head_valid[2*p+1] && head_full[2*p+1]));
       end
 
-      // and so at most one per pair of segments
-      assert ($countones(head_valid & head_full) <= PASS_LANES);
+      // a start past its window also ends no packet in the next two segments
+      for (int i = 0; i < SEGMENTS; i++) begin
+        for (int j = i + 1; j < SEGMENTS; j++) begin
+          for (int e = 0; e < DEFAULT_SKID_DEPTH; e++) begin
+            if (dut.u_fifo.sop_q[e][i] && dut.u_fifo.sop_q[e][j]) begin
+              assert ((dut.u_fifo.eop_q[e] & SEGMENTS'((1 << j) - (1 << i))) != '0);
+            end
+          end
+
+          if (dut.u_capture.p1_pop && dut.u_capture.p1_sop[i] && dut.u_capture.p1_sop[j]) begin
+            assert ((dut.u_capture.p1_eop & SEGMENTS'((1 << j) - (1 << i))) != '0);
+          end
+          if ((j <= i + 2) && dut.u_capture.p2_valid[i] && dut.u_capture.p2_valid[j]) begin
+            assert (dut.u_capture.p2_end[i]);
+          end
+          if ((j <= i + 2) && head_valid[i] && head_valid[j]) assert (!head_full[i]);
+        end
+      end
+
+      // and two in one beat only in the first and the last segment
+      assert (($countones(head_valid & head_full) <= 1)
+          || ((SEGMENTS > 2) && ((head_valid & head_full) == FIRST_AND_LAST)));
     end
   end
 
