@@ -256,8 +256,8 @@ module rpe_deep_capture
 
   // the first deep segment is written no earlier than the allocation cycle of its packet, and the
   // next packet of the pair with the full flag is allocated only after its own start, so every
-  // write goes to the newest entry. a write needs advance, so the index leaves advance out: the RAM address pins
-  // and the entry state decode then hang on no path from the advance register
+  // write goes to the newest entry. The index leaves advance out, which every write needs anyway,
+  // so the RAM address pins and the entry state decode hang on no path from the advance register.
   assign write_index  = allocate ? next_index : current_index;
 
   // entry state

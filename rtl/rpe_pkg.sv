@@ -21,7 +21,7 @@ package rpe_pkg;
 
   // build configuration
   // the window stays two segments wide in every configuration, because capture builds it from
-  // one start beat or from segment 1 and the next beat's segment 0
+  // one start beat or from the last segment and the next beat's segment 0
 `ifdef RPE_CONFIG_SMALL
   localparam int CONFIG_STAGES = 2;
   localparam int CONFIG_ENTRIES = 4;
