@@ -1,0 +1,5 @@
+module tb_xmatch_800g;
+
+  tb_xmatch tb ();
+
+endmodule
