@@ -11,6 +11,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 COLUMNS = ["id", "file", "line", "old", "new", "test"]
 PACKAGE = "rtl/rpe_mutant_pkg.sv"
 SLANG = ["slang", "--top", "rpe_top", "-f", "rtl/rpe.f", "-f", "rtl/rpe_checkers.f"]
+BUILDS = {"400GbE": [], "800GbE": ["-DRPE_CONFIG_800G"]}
 
 TOKEN = re.compile(
     r"\s*("
@@ -288,9 +289,14 @@ def add_package(tree):
             files.write_text(entry + "\n" + "\n".join(lines))
 
 
+# the builds that do not elaborate, each with its log
 def slang(tree):
-    result = subprocess.run(SLANG, cwd=tree, capture_output=True, text=True)
-    return result.returncode == 0, result.stdout + result.stderr
+    failed = {}
+    for build, defines in BUILDS.items():
+        result = subprocess.run(SLANG + defines, cwd=tree, capture_output=True, text=True)
+        if result.returncode != 0:
+            failed[build] = result.stdout + result.stderr
+    return failed
 
 
 # each row alone on a scratch copy of rtl/, to name the rows that do not elaborate
@@ -306,10 +312,9 @@ def check_each(tree, rows):
             index = row["where"] - 1
             lines[index] = lines[index][: len(lines[index]) - len(lines[index].lstrip())] + row["switched"]
             path.write_text("\n".join(lines))
-            ok, log = slang(scratch)
-            if not ok:
+            for build, log in slang(scratch).items():
                 errors = [line for line in log.split("\n") if ": error:" in line]
-                failed.append(f"{row['id']}: does not elaborate when switched: {errors[:2]}")
+                failed.append(f"{row['id']}: does not elaborate when switched in the {build} build: {errors[:2]}")
             path.write_text(saved)
     return failed
 
@@ -337,8 +342,8 @@ def main():
         print(f"{row['id']}\t{row['file']}:{row['where']}\t{row['switched']}")
     add_package(tree)
     failed = []
-    ok, log = slang(tree)
-    if not ok or args.each:
+    broken = slang(tree)
+    if broken or args.each:
         # restore the files, so each row is checked on the unchanged design
         switched = {file: (tree / file).read_text() for file in pristine}
         for file, text in pristine.items():
@@ -346,8 +351,9 @@ def main():
         failed = check_each(tree, rows)
         for file, text in switched.items():
             (tree / file).write_text(text)
-        if not ok and not failed:
-            failed = ["the switched copy does not elaborate, though every row alone does:\n" + log[-3000:]]
+        if broken and not failed:
+            failed = [f"the switched copy does not elaborate in the {build} build, though every row alone does:\n"
+                      + log[-3000:] for build, log in broken.items()]
     for line in failed:
         print(f"error: {line}")
     if failed:
@@ -356,7 +362,7 @@ def main():
         args.jobs.write_text("".join(
             f"{row['id']}\t{row['number']}\t{test_of(tree, row, args.default_test)}\t{row['file']}\t{row['where']}\n"
             for row in rows if row["selected"]))
-    print(f"{len(rows)} rows switched, slang clean")
+    print(f"{len(rows)} rows switched, slang clean in the {' and '.join(BUILDS)} builds")
     return 0
 
 
