@@ -198,6 +198,12 @@ run_row() {
       status=$?
       cat "$tree/build/small/top/logs/mutant_$id.log" >> "$log" 2> /dev/null
       ;;
+    x4s_*)
+      (cd "$tree" && RPE_CONFIG=small RPE_SEGMENTS=4 TB_BUILD=$tree/build/x4s/top STIM_DIR=$tree/build/x4s/tests \
+        timeout "$limit" sh dv/tb/run_top.sh "${test#x4s_}" "$(make_value '$(SIM_SEED)')" "mutant_$id") > "$log" 2>&1
+      status=$?
+      cat "$tree/build/x4s/top/logs/mutant_$id.log" >> "$log" 2> /dev/null
+      ;;
     *)
       read -r name seed <<< "$(make_value "\$(or \$(TEST_OF_$test),$test) \$(or \$(SEED_OF_$test),\$(SIM_SEED))")"
       (cd "$tree" && TB_BUILD=$tree/build/top STIM_DIR=$tree/build/tests \
