@@ -1,0 +1,5 @@
+module tb_stats_800g;
+
+  tb_stats tb ();
+
+endmodule
