@@ -533,6 +533,32 @@ so CI runs them. The latency figure is that of the small configuration.
    * - ``x4s_linerate``
      - 5,000 frames of 64 to 9,216 bytes offered at 800 Gb/s, no drop
 
+Seven unit testbenches run at four segments in ``make test``. Each
+directory ending in ``_800g`` holds a ``files.f`` that begins with
+``+define+RPE_CONFIG_800G`` and a top module that instantiates the 400GbE
+testbench of its unit, so both builds check against the same reference
+code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - test
+     - testbench and build
+   * - ``unit_cfg_800g``, ``unit_csum_check_800g``,
+       ``unit_deep_capture_800g``, ``unit_egress_800g``,
+       ``unit_ingress_800g``
+     - the testbench of the same name, at full size
+   * - ``unit_stats_800g``
+     - ``tb_stats`` with four reports and four packets per cycle
+   * - ``unit_csum_check_small_800g``
+     - ``tb_csum_check`` at the small configuration (``RPE_CONFIG_SMALL``)
+
+At the small configuration the delay line is 64 rows deep and has a single
+bank, as in the small 800GbE top-level build. ``unit_csum_check_small_800g``
+builds it that way. ``tb_egress`` sets a second-pass latency of 90 cycles,
+which gives two banks at either configuration.
+
 ``make test-800g`` builds the full-size 800GbE testbench into
 ``build/x4/top`` and runs ``X4_TESTS`` (``five_tuple``, ``random``,
 ``throughput`` and ``linerate``) from stimulus drawn with
@@ -1837,6 +1863,67 @@ configuration over a graph cut to two stages and four entries per stage
 (``csum_bare``), where ICMPv4 without an IP layer is the only L4 node in
 reach, so its ranges run past the head window.
 
+Rows m295 to m315 were drawn in the lines that the 800GbE build added or
+changed, with ``dv/mutants/draw_mutants.py --count 21 --seed
+rpe-mutants-800g --added-since bb28854 --min-units 1``. They fall in
+``rpe_deep_capture`` (8 rows), ``rpe_head_capture`` (4), ``rpe_csum_check``
+(3), ``rpe_delay_line`` (3), ``rpe_stats``, ``rpe_rx_normalise`` and
+``rpe_top``. Every row but m310 and m312 names a four-segment unit
+testbench (800GbE build, above) or ``equiv``. In a run of
+``dv/mutants/run_mutants.sh`` on these 19 rows (``MUTANTS_JOBS=3``,
+``MUTANTS_VERILATOR_JOBS=2``), 17 were caught, m298 was proved and m301
+survived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - test
+     - rows
+     - result
+   * - ``unit_deep_capture_800g``
+     - m297, m299, m303, m304, m308, m309, m311
+     - caught
+   * - ``unit_deep_capture_800g``
+     - m301
+     - survived
+   * - ``unit_ingress_800g``
+     - m296, m302, m305
+     - caught
+   * - ``unit_csum_check_800g``
+     - m295, m313, m315
+     - caught
+   * - ``unit_egress_800g``
+     - m306, m314
+     - caught
+   * - ``unit_csum_check_small_800g``
+     - m307
+     - caught
+   * - ``unit_stats_800g``
+     - m300
+     - caught
+   * - ``equiv``
+     - m298
+     - proved at the full and the small configuration
+
+m300 counts a walk report in a cycle without ``advance``. It survives
+``unit_cfg_800g``, which ties ``advance`` high, and ``unit_stats_800g``
+catches it. m307 turns off the write of the delay line's only bank, which
+exists only at the small configuration. It survives ``unit_egress_800g``,
+whose line has two banks, and ``unit_csum_check_small_800g`` catches it.
+
+m298 sets the truncation flag of a last-segment window that has no end.
+The head reads that flag only together with the end flag, which the same
+arm clears, so no output changes. m301 is a default of the held-segment
+count in the deep capture of the last pair of segments (pair 1 at four
+segments, the only pair at two), where no deep segment lies in a packet's
+start beat. There ``held_a`` is tied low and the write count never reads the held count, so
+no output changes either. ``dv/mutants/prove_row.py`` cannot prove it,
+because slang elaborates ``rpe_deep_capture`` alone with its interface
+port ``deep`` unconnected and the proof ends undecided. m301 therefore
+counts as survived, and ``make mutants`` fails on it. m310 and m312 name
+no test in the table.
+
 Specification cross-reference
 =============================
 
@@ -2310,9 +2397,8 @@ Coverage of the 800GbE build
 measures the small 800GbE build, built with ``RPE_CONFIG_SMALL`` and
 ``RPE_CONFIG_800G`` into ``build/cov_x4s``. It runs the top-level tests of
 ``X4S_TESTS`` on the stimulus of ``RPE_CONFIG=small RPE_SEGMENTS=4``, and
-the unit testbenches whose directory ends in ``_800g``. Those build the
-testbench of the unit of the same name with ``RPE_CONFIG_800G``, so they
-check against the same reference code. The build, the runs, the merge,
+the unit testbenches whose directory ends in ``_800g`` (800GbE build,
+above). The build, the runs, the merge,
 the report script and the failure rules are those of ``make coverage``.
 The report counts only the files that the 800GbE build changed, listed in
 ``COV_800G_FILES``, and gives their total as the block figure. It then
@@ -2373,7 +2459,9 @@ check of its start beats, so its points are not in the figures and the
 target fails for that reason as well. One exclusion applies (the
 ``rpe_delay_line`` clear arm, line 185). 21 of 31 cover points and 324 of
 656 covergroup bins were hit. ``c_write_at_bound`` of the deep capture
-checker is among the cover points missed.
+checker is among the cover points missed. ``unit_stats_800g`` and
+``unit_csum_check_small_800g`` were added after this run and are not in
+its figures.
 
 ``rpe_ingress`` has instances and continuous assignments only, and
 ``rpe_pkg`` is a package, so neither has points. The ``return`` arms are
@@ -2559,10 +2647,13 @@ instead. The package ``rpe_mutant_pkg`` (``dv/mutants/rpe_mutant_pkg.sv``)
 reads the row once from the plusarg ``+rpe_mutant=<N>`` and holds 0 without
 it. It is written into the copy only, first in ``rtl/rpe.f`` and in every
 unit ``files.f`` that lists RTL sources itself. ``dv/mutants/switch_rows.py``
-plants the rows and elaborates the switched copy with slang. A row that
+plants the rows and elaborates the switched copy with slang, once as the
+400GbE build and once with ``-DRPE_CONFIG_800G``. A row that
 cannot be switched, two rows on one line of a file, a short or unreadable
-row and a switched copy that does not elaborate each stop the run, and the
-row is named so that it can be rewritten. ``--apply-only`` stops after this
+row and a switched copy that does not elaborate in either build each stop
+the run. When the copy does not elaborate, each row is elaborated alone in
+both builds, and every row that fails is named with its build so that it
+can be rewritten. ``--apply-only`` stops after this
 check.
 
 Every test that a row names must have passed in the test stage, whose logs
@@ -2584,7 +2675,9 @@ never get the plusarg, so they still run in full. A unit
 Makefile with a ``rerun`` target (``parse_stage``) runs its rows on the
 vectors that the copy's run with no row wrote, on the same seed, because its
 stage model takes about 22 s of CPU time per run. A row named
-``small_<test>`` runs the small configuration's testbench of the copy.
+``small_<test>`` runs the small configuration's testbench of the copy, and
+a row named ``x4s_<test>`` the small 800GbE testbench of the copy
+(``build/x4s/top``, with the stimulus in ``build/x4s/tests``).
 
 Rows whose test is ``equiv`` are not switched. ``dv/mutants/prove_row.py``
 proves each of them at the full and the small configuration, ``MUTANTS_JOBS``
