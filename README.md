@@ -115,7 +115,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.5 (tree da1315e) with an empty HOME, every check passing (114 tests, seed 2 33 of 33): 71 min 0 s and 139.9 CPU minutes on 2 cores (`taskset -c 0,1`), and 32 min 29 s and 124.6 CPU minutes on 4 cores (`taskset -c 2-5`), both at once beside the full-size 800GbE tests. The 8-core figure was not measured, and the 4-core run bounds it | `.ci/run` |
 | ASAP7 macro path | `five_tuple` with the same expected values | Tree bb28854 (the release 1.4 RTL with the `advance` copies): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name, and `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. Not run on the 800GbE RTL | `make macro-test` |
-| planted faults | every row caught, at most two waived | 189 rows in both clean-clone `.ci/run` runs of tree da1315e: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. Rows whose lines the 800GbE build rewrote carry the same fault on the new line (m012 and m027 proved again). No row is drawn at four segments yet (known issues) | `make mutants` |
+| planted faults | every row caught, at most two waived | 189 rows in both clean-clone `.ci/run` runs of tree da1315e: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. Rows whose lines the 800GbE build rewrote carry the same fault on the new line (m012 and m027 proved again). The 21 rows drawn at four segments (m295 to m315) came after that run. On 19 of them `dv/mutants/run_mutants.sh` caught 17 and proved m298, and m301 survived (known issues) | `make mutants` |
 
 ## Known issues
 
@@ -134,7 +134,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four checks. |
 | elab splits the design | `make elab` cuts out `rpe_md_assemble`, `rpe_md_merge`, `rpe_parse_stage` and `rpe_tlv`, because a flat check takes over ten minutes, and `make elab ELAB_JOBS=flat` runs it. |
 | mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
-| 800GbE planted faults | 21 rows drawn in the lines the 800GbE build changed were run with four-segment tests: 19 caught and 1 proved, but the row that ties a second-pass lane's head input to ones in `rpe_top` survives. The lane never reads that input, and the module proof cannot take the whole top, so the rows are not yet in the table and `make mutants` runs no fault at four segments. |
+| 800GbE planted faults | m301 sets the held-segment count in the deep capture of the last pair of segments, which never holds a segment, so it cannot change an output. `dv/mutants/prove_row.py` cannot prove it, because `rpe_deep_capture` elaborated alone leaves its interface port `deep` unconnected, so it survives `unit_deep_capture_800g` and `make mutants` fails on it. m310 and m312 name no test in the table. |
 | 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, and `make test-800g` runs no checksum test. The `x4s_*` randomized tests are not in `make regress`. |
 | 800GbE checks not reached | The deep capture cover point `c_write_at_bound` is never hit at four segments, the start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
 | stimulus load check | The generator does not check a round's offered load against the skid FIFO under backpressure, so an overflowing round is found only in simulation. |
