@@ -2776,6 +2776,53 @@ mapped to registers), reached 21 GB of memory. No proof over the units
 around ``rpe_toeplitz`` was tried, because its inputs come from the whole
 lane.
 
+The 19 rows of m295 to m315 that name a test were run with
+``dv/mutants/run_mutants.sh`` (``MUTANTS_JOBS=3``,
+``MUTANTS_VERILATOR_JOBS=2``) under ``/usr/bin/time`` on the shared machine,
+at a load average of 7 to 17. The first run, which also ran the four-segment
+unit testbenches on the product because their logs were missing, took 779
+s of CPU time and 267 s of wall-clock time. The last run, with the
+product's logs present and the compiler cache warm, took 219 s of CPU time
+and 93 s of wall-clock time, of which the proofs of m298 at both
+configurations and the m016 check took 71 s. Each row ran in under 2 s.
+The copy's first build and run with no row of each testbench took the CPU
+times below, so the rows add about 280 s of CPU time to a mutant stage
+with a cold cache. ``unit_stats_800g`` and ``unit_csum_check_small_800g``
+also add 42 and 35 s of CPU time to the test stage. The whole table was not
+run on this tree.
+
+No row of the table names an ``x4s_`` test. That path was run with
+``MUTANTS_TABLE`` set to a table holding m307 alone, named
+``x4s_five_tuple``. The copy's small 800GbE testbench took 406 s of CPU
+time to build, against 33 s for ``unit_csum_check_small_800g``, and
+``a_write_enable_copy`` of ``rpe_delay_line_checker`` caught the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - testbench in the copy
+     - rows
+     - CPU s
+   * - ``unit_ingress_800g``
+     - 3
+     - 74
+   * - ``unit_deep_capture_800g``
+     - 8
+     - 61
+   * - ``unit_csum_check_800g``
+     - 3
+     - 37
+   * - ``unit_egress_800g``
+     - 2
+     - 37
+   * - ``unit_stats_800g``
+     - 1
+     - 36
+   * - ``unit_csum_check_small_800g``
+     - 1
+     - 33
+
 Run time
 --------
 
