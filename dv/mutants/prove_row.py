@@ -20,6 +20,13 @@ instances are the same in both, which is checked, so a proof of the cut
 miter holds for the whole module. Only a cut miter that is not proved goes
 on to the flattened one, whose verdict then stands.
 
+The front end refuses interface ports on a black box, so a module whose
+instances have them is cut again with each instance read from a shell of
+its header (--keep-hierarchy). An instance input that differs between the
+copies is left out of that miter only when the instance, elaborated in the
+product, has no cell or other port that reads it. Any other difference
+leaves the cut undecided.
+
 Prints one line "RESULT <proved|differs|undecided> <config> <seconds>" and
 exits 0 only when the row is proved equivalent.
 """
@@ -37,7 +44,12 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 from switch_rows import RowError, locate, read_table  # noqa: E402
 
-CONFIGS = {"full": [], "small": ["-DRPE_CONFIG_SMALL"]}
+CONFIGS = {
+    "full": [],
+    "small": ["-DRPE_CONFIG_SMALL"],
+    "full_800g": ["-DRPE_CONFIG_800G"],
+    "small_800g": ["-DRPE_CONFIG_800G", "-DRPE_CONFIG_SMALL"],
+}
 
 # the front end's 'x constants go to zero before any optimization can pick a value for them
 READ = """\
@@ -54,7 +66,7 @@ write_rtlil {rtlil}
 MITER = """\
 read_rtlil {gold}
 read_rtlil {gate}
-miter -equiv -flatten {top} {top}_mutant miter
+{drop}miter -equiv -flatten {top} {top}_mutant miter
 hierarchy -top miter
 flatten
 opt -full
@@ -69,6 +81,31 @@ aigmap
 opt_clean
 stat
 write_aiger -zinit {aig}
+"""
+
+
+# the instances of the row's module come from shells, so they stay as cells whatever their ports
+SHELL_READ = """\
+read_slang {defines} {overrides} -f {list} {files} --top {top} --keep-hierarchy
+hierarchy -top {top}
+proc
+tee -q -o {cut} dump {cells}
+expose -evert {cells}
+select -assert-none {cells}
+hierarchy -top {top}
+setundef -zero
+opt -full
+write_json {json}
+write_rtlil {rtlil}
+"""
+
+READERS = """\
+read_slang {defines} {overrides} -f {list} --top {top} --keep-hierarchy
+hierarchy -top {top}
+proc
+setundef -zero
+opt -full
+write_json {json}
 """
 
 
@@ -149,6 +186,101 @@ def cut_instances(path):
     return [line.strip() for line in lines if re.match(r"\s*(cell|parameter) ", line)]
 
 
+def module_files(root):
+    found = {}
+    for source in sorted((root / "rtl").glob("*.sv")):
+        for name in re.findall(r"^\s*module\s+(\w+)", source.read_text(), re.M):
+            found[name] = source
+    return found
+
+
+# a module's header up to the semicolon after its port list, and an empty body
+def shell(path, module):
+    text = re.sub(r"/\*.*?\*/", "", re.sub(r"//[^\n]*", "", path.read_text()), flags=re.S)
+    start = re.search(rf"^\s*module\s+{module}\b", text, re.M).start()
+    depth, opened = 0, False
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth, opened = depth + 1, True
+        elif text[index] == ")":
+            depth -= 1
+        elif text[index] == ";" and depth == 0 and opened:
+            return text[start:index + 1].strip() + "\nendmodule\n"
+    raise RowError(f"no port list of {module} in {path}")
+
+
+# the shipped file list with the named modules replaced by their shells
+def shell_list(root, work, modules, name):
+    files = module_files(root)
+    work.mkdir(parents=True, exist_ok=True)
+    swapped = {}
+    for module in modules:
+        target = work / f"{module}.sv"
+        target.write_text(shell(files[module], module))
+        swapped[str(files[module].relative_to(root))] = str(target)
+    lines = [swapped.get(line.strip(), line.strip()) for line in (root / "rtl/rpe.f").read_text().split("\n")]
+    listing = work / name
+    listing.write_text("\n".join(line for line in lines if line) + "\n")
+    return listing
+
+
+# module and parameter values of every instance inside the top, in elaboration order
+def child_instances(root, top, defines, files, scratch):
+    dump = scratch / f"{top}.json"
+    subprocess.run(["slang", "--top", top, "-q", *defines, "-f", "rtl/rpe.f", *map(str, files),
+                    "--ast-json", str(dump)], cwd=root, check=True, capture_output=True, timeout=600)
+    found = []
+
+    def walk(node, inside):
+        if isinstance(node, list):
+            for item in node:
+                walk(item, inside)
+            return
+        if not isinstance(node, dict):
+            return
+        body = node.get("body")
+        if node.get("kind") == "Instance" and isinstance(body, dict):
+            if inside:
+                found.append((node.get("name"), body.get("name"), sorted(
+                    (member["name"], member["value"]) for member in body.get("members", [])
+                    if isinstance(member, dict) and member.get("kind") == "Parameter")))
+                return
+            if body.get("name") == top:
+                walk(body, True)
+                return
+        for value in node.values():
+            if isinstance(value, (dict, list)):
+                walk(value, inside)
+
+    walk(json.loads(dump.read_text()), False)
+    dump.unlink()
+    return found
+
+
+# bit names of every output of the cut top, constants as themselves
+def outputs(path, top):
+    module = json.loads(path.read_text())["modules"][top]
+    names = {}
+    for name, net in sorted(module["netnames"].items(), key=lambda item: (item[1].get("hide_name", 0), item[0])):
+        for offset, bit in enumerate(net["bits"]):
+            if isinstance(bit, int):
+                names.setdefault(bit, f"{name}[{offset}]")
+    return {name: [names.get(bit, bit) for bit in port["bits"]]
+            for name, port in module["ports"].items() if port["direction"] == "output"}
+
+
+# cells and ports of the module that share a bit with the port
+def readers(module, port):
+    bits = {bit for bit in module["ports"][port]["bits"] if isinstance(bit, int)}
+    found = [f"output {name}" for name, other in module["ports"].items()
+             if name != port and bits & set(other["bits"])]
+    for name, cell in module["cells"].items():
+        for pin, connected in cell["connections"].items():
+            if bits & set(connected):
+                found.append(f"{cell['type']} {name}.{pin}")
+    return found
+
+
 def run(command, cwd, log, limit):
     with open(log, "w") as handle:
         code = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
@@ -159,11 +291,8 @@ def run(command, cwd, log, limit):
 
 
 def prove(root, work, top, files, defines, overrides, limit, boxes=()):
-    start = time.time()
     spent = cpu_used()
     work.mkdir(parents=True, exist_ok=True)
-    aig = work / "miter.aig"
-    aig.unlink(missing_ok=True)
 
     # product and copy read side by side, because the front end takes most of the time
     readers = []
@@ -192,8 +321,17 @@ def prove(root, work, top, files, defines, overrides, limit, boxes=()):
         print(f"cut at {sum(line.startswith('cell') for line in cut)} instances of {' '.join(boxes)}")
 
     (work / "miter.ys").write_text(MITER.format(
-        gold=work / "gold.il", gate=work / "gate.il", top=top, aig=aig))
-    left = limit - (cpu_used() - spent)
+        gold=work / "gold.il", gate=work / "gate.il", top=top, aig=work / "miter.aig", drop=""))
+    return miter_verdict(root, work, limit - (cpu_used() - spent))
+
+
+# the miter of work/miter.ys built and given to dprove
+def miter_verdict(root, work, limit):
+    start = time.time()
+    spent = cpu_used()
+    aig = work / "miter.aig"
+    aig.unlink(missing_ok=True)
+    left = limit
     if left <= 0 or not run(["yosys", "-q", "-l", str(work / "miter.log"), "-s", str(work / "miter.ys")],
                             root, work / "miter.out", left):
         print(f"yosys failed or ran out of time building the miter, see {work}/miter.log")
@@ -223,6 +361,86 @@ def prove(root, work, top, files, defines, overrides, limit, boxes=()):
         return "differs"
     print("dprove gave no verdict")
     return "undecided"
+
+
+# The row's module with its instances cut out as in prove(), each instance read from a shell of
+# its header so that interface ports are allowed. An instance input that differs between the
+# copies is left out of the miter only when the instance, elaborated in the product with its own
+# instances cut, has no cell or output that reads that port.
+def port_cut(root, work, top, files, defines, overrides, limit, children):
+    spent = cpu_used()
+    work.mkdir(parents=True, exist_ok=True)
+    try:
+        listing = shell_list(root, work / "shells", children, "shells.f")
+        gold_children = child_instances(root, top, defines, [], work)
+        gate_children = child_instances(root, f"{top}_mutant", defines, files["gate"], work)
+    except (RowError, subprocess.SubprocessError, OSError, ValueError, KeyError) as error:
+        print(f"port cut: {error}")
+        return "undecided"
+    if not gold_children or gold_children != gate_children:
+        print("port cut: the instances or their parameters differ between the product and the copy")
+        return "undecided"
+
+    for side, name in (("gold", top), ("gate", f"{top}_mutant")):
+        cells = " ".join(f"{name}/t:{child}$*" for child in children)
+        (work / f"{side}.ys").write_text(SHELL_READ.format(
+            defines=" ".join(defines), overrides=overrides, list=listing,
+            files=" ".join(str(file) for file in files[side]), top=name, cells=cells,
+            cut=work / f"{side}.cut", json=work / f"{side}.json", rtlil=work / f"{side}.il"))
+        if not run(["yosys", "-q", "-l", str(work / f"{side}.log"), "-s", str(work / f"{side}.ys")],
+                   root, work / f"{side}.out", limit - (cpu_used() - spent)):
+            print(f"port cut: yosys failed reading the shells, see {work}/{side}.log")
+            return "undecided"
+    cut = [line.replace(f"${top}_mutant.", f"${top}.") for line in cut_instances(work / "gate.cut")]
+    if not cut or cut != cut_instances(work / "gold.cut"):
+        print("port cut: the cut instances differ between the product and the copy")
+        return "undecided"
+    cells = [line.split()[2].lstrip("\\") for line in cut if line.startswith("cell")]
+    types = {line.split()[2].lstrip("\\"): line.split()[1].lstrip("\\") for line in cut if line.startswith("cell")}
+    print(f"port cut at {len(cells)} instances of {' '.join(children)}")
+
+    # instance inputs whose bits differ by name or constant
+    gold, gate = outputs(work / "gold.json", top), outputs(work / f"gate.json", f"{top}_mutant")
+    changed = sorted(name for name in set(gold) | set(gate) if gold.get(name) != gate.get(name))
+    dropped = []
+    modules = {}
+    for name in changed:
+        cell = max((cell for cell in cells if name.startswith(cell + ".")), key=len, default=None)
+        if cell is None:
+            print(f"port cut: output {name} differs")
+            return "undecided"
+        pin = name[len(cell) + 1:]
+        module = types[cell].split("$", 1)[0]
+        if module not in modules:
+            inner = work / module
+            inner.mkdir(exist_ok=True)
+            try:
+                inner_list = shell_list(root, inner / "shells", [child for child in children if child != module]
+                                        + submodules(root, str(module_files(root)[module].relative_to(root))),
+                                        "readers.f")
+            except (RowError, KeyError) as error:
+                print(f"port cut: {error}")
+                return "undecided"
+            (inner / "readers.ys").write_text(READERS.format(
+                defines=" ".join(defines), overrides=overrides, list=inner_list, top=top,
+                json=inner / "readers.json"))
+            if not run(["yosys", "-q", "-l", str(inner / "readers.log"), "-s", str(inner / "readers.ys")],
+                       root, inner / "readers.out", limit - (cpu_used() - spent)):
+                print(f"port cut: yosys failed reading {module}, see {inner}/readers.log")
+                return "undecided"
+            modules[module] = json.loads((inner / "readers.json").read_text())["modules"]
+        found = readers(modules[module][types[cell]], pin) if types[cell] in modules[module] else ["no module"]
+        if found:
+            print(f"port cut: {name} differs and {types[cell]} reads it ({found[0]})")
+            return "undecided"
+        print(f"port cut: {name} differs, and no cell or output of {types[cell]} reads it")
+        dropped.append(name)
+
+    drop = "".join(f"delete -output {top}/{name} {top}_mutant/{name}\n" for name in dropped)
+    (work / "miter.ys").write_text(MITER.format(
+        gold=work / "gold.il", gate=work / "gate.il", top=top, aig=work / "miter.aig", drop=drop))
+    verdict = miter_verdict(root, work, limit - (cpu_used() - spent))
+    return "proved" if verdict == "proved" else "undecided"
 
 
 def main():
@@ -273,6 +491,10 @@ def main():
             verdict = prove(root, work / f"set{number}.cut", top, files, defines, overrides,
                             args.cpu_limit - cpu_used(), boxes)
             print(f"cut miter: {verdict}")
+        if boxes and verdict != "proved":
+            verdict = port_cut(root, work / f"set{number}.ports", top, files, defines, overrides,
+                               args.cpu_limit - cpu_used(), boxes)
+            print(f"port cut miter: {verdict}")
         if verdict != "proved":
             verdict = prove(root, work / f"set{number}", top, files, defines, overrides,
                             args.cpu_limit - cpu_used())
