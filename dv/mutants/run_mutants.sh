@@ -9,6 +9,7 @@ baseline=${MUTANTS_BASELINE:-$root/build/results}
 jobs=${MUTANTS_JOBS:-2}
 default_test=${MUTANTS_DEFAULT_TEST:-random}
 limit=${MUTANTS_TIMEOUT:-1800}
+configs="full small full_800g small_800g"
 control=${MUTANTS_PROOF_CONTROL:-m016}
 build_limit=${MUTANTS_BUILD_TIMEOUT:-3600}
 build_jobs=${MUTANTS_VERILATOR_JOBS:-2}
@@ -77,7 +78,7 @@ if [ $# -gt 0 ] && [ -z "$switched" ]; then
 fi
 tests=$(cut -f3 "$jobs_file" | sort -u)
 
-# every proof at both configurations, beside the simulations
+# every proof at all four configurations, beside the simulations
 prove() {
   local id=$1 config=$2
   python3 "$root/dv/mutants/prove_row.py" --work "$work/proofs" --cpu-limit "$limit" \
@@ -88,7 +89,9 @@ export -f prove
 proof_start=$(date +%s)
 {
   [ -z "$proofs" ] || echo "$control full"
-  for id in $proofs; do printf '%s full\n%s small\n' "$id" "$id"; done
+  for id in $proofs; do
+    for config in $configs; do echo "$id $config"; done
+  done
 } | xargs -r -n 2 -P "$jobs" nice -n 5 bash -c 'prove "$@"' _ &
 proof_pid=$!
 trap 'kill "$proof_pid" 2> /dev/null || true' EXIT
@@ -224,7 +227,7 @@ start=$(date +%s)
 } | xargs -r -n 3 -P "$jobs" bash -c 'run_row "$@"' _
 echo "rows run in $(($(date +%s) - start)) s"
 
-# a row is proved when both configurations are, and differs when either differs
+# a row is proved when every configuration is, and differs when any differs
 wait "$proof_pid"
 echo "proofs run in $(($(date +%s) - proof_start)) s"
 
@@ -240,7 +243,7 @@ fi
 for id in $proofs; do
   result=proved
   seconds=0
-  for config in full small; do
+  for config in $configs; do
     line=$(grep -E '^RESULT ' "$work/proofs/$id.$config.log" 2> /dev/null | tail -1)
     read -r _ verdict _ took <<< "${line:-RESULT undecided $config 0}"
     seconds=$((seconds + took))
@@ -285,7 +288,7 @@ while IFS=$'\t' read -r id test result _; do
   elif [ "$result" = proved ] && [ "$test" = equiv ]; then
     proved=$((proved + 1))
   elif [ "$test" = equiv ]; then
-    echo "$id: $result, see $work/proofs/$id.full.log and $work/proofs/$id.small.log"
+    echo "$id: $result, see $work/proofs/$id.*.log"
     survived=$((survived + 1))
   elif [ "$result" = survived ] && [[ "$waived" == *" $id "* ]]; then
     echo "waived $id"
