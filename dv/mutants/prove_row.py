@@ -270,7 +270,7 @@ def outputs(path, top):
 
 
 # cells and ports of the module that share a bit with the port
-def readers(module, port):
+def port_readers(module, port):
     bits = {bit for bit in module["ports"][port]["bits"] if isinstance(bit, int)}
     found = [f"output {name}" for name, other in module["ports"].items()
              if name != port and bits & set(other["bits"])]
@@ -400,7 +400,7 @@ def port_cut(root, work, top, files, defines, overrides, limit, children):
     print(f"port cut at {len(cells)} instances of {' '.join(children)}")
 
     # instance inputs whose bits differ by name or constant
-    gold, gate = outputs(work / "gold.json", top), outputs(work / f"gate.json", f"{top}_mutant")
+    gold, gate = outputs(work / "gold.json", top), outputs(work / "gate.json", f"{top}_mutant")
     changed = sorted(name for name in set(gold) | set(gate) if gold.get(name) != gate.get(name))
     dropped = []
     modules = {}
@@ -429,7 +429,7 @@ def port_cut(root, work, top, files, defines, overrides, limit, children):
                 print(f"port cut: yosys failed reading {module}, see {inner}/readers.log")
                 return "undecided"
             modules[module] = json.loads((inner / "readers.json").read_text())["modules"]
-        found = readers(modules[module][types[cell]], pin) if types[cell] in modules[module] else ["no module"]
+        found = port_readers(modules[module][types[cell]], pin) if types[cell] in modules[module] else ["no module"]
         if found:
             print(f"port cut: {name} differs and {types[cell]} reads it ({found[0]})")
             return "undecided"
