@@ -60,7 +60,7 @@ GRE_SMALL_TYPE = 0x88B5
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
 SEEDED_TESTS = {"random", "overflow", "throughput", "linerate", "hold", "commit", "stats", "tlv_options",
-                "tlv_errors", "random_pass", "random_valid"}
+                "tlv_errors", "random_pass", "random_valid", "x4_hold", "x4_pass_pairs"}
 run_seed = int(os.environ.get("SIM_SEED", "1"))
 
 
