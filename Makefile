@@ -226,19 +226,21 @@ test_logs = $(addprefix $(RESULTS)/,$(addsuffix .log,$(1)))
 
 # The randomized runs of each seed in TEST_SEEDS join the same make, so that they
 # fill the slots that the test stage leaves idle. Their stimulus leads, their unit
-# runs follow the unit testbenches, and their top-level runs follow the longest
-# top-level tests. Each prints its summary through make regress-summary.
+# runs follow the unit testbenches, and their top-level runs of both builds follow
+# the longest top-level tests. Each prints its summary through make regress-summary.
 TEST_SEEDS ?=
 seed_logs = $(foreach seed,$(TEST_SEEDS),$(addprefix $(REGRESS)/seed_$(seed)/,$(addsuffix .log,$(1))))
 TEST_GOALS = $(BUILD)/top/build.stamp $(RESULTS)/gen_tests.log \
 	$(if $(SMALL_TESTS),$(SMALL)/top/build.stamp $(SMALL)/tests.stamp) \
 	$(if $(X4S_TESTS),$(X4S)/top/build.stamp $(X4S)/tests.stamp) \
-	$(foreach seed,$(TEST_SEEDS),$(REGRESS)/seed_$(seed)/tests.stamp) \
+	$(if $(REGRESS_TOP),$(foreach seed,$(TEST_SEEDS),$(REGRESS)/seed_$(seed)/tests.stamp)) \
+	$(if $(REGRESS_X4S),$(foreach seed,$(TEST_SEEDS),$(REGRESS)/seed_$(seed)/x4s_tests.stamp)) \
 	$(call test_logs,$(addprefix unit_,$(UNIT_ORDER))) \
 	$(call seed_logs,$(addprefix unit_,$(filter $(REGRESS_UNITS),$(UNIT_ORDER)))) \
 	$(call test_logs,$(SMALL_STAGE_TESTS) $(X4S_STAGE_TESTS) $(PY_TESTS) $(HEADER_TESTS)) \
 	$(call test_logs,$(filter $(TOP_TESTS),$(TOP_TESTS_FIRST))) \
 	$(call seed_logs,$(call in_order,$(REGRESS_TOP_FIRST),$(REGRESS_TOP))) \
+	$(call seed_logs,$(addprefix x4s_,$(call in_order,$(REGRESS_X4S_FIRST),$(REGRESS_X4S)))) \
 	$(call test_logs,$(filter-out $(TOP_TESTS_FIRST),$(TOP_TESTS)))
 
 test:
@@ -859,9 +861,10 @@ $(COV)/data/unit_%.dat: FORCE
 
 # regression over seeds
 # Every randomized test runs once per seed of SEEDS into build/regress/seed_<n>, with
-# the stimulus drawn for that seed. The top-level testbench and every unit testbench
-# are built by the commands of the test stage into the same folders, so a testbench
-# that make test has just built is reused as it stands. Do not run it beside make test,
+# the stimulus drawn for that seed. Those of the small 800GbE build run there as
+# x4s_<test> on stimulus of their own. The top-level testbenches of both builds and
+# every unit testbench are built by the commands of the test stage into the same
+# folders, so a testbench that make test has just built is reused as it stands. Do not run it beside make test,
 # but run make test TEST_SEEDS="..." to have both in one make.
 
 .PHONY: regress regress-summary
@@ -871,20 +874,31 @@ SEEDS ?= 1 2 3
 REGRESS_TOP ?= random throughput linerate overflow hold commit_offsets stats tlv_options tlv_errors random_pass \
 	random_valid
 REGRESS_TOP_FIRST ?= throughput random linerate random_pass random_valid overflow
+REGRESS_X4S ?= random random_pass overflow hold x4_hold commit_offsets stats x4_pass_pairs throughput linerate
+REGRESS_X4S_FIRST ?= throughput linerate x4_pass_pairs random_pass random
 REGRESS_UNITS ?= $(UNITS)
 REGRESS_STIM := $(sort $(foreach test,$(REGRESS_TOP),$(or $(STIM_OF_$(test)),$(test))))
-REGRESS_RUNS := $(REGRESS_TOP) $(addprefix unit_,$(REGRESS_UNITS))
+REGRESS_X4S_STIM := $(sort $(foreach test,$(REGRESS_X4S),$(or $(STIM_OF_$(test)),$(test))))
+REGRESS_RUNS := $(REGRESS_TOP) $(addprefix x4s_,$(REGRESS_X4S)) $(addprefix unit_,$(REGRESS_UNITS))
 REGRESS_UNIT_STAMPS := $(foreach unit,$(REGRESS_UNITS),$(REGRESS)/unit/$(unit)/build.stamp)
 REGRESS_STIM_STAMPS := $(foreach seed,$(SEEDS),$(REGRESS)/seed_$(seed)/tests.stamp)
+REGRESS_X4S_STIM_STAMPS := $(foreach seed,$(SEEDS),$(REGRESS)/seed_$(seed)/x4s_tests.stamp)
 REGRESS_LOGS := $(foreach seed,$(SEEDS),$(addprefix $(REGRESS)/seed_$(seed)/,$(addsuffix .log,$(REGRESS_RUNS))))
 
 regress:
 	@$(call need,verilator timeout $(PYTHON))
 	@rm -rf $(REGRESS)/seed_* $(REGRESS)/unit
 	@mkdir -p $(REGRESS)
+ifneq ($(REGRESS_TOP),)
 	@$(MAKE) --no-print-directory $(BUILD)/top/build.stamp
 	@test "$$(cat $(BUILD)/top/build.stamp)" = ok \
 		|| { tail -40 $(BUILD)/top/build.out; echo "regress: top-level testbench build failed"; exit 1; }
+endif
+ifneq ($(REGRESS_X4S),)
+	@$(MAKE) --no-print-directory $(X4S)/top/build.stamp
+	@test "$$(cat $(X4S)/top/build.stamp)" = ok \
+		|| { tail -40 $(X4S)/top/build.out; echo "regress: small 800GbE testbench build failed"; exit 1; }
+endif
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(REGRESS_LOGS) || true
 	@$(MAKE) --no-print-directory regress-summary
 
@@ -905,6 +919,14 @@ $(REGRESS_STIM_STAMPS): $(REGRESS)/seed_%/tests.stamp:
 		|| { tail -20 $(@D)/gen_tests.log; echo "regress: seed $* stimulus failed"; exit 1; }
 	@touch $@
 
+$(REGRESS_X4S_STIM_STAMPS): $(REGRESS)/seed_%/x4s_tests.stamp:
+	@rm -rf $(@D)/x4s_tests $@
+	@mkdir -p $(@D)/x4s_tests
+	@$(call cpu_format,seed_$*/x4s_gen_tests); { time { RPE_CONFIG=small RPE_SEGMENTS=4 $(PYTHON) dv/model/gen_tests.py \
+		--seed $* --out $(@D)/x4s_tests $(addprefix --test ,$(REGRESS_X4S_STIM)) > $(@D)/x4s_gen_tests.log 2>&1; }; } \
+		2>> $(CPU_LOG) || { tail -20 $(@D)/x4s_gen_tests.log; echo "regress: seed $* small 800GbE stimulus failed"; exit 1; }
+	@touch $@
+
 # Verilator skips a build whose sources and flags are those of its last one
 $(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
 	@rm -f $@
@@ -921,13 +943,14 @@ $(REGRESS_UNIT_STAMPS): $(REGRESS)/unit/%/build.stamp: FORCE
 	if test $$status -ne 0; then echo "regress: unit_$* build failed"; exit 1; fi
 	@touch $@
 
-# one run, $(1) the seed and $(2) the test, into a log that ends with its exit status
-regress_top = set +e; $(call cpu_format,seed_$(1)/$(2)); { time { ( set -e; \
-		test "$$(cat $(BUILD)/top/build.stamp 2> /dev/null)" = ok || { echo "BUILD-ERROR top-level testbench"; false; }; \
-		test -f $(@D)/tests/$(or $(STIM_OF_$(2)),$(2)).stim || { echo "missing stimulus"; false; }; \
-		timeout $(TOP_TIMEOUT) $(BUILD)/top/obj/tb_top +test=$(2) +stimdir=$(abspath $(@D)/tests) \
+# one run, $(1) the seed and $(2) the test, into a log that ends with its exit status, on
+# the testbench in folder $(3) and the stimulus in $(@D)/$(4), under the name $(5)
+regress_top = set +e; $(call cpu_format,seed_$(1)/$(5)); { time { ( set -e; \
+		test "$$(cat $(3)/build.stamp 2> /dev/null)" = ok || { echo "BUILD-ERROR testbench $(3)"; false; }; \
+		test -f $(@D)/$(4)/$(or $(STIM_OF_$(2)),$(2)).stim || { echo "missing stimulus"; false; }; \
+		timeout $(TOP_TIMEOUT) $(3)/obj/tb_top +test=$(2) +stimdir=$(abspath $(@D)/$(4)) \
 			$(call seed_args,$(1)) ) > $@ 2>&1; }; } 2>> $(CPU_LOG); \
-	echo "EXIT $$?" >> $@; echo "seed $(1) $(2): $$(grep -E '^TEST ' $@ | tail -1)"
+	echo "EXIT $$?" >> $@; echo "seed $(1) $(5): $$(grep -E '^TEST ' $@ | tail -1)"
 
 # a unit with its own Makefile runs through its sim target, as make test runs it
 regress_unit = set +e; $(call cpu_format,seed_$(1)/unit_$(2)); { time { ( set -e; \
@@ -941,7 +964,11 @@ regress_unit = set +e; $(call cpu_format,seed_$(1)/unit_$(2)); { time { ( set -e
 
 define regress_seed
 $(REGRESS)/seed_$(1)/%.log: $(REGRESS)/seed_$(1)/tests.stamp $(if $(TEST_SEEDS),$(BUILD)/top/build.stamp)
-	@$$(call regress_top,$(1),$$*)
+	@$$(call regress_top,$(1),$$*,$(BUILD)/top,tests,$$*)
+
+# the shorter stem puts these runs here and not under the rule above
+$(REGRESS)/seed_$(1)/x4s_%.log: $(REGRESS)/seed_$(1)/x4s_tests.stamp $(if $(TEST_SEEDS),$(X4S)/top/build.stamp)
+	@$$(call regress_top,$(1),$$*,$(X4S)/top,x4s_tests,x4s_$$*)
 
 $(REGRESS)/seed_$(1)/unit_%.log: $(REGRESS)/unit/%/build.stamp
 	@mkdir -p $$(@D)
