@@ -357,8 +357,9 @@ Seeds
 ``SIM_SEED`` (default 1) selects the random streams of a run, and
 ``dv/model/gen_tests.py`` reads it from the environment or from
 ``--seed``. The randomized generator tests (``random``, ``overflow``, ``throughput``, ``linerate``,
-``hold``, ``commit``, ``stats``, ``tlv_options``, ``tlv_errors`` and
-``random_pass``) draw
+``hold``, ``commit``, ``stats``, ``tlv_options``, ``tlv_errors``,
+``random_pass``, ``random_valid``, and ``x4_hold`` and ``x4_pass_pairs`` of
+the 800GbE build) draw
 their stimulus from their own seed when ``SIM_SEED`` is 1, and from that
 seed times 1,000,003 plus ``SIM_SEED`` otherwise. The seed is written to
 the file's ``M seed`` line, so the testbench's idle beats, backpressure and
@@ -377,22 +378,33 @@ were before the seed could be chosen, so a fixed seed gives the same run.
 
 ``make regress SEEDS="1 2 3 ..."`` runs ``random``, ``throughput``,
 ``linerate``, ``overflow``, ``hold``, ``commit_offsets``, ``stats``,
-``tlv_options``, ``tlv_errors``, ``random_pass`` and every unit testbench
-on each seed, ``JOBS`` at a time. The stimulus of a
+``tlv_options``, ``tlv_errors``, ``random_pass``, ``random_valid`` and
+every unit testbench on each seed, ``JOBS`` at a time. The stimulus of a
 seed is drawn into ``build/regress/seed_<n>/tests``, and each run's log is
-written next to it. ``REGRESS_TOP`` and ``REGRESS_UNITS`` change the lists.
+written next to it. The randomized tests of the small 800GbE build
+(``random``, ``random_pass``, ``overflow``, ``hold``, ``x4_hold``,
+``commit_offsets``, ``stats``, ``x4_pass_pairs``, ``throughput`` and
+``linerate``) run on each seed as well, on the testbench in
+``build/x4s/top``, from stimulus drawn with ``RPE_CONFIG=small
+RPE_SEGMENTS=4`` into ``build/regress/seed_<n>/x4s_tests``, and their logs
+are named ``x4s_<test>``. The other tests of ``X4S_TESTS`` keep their
+stimulus on every seed. ``REGRESS_TOP``, ``REGRESS_X4S`` and
+``REGRESS_UNITS`` change the lists, and an empty list builds no testbench
+for it.
 The testbenches are built by the commands of ``make test`` into the same
 folders, and Verilator skips a build whose sources and options match its
 last one, so after ``make test`` nothing is compiled again. A unit with its
 own ``Makefile`` runs through that file's ``sim`` target, with the plusargs
 and vectors of ``make test`` and the seed of the run. Seed 1 therefore
 repeats the ``make test`` run exactly. ``make regress`` must not run beside
-``make test``, because both write ``build/unit`` and ``build/top``, and it
+``make test``, because both write ``build/unit``, ``build/top`` and
+``build/x4s/top``, and it
 must get the same ``VERILATOR_JOBS``, because a changed Verilator option
 starts a new build. ``make test TEST_SEEDS="2 ..."`` runs the same runs in
 the make of the test stage instead, where each unit is checked for a rebuild
-only after its own test has run, and ``make regress-summary SEEDS="2 ..."``
-then prints their summary.
+only after its own test has run and each top-level run waits for the build
+of its own testbench, and ``make regress-summary SEEDS="2 ..."`` then
+prints their summary.
 
 It prints one line per finished run and then the summary of
 ``dv/summarize.py`` over every run, each named ``seed_<n>/<test>``, which
@@ -401,6 +413,28 @@ ends with ``N passed, N failed``. A run passes only with a
 ``dv/known_failures.txt`` names either one run (``seed_7/random``) or a
 test on every seed (``random``). A failing seed is kept with the known
 issues of the README, never dropped from the list.
+
+On release 1.5 (tree 4d858d8) the ten randomized tests of the small
+800GbE build ran on seeds 1 to 20, through ``make regress SEEDS="1 ... 20"
+REGRESS_TOP= REGRESS_UNITS=``, three at a time, in 13 min 46 s of
+wall-clock time on a loaded machine, with 1,830 s of CPU time, of which
+481 s went to the stimulus. The stimulus was drawn for every seed without a
+failure in the generator or the model, and 199 of the 200 runs passed.
+``x4s_overflow`` failed on seed 14 with ``no packet was cut by an
+overflow``. In each of its four trials the first dropped beat starts a
+packet in segment 0 behind one that ended in segment 3 of the beat before
+(in the first trial packet 168, 90 bytes, at cycle 1364, behind packet 165),
+so no packet is open when the beat is dropped and rule 3 of normalisation
+cuts none. The 63 packets dropped whole match ``RX_DROPPED``, and
+``RX_TRUNCATED`` stays at 0 as predicted. The testbench asks for a cut
+whenever its pool holds a packet over 256 bytes, which the placement of
+the freeze does not ensure, so the fault lies in the testbench check and
+the run is listed in ``dv/known_failures.txt``. The beat placement was read
+from a copy of the testbench with trace lines in its driver and monitor.
+On seed 2, the seed of CI, the ten runs and their stimulus took 102 s and
+114 s of CPU time in two runs of ``make regress SEEDS=2 REGRESS_TOP=
+REGRESS_UNITS=``, 25 s and 27 s of it for the stimulus. No CI run with them
+has been timed.
 
 On release 1.4 (tree 64e5f5f) the 17 unit testbenches ran on seeds 1 to
 20, through ``make`` of the ``regress`` run logs with ``SEEDS="1 ... 20"
@@ -2400,8 +2434,9 @@ Continuous integration
 directory. It installs ``tshark``, ``ccache`` and ``rsync`` from the Debian
 packages and scapy from PyPI, and fails when a tool of the flow is missing.
 It runs ``make lint elab test TEST_SEEDS=2`` with the three targets side
-by side, so the randomized tests run again on seed 2 in the make of the
-test stage, on the testbenches that it builds, and then ``make mutants``.
+by side, so the randomized tests of both builds run again on seed 2 in the
+make of the test stage, on the testbenches that it builds, and then
+``make mutants``.
 The seed 2 summary and the mutant summary are printed next, and the test
 summary ``N passed, N failed`` closes the output. A failed run on seed 2 fails CI
 unless ``dv/known_failures.txt`` lists it. When the test stage leaves no
@@ -2913,13 +2948,14 @@ Schedule
 
 #. the top-level testbench build, the stimulus of seed 1 and the
    small-configuration build and stimulus;
-#. the stimulus of each seed in ``TEST_SEEDS``;
+#. the stimulus of each seed in ``TEST_SEEDS``, for both builds;
 #. the unit testbenches, the longest builds first (``UNITS_FIRST``), then
    their runs on those seeds;
 #. the small-configuration tests and the Python and header checks;
 #. the longest top-level tests (``TOP_TESTS_FIRST``), then the top-level
    runs of the seeds, the longest first (``REGRESS_TOP_FIRST``), then the
-   other top-level tests.
+   runs of the seeds on the small 800GbE testbench, again the longest first
+   (``REGRESS_X4S_FIRST``), then the other top-level tests.
 
 Make starts the goals in list order, one for each free job slot, and
 waits for a slot at the next goal in the list. A goal whose prerequisites
