@@ -73,7 +73,7 @@ reads 1.5, 0x00010005).
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size (`SYNTH_DEFINES=RPE_CONFIG_800G` for the 800GbE build) | no |
 | `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models | no |
 | `make coverage` | line and branch coverage of `rtl/`, cover points and covergroups over the top-level and unit tests. `make coverage-800g` measures the files the 800GbE build changed, over the small 800GbE tests and the four-segment unit testbenches | no |
-| `make regress` | the randomized top-level tests and every unit testbench on each seed of `SEEDS` | seed 2 |
+| `make regress` | the randomized top-level tests, those of the small 800GbE build (`x4s_*`) and every unit testbench on each seed of `SEEDS` | seed 2 |
 | `make pnr` | OpenROAD flow on ASAP7 for each unit of `PNR_UNITS`, then a table of the routed figures | no |
 | `make gate-test` | the routed `rpe_xmatch` netlist in Icarus from unknown values, and its unit testbench on it in Verilator | no |
 | `.ci/run` | installs its tools, runs `make lint elab test TEST_SEEDS=2` and then `make mutants`, which must catch every row, and prints the CPU time of every step | is CI |
@@ -106,7 +106,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | 64- to 9,216-byte mix at 800 Gb/s | no drop | `x4s_linerate`: 5,000 packets offered at 800.2 Gb/s in 20,580 cycles, no drop, and the same at full size, where `five_tuple`, `random`, `throughput` and `linerate` pass at latency 52 (tree da1315e, testbench built in 1,410 s at two jobs) | `make test`, `make test-800g` |
 | 800GbE second pass (deep captures per pair) | every result as the model gives it | `x4s_x4_pass_pairs` runs 2,440 packets, of which 256 beats start resuming packets in segments 0 and 3 together and 1,800 are back-to-back 300- to 600-byte frames in every segment, second pass on, with every metadata block, status word and counter as the model gives it | `make test` |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s with no drop, half of them with an L4 range to the frame's end (`linerate`), and 600 packets at 400.0 Gb/s with the second pass on, no drop (`pass_throughput`) | `make test` |
-| randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed | `make regress` |
+| randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed. Release 1.5, seeds 1 to 20 (tree 4d858d8): the ten randomized tests of the small 800GbE build passed 199 of 200 runs, and `x4s_overflow` on seed 14 fails a testbench check (known issues) | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, over every top-level test and all 17 unit testbenches, not measured again on release 1.5. The 16 files the 800GbE build changed, over the 19 small 800GbE tests and five four-segment unit testbenches: lines 100% (223 of 223) and branches 98.5% (265 of 269), every file at 92.9% or more with 1 exclusion. The report was run again by hand after the exclusion's line number was corrected | `make coverage`, `make coverage-800g` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
 | proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth, and at four segments the window and full-window head proofs | All 58 runs passed on release 1.5 (tree 8d8ee96) in 934 s, three at a time, each inside its 900 s limit, the longest `frame_order_pass` at 397 s. At four segments, `ingress_window_four` and `ingress_full_head_four` (no cycle admits more than two full-window heads, none two in one pair of segments) are unbounded, by induction at depth 2 | `make formal` |
@@ -135,13 +135,13 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | elab splits the design | `make elab` cuts out `rpe_md_assemble`, `rpe_md_merge`, `rpe_parse_stage` and `rpe_tlv`, because a flat check takes over ten minutes, and `make elab ELAB_JOBS=flat` runs it. |
 | mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
 | 800GbE planted faults | 21 rows drawn in the lines the 800GbE build changed were run with four-segment tests: 19 caught and 1 proved, but the row that ties a second-pass lane's head input to ones in `rpe_top` survives. The lane never reads that input, and the module proof cannot take the whole top, so the rows are not yet in the table and `make mutants` runs no fault at four segments. |
-| 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, and `make test-800g` runs no checksum test. The `x4s_*` randomized tests are not in `make regress`. |
+| 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, and `make test-800g` runs no checksum test. |
 | 800GbE checks not reached | The deep capture cover point `c_write_at_bound` is never hit at four segments, the start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
 | stimulus load check | The generator does not check a round's offered load against the skid FIFO under backpressure, so an overflowing round is found only in simulation. |
 | elab path check and memories | The input to output path check of `make elab` follows combinational cells only, not an asynchronous memory read. None of the cut modules holds a memory. |
 | coverage points not reached | One line and five branches of `rtl/` stay missed: the `PAR_COUNT` saturation (2^32 reports), two `return` arms Verilator does not count, and `section_delay` of `rpe_lane_delay`, which runs only at elaboration. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
-| overflow test weakness | The `overflow` test does not check that a cut packet ends exactly at its last written segment, which the ingress unit test checks. |
+| overflow test weakness | The `overflow` test does not check that a cut packet ends exactly at its last written segment, which the ingress unit test checks. It asks for at least one cut whenever its pool holds a packet over 256 bytes, but its freeze does not place an open packet at the first dropped beat, so `x4s_overflow` fails on seed 14, where all four trials drop a beat that starts a packet in segment 0 and the drops and counters are as specified. |
 | statistics clear under traffic | After a `STATS_CTRL` clear under traffic the `stats` test checks the exception and node counters against a range, because the report cycle is not visible, and counter wrap is tested only in `unit_stats`. |
 | membership copies at the top | A mismatched membership copy cannot be written through the ports, so only `unit_xmatch` and `unit_root_lookup` test it. |
 | commit offsets under a freeze | `commit_offsets` places the freeze within the three unstalled cycles before an admission, which approximates a freeze between a start beat and its window close. |
