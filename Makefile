@@ -864,8 +864,9 @@ $(COV)/data/unit_%.dat: FORCE
 # the stimulus drawn for that seed. Those of the small 800GbE build run there as
 # x4s_<test> on stimulus of their own. The top-level testbenches of both builds and
 # every unit testbench are built by the commands of the test stage into the same
-# folders, so a testbench that make test has just built is reused as it stands. Do not run it beside make test,
-# but run make test TEST_SEEDS="..." to have both in one make.
+# folders, so a testbench that make test has just built is reused as it stands. Do
+# not run it beside make test, but run make test TEST_SEEDS="..." to have both in
+# one make.
 
 .PHONY: regress regress-summary
 
