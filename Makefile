@@ -46,7 +46,8 @@ X4S_TESTS ?= five_tuple random random_pass overflow hold x4_hold commit_offsets 
 	par_clear
 X4S_STAGE_TESTS := $(addprefix x4s_,$(X4S_TESTS))
 # top-level tests of the full-size 800GbE build, run by make test-800g only
-X4_TESTS ?= five_tuple random throughput linerate
+X4_TESTS ?= five_tuple random throughput linerate csum_layers csum_jumbo csum_placement csum_errors \
+	csum_overflow x4_pass_pairs
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
@@ -516,7 +517,7 @@ test-800g:
 		else \
 			tail -20 $$log; echo "test-800g: $(test) FAILED"; status=1; \
 		fi; \
-		grep -h -E '^(latency min|throughput|offered)' $$log | sed 's/^/test-800g: $(test): /' || true; ) \
+		grep -h -E '^(latency min|throughput|offered|packets in)' $$log | sed 's/^/test-800g: $(test): /' || true; ) \
 	exit $$status
 
 # proofs, every dv/formal/<proof>/<name>.sby and each of its tasks run from its own folder
