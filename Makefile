@@ -673,41 +673,57 @@ gate-test:
 	@echo "gate-test: unit testbench on $(notdir $(GATE_NETLIST)), $$(head -1 $(GATE)/unit.log)"
 
 # top-level tests on the ASAP7 macro path, with behavioural models of the macros
+# MACRO_SEGMENTS=4 builds the 800GbE top (RPE_CONFIG_800G) into a folder of its own
 
-MACRO_TEST ?= five_tuple pass_ipv6_ext
+MACRO_SEGMENTS ?= 2
+MACRO := $(BUILD)/macro$(if $(filter 4,$(MACRO_SEGMENTS)),-800g)
+MACRO_TEST_2 := five_tuple pass_ipv6_ext
+MACRO_TEST_4 := five_tuple x4_pass_pairs
+MACRO_TEST ?= $(MACRO_TEST_$(MACRO_SEGMENTS))
 MACRO_MODELS := dv/models/asap7/fakeregfile_64x64.sv
 # every RAM of the full-size top, each expected as macro columns and none left out
-MACRO_RAMS := u_ingress.u_fifo.u_ram u_ingress.g_deep[0].u_deep.u_ram_a u_ingress.g_deep[0].u_deep.u_ram_b \
+MACRO_RAMS_2 := u_ingress.u_fifo.u_ram u_ingress.g_deep[0].u_deep.u_ram_a u_ingress.g_deep[0].u_deep.u_ram_b \
 	u_egress.u_line.g_bank[0].u_ram u_egress.u_line.g_bank[1].u_ram \
 	u_egress.u_line.g_bank[0].u_sum_ram u_egress.u_line.g_bank[1].u_sum_ram \
 	g_lane[0].u_lane_delay.g_section[0].g_ring.u_ram g_lane[1].u_lane_delay.g_section[0].g_ring.u_ram
-MACRO_RUN := env TB_BUILD=$(abspath $(BUILD)/macro) STIM_DIR=$(abspath $(BUILD)/macro/tests) \
-	VERILATOR_JOBS=$(TOP_VERILATOR_JOBS) RTL_F=$(abspath $(BUILD)/macro/files.f) sh dv/tb/run_top.sh
+MACRO_RAMS_4 := u_ingress.u_fifo.u_ram \
+	u_ingress.g_deep[0].u_deep.u_ram_a u_ingress.g_deep[0].u_deep.u_ram_b \
+	u_ingress.g_deep[1].u_deep.u_ram_a u_ingress.g_deep[1].u_deep.u_ram_b \
+	u_egress.u_line.g_bank[0].u_ram u_egress.u_line.g_bank[1].u_ram \
+	u_egress.u_line.g_bank[0].u_sum_ram u_egress.u_line.g_bank[1].u_sum_ram \
+	g_lane[0].u_lane_delay.g_section[0].g_ring.u_ram g_lane[1].u_lane_delay.g_section[0].g_ring.u_ram \
+	g_lane[2].u_lane_delay.g_section[0].g_ring.u_ram g_lane[3].u_lane_delay.g_section[0].g_ring.u_ram
+MACRO_RAMS := $(MACRO_RAMS_$(MACRO_SEGMENTS))
+MACRO_RUN := env RPE_SEGMENTS=$(MACRO_SEGMENTS) TB_BUILD=$(abspath $(MACRO)) STIM_DIR=$(abspath $(MACRO)/tests) \
+	VERILATOR_JOBS=$(TOP_VERILATOR_JOBS) RTL_F=$(abspath $(MACRO)/files.f) sh dv/tb/run_top.sh
 
 macro-test:
 	@$(call need,verilator $(PYTHON))
-	@rm -rf $(BUILD)/macro
-	@mkdir -p $(BUILD)/macro
+	@test -n "$(MACRO_RAMS)" || { echo "macro-test: MACRO_SEGMENTS must be 2 or 4"; exit 1; }
+	@rm -rf $(MACRO)
+	@mkdir -p $(MACRO)
 	@{ echo +define+RPE_ASAP7_MACROS; \
 	   for file in $(MACRO_MODELS); do echo $(CURDIR)/$$file; done; \
 	   grep -h -v -e '^\s*$$' -e '^\s*#' -e '^\s*//' $(RTL_F) $(CHECKERS_F) | sed 's|^|$(CURDIR)/|'; \
-	 } > $(BUILD)/macro/files.f
-	@$(PYTHON) dv/model/gen_tests.py --out $(BUILD)/macro/tests $(addprefix --test ,$(MACRO_TEST)) \
-		> $(BUILD)/macro/gen_tests.log 2>&1 \
-		|| { tail -20 $(BUILD)/macro/gen_tests.log; echo "macro-test: stimulus FAILED"; exit 1; }
+	 } > $(MACRO)/files.f
+	@RPE_SEGMENTS=$(MACRO_SEGMENTS) $(PYTHON) dv/model/gen_tests.py --out $(MACRO)/tests \
+		$(addprefix --test ,$(MACRO_TEST)) > $(MACRO)/gen_tests.log 2>&1 \
+		|| { tail -20 $(MACRO)/gen_tests.log; echo "macro-test: stimulus FAILED"; exit 1; }
 	@for test in $(MACRO_TEST); do \
-		test -f $(BUILD)/macro/tests/$$test.stim || { echo "macro-test: no stimulus for $$test"; exit 1; }; \
+		test -f $(MACRO)/tests/$$test.stim || { echo "macro-test: no stimulus for $$test"; exit 1; }; \
 	done
-	@timeout $(TOP_BUILD_TIMEOUT) $(MACRO_RUN) build > $(BUILD)/macro/build.out 2>&1 \
-		|| { tail -40 $(BUILD)/macro/build.out; echo "macro-test: build FAILED"; exit 1; }
-	@set -f; sh dv/tb/macro_rams.sh $(BUILD)/macro/obj $(MACRO_RAMS)
+	@start=$$(date +%s); \
+	timeout $(TOP_BUILD_TIMEOUT) $(MACRO_RUN) build > $(MACRO)/build.out 2>&1 \
+		|| { tail -40 $(MACRO)/build.out; echo "macro-test: build FAILED"; exit 1; }; \
+	echo "macro-test: testbench built in $$(( $$(date +%s) - start )) s"
+	@set -f; sh dv/tb/macro_rams.sh $(MACRO)/obj $(MACRO_RAMS)
 	@status=0; \
 	for test in $(MACRO_TEST); do \
 		if timeout $(TOP_TIMEOUT) $(MACRO_RUN) $$test $(SIM_SEED) > /dev/null; then \
-			echo "macro-test: $$test PASS, $$(grep -h -e '^latency' $(BUILD)/macro/logs/$$test.log | tail -1)," \
-				"$$(grep -h -e '^packets in' $(BUILD)/macro/logs/$$test.log | tail -1)"; \
+			echo "macro-test: $$test PASS, $$(grep -h -e '^latency' $(MACRO)/logs/$$test.log | tail -2 | paste -sd ' ')," \
+				"$$(grep -h -e '^packets in' $(MACRO)/logs/$$test.log | tail -1)"; \
 		else \
-			tail -40 $(BUILD)/macro/logs/$$test.log; echo "macro-test: $$test FAILED"; status=1; \
+			tail -40 $(MACRO)/logs/$$test.log; echo "macro-test: $$test FAILED"; status=1; \
 		fi; \
 	done; \
 	exit $$status
@@ -722,7 +738,7 @@ draw-mutants:
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/results $(BUILD)/unit $(BUILD)/top $(BUILD)/sw \
-		$(BUILD)/small $(BUILD)/x4s $(BUILD)/x4 $(BUILD)/formal $(BUILD)/synth $(BUILD)/synth-* $(BUILD)/macro
+		$(BUILD)/small $(BUILD)/x4s $(BUILD)/x4 $(BUILD)/formal $(BUILD)/synth $(BUILD)/synth-* $(BUILD)/macro $(BUILD)/macro-800g
 
 FORCE:
 
