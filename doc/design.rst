@@ -1418,6 +1418,12 @@ pin lists of the macros' LEF and Liberty views. The read data after a
 cycle without ``ren_in``, or after a read of the word written in the same
 cycle, is unknown, so that the design cannot come to rely on either.
 
+``make macro-test MACRO_SEGMENTS=4`` builds the 800GbE top in the same way
+into ``build/macro-800g`` and runs ``five_tuple`` and ``x4_pass_pairs``.
+That top holds 13 RAMs of 362 macros: the skid FIFO of 64, two deep
+captures of 32 each, two payload banks of 64 each, two segment sum RAMs of
+one each and four lane delays of 26 each.
+
 The check reads the RAM names from the Verilator headers
 (``dv/tb/macro_rams.sh``). A unit that ``dv/tb/tb_build.vlt`` keeps as its
 own class names its RAMs from the unit, and its instances share that

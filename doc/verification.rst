@@ -534,10 +534,104 @@ so CI runs them. The latency figure is that of the small configuration.
      - 5,000 frames of 64 to 9,216 bytes offered at 800 Gb/s, no drop
 
 ``make test-800g`` builds the full-size 800GbE testbench into
-``build/x4/top`` and runs ``X4_TESTS`` (``five_tuple``, ``random``,
-``throughput`` and ``linerate``) from stimulus drawn with
-``RPE_SEGMENTS=4``, printing the latency and rate lines of each. It is not
-part of CI because its testbench build costs more CPU time than CI has.
+``build/x4/top`` and runs ``X4_TESTS`` from stimulus drawn with
+``RPE_SEGMENTS=4``, printing the latency, rate and packet lines of each.
+Besides ``five_tuple``, ``random``, ``throughput`` and ``linerate`` it runs
+the five checksum tests and ``x4_pass_pairs``, which at full size load the
+``csum`` and ``bounds`` graphs in place of the small stand-ins, so TCP and
+UDP checksums are checked over four segments with up to four ends in one
+beat. It is not part of CI because its testbench build costs more CPU time
+than CI has. Every test passed on tree 58d2513, whose RTL and testbench
+equal those of release 1.5, with the testbench built in 1,175 s at two
+compiler jobs beside other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 48
+
+   * - test
+     - packets in and out
+     - latency
+     - other figures
+   * - ``five_tuple``
+     - 240, 240
+     - 52
+     -
+   * - ``random``
+     - 3,000, 3,000
+     - 52
+     -
+   * - ``throughput``
+     - 40,000, 40,000
+     - 52
+     - 40,000 packets in 10,000 cycles (1,536.0 Mpps), no drop
+   * - ``linerate``
+     - 5,000, 5,000
+     - 52
+     - offered at 800.2 Gb/s in 20,580 cycles, no drop
+   * - ``csum_layers``
+     - 182, 182
+     - 52
+     -
+   * - ``csum_jumbo``
+     - 246, 246
+     - 52
+     -
+   * - ``csum_placement``
+     - 762, 762
+     - 52
+     - 12 groups of four packets ending in one beat
+   * - ``csum_errors``
+     - 87, 87
+     - 52
+     - 20 packets leave with ``m_axis_ttrunc``
+   * - ``csum_overflow``
+     - 582, 552
+     - 52
+     - 30 packets dropped and 4 cut by the overflows, equal to the growth
+       of ``RX_DROPPED`` and ``RX_TRUNCATED``
+   * - ``x4_pass_pairs``
+     - 2,440, 2,440
+     - 90 (second pass)
+     - 2,285 packets resumed (``RESUMED``)
+
+Every run compared each metadata block, status word, ``m_axis_tl4`` and
+``m_axis_tiplen`` result and the statistics counters with the model, and
+every latency showed a maximum minus minimum of 0.
+
+``make macro-test MACRO_SEGMENTS=4`` builds the 800GbE top on the ASAP7
+macro path into ``build/macro-800g`` and runs ``five_tuple`` and
+``x4_pass_pairs``. Its RAM list holds the 13 RAMs of the four-segment top
+under their generate names, and each is checked by name as in the 400GbE
+run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - RAM
+     - instances
+     - macros each
+   * - ``u_ingress.u_fifo.u_ram``
+     - 1
+     - 64
+   * - ``u_ingress.g_deep[0:1].u_deep.u_ram_a``, ``u_ram_b``
+     - 4
+     - 16
+   * - ``u_egress.u_line.g_bank[0:1].u_ram``
+     - 2
+     - 64
+   * - ``u_egress.u_line.g_bank[0:1].u_sum_ram``
+     - 2
+     - 1
+   * - ``g_lane[0:3].u_lane_delay.g_section[0].g_ring.u_ram``
+     - 4
+     - 26
+
+The build of this target on tree 12a03af lost one compiler job to the
+machine's memory limit, so no test has yet run on the 800GbE macro path.
+Its Verilator output was complete, and the RAM check on it found the 13
+RAMs by name, 362 macro columns in all, and no other macro RAM.
 
 Proofs
 ======
