@@ -66,12 +66,12 @@ reads 1.5, 0x00010005).
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, full and small configuration and the full 800GbE build | yes |
 | `make elab` | Yosys in eight jobs, one of them the full 800GbE top, for latches, loops, undriven and multiply driven nets, the cut parse stage, TLV engine and assembler asserted free of input to output paths and the merge trees asserted registered | yes |
 | `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, the top-level tests (`five_tuple` also as `small_five_tuple`), and the small 800GbE build's own testbench with its 19 tests (`x4s_*`), each ending with the statistics counters compared with the model | yes |
-| `make test-800g` | the full-size 800GbE testbench with `five_tuple`, `random`, `throughput` and `linerate`. Its build takes about 45 CPU minutes, more than CI can spend beside the other builds, so it runs once per release | no |
+| `make test-800g` | the full-size 800GbE testbench with `five_tuple`, `random`, `throughput`, `linerate`, the five `csum_*` tests and `x4_pass_pairs`. Its build takes about 45 CPU minutes, more than CI can spend beside the other builds, so it runs once per release | no |
 | `make mutants` | every planted fault of `dv/mutants`, drawn at least two per RTL module and planted in one copy behind a run-time row select, with the rows that cannot change an output proved equivalent in Yosys and ABC (`dv/mutants/equivalent.rst`) | yes |
 | `make test-small` | `five_tuple` at the small configuration, with its own stimulus and expected values from the model | no |
 | `make formal` | every SymbiYosys proof under `dv/formal`, with its result and depth. A failed, undecided or timed-out proof fails the target | no |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, each unit alone at full size (`SYNTH_DEFINES=RPE_CONFIG_800G` for the 800GbE build) | no |
-| `make macro-test` | one top-level test with the RAMs mapped to ASAP7 macro models | no |
+| `make macro-test` | top-level tests with the RAMs mapped to ASAP7 macro models, on the 800GbE top with `MACRO_SEGMENTS=4` | no |
 | `make coverage` | line and branch coverage of `rtl/`, cover points and covergroups over the top-level and unit tests. `make coverage-800g` measures the files the 800GbE build changed, over the small 800GbE tests and the four-segment unit testbenches | no |
 | `make regress` | the randomized top-level tests and every unit testbench on each seed of `SEEDS` | seed 2 |
 | `make pnr` | OpenROAD flow on ASAP7 for each unit of `PNR_UNITS`, then a table of the routed figures | no |
@@ -96,15 +96,15 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, window close to metadata out | fixed, at most 56 cycles | 52 cycles in every packet of every top-level test with the second pass off, and L2 of 90 cycles in every packet of the second-pass tests, each with maximum minus minimum 0. L2 lies above the 56-cycle target because the second pass runs after the first, and the second pass is off after reset, so the target holds for the block as released. The small 800GbE build gives 22 cycles (55 with the second pass) in every `x4s_*` test, and the full 800GbE build 52 in `make test-800g` | `make test` |
-| checksum results | every result as the specification gives it | Every top-level test, the five `csum_*` tests among them, compares the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge | `make test` |
+| latency, window close to metadata out | fixed, at most 56 cycles | 52 cycles in every packet of every top-level test with the second pass off, and L2 of 90 cycles in every packet of the second-pass tests, each with maximum minus minimum 0. L2 lies above the 56-cycle target because the second pass runs after the first, and the second pass is off after reset, so the target holds for the block as released. The small 800GbE build gives 22 cycles (55 with the second pass) in every `x4s_*` test, and the full 800GbE build 52 (90 in `x4_pass_pairs`) in every test of `make test-800g` | `make test` |
+| checksum results | every result as the specification gives it | Every top-level test, the five `csum_*` tests among them, compares the status word extension, `m_axis_tl4` and the three checksum counters with the model. `dissect_check` finds 854 checksum verdicts of the model equal to tshark's and leaves 62 that tshark does not judge. At full size with four segments the five `csum_*` tests pass on graph `csum` over 1,859 packets, among them 12 groups of four ends in one beat (tree 58d2513) | `make test`, `make test-800g` |
 | steering hash | every hash as the specification gives it, and the published receive-side scaling examples | `hash_rss` passes the published key with its five IPv4 and three IPv6 examples, against the published values and the model. The other `hash_*` tests, `five_tuple` and `random` compare bits 348 to 383 of every status word with the model, and `unit_toeplitz` checks 30,885 packets against a bit-serial model | `make test` |
 | second pass | every result as the specification gives it, latency exactly L2 | The twelve second-pass tests and `small_pass_gaps` compare every metadata block, status word, L4 result and counter with the model over 29,000 packets, of which about 5,000 resume. `pass_bounds` hands over at every cursor from 200 to 256, and `pass_edges` at stage 0 and cursor 0 and at cursors 255 and 256 with 1 to 4 bytes past the window | `make test` |
 | per-layer validators | every result as the specification gives it, no added cycle | The seven validator tests compare every status word, `m_axis_tiplen` and every counter with the model over 4,426 packets built by scapy for their outcomes, with every rule of every validator failing in `valid_rules`, all four IP length results in `valid_ip_length` and the latency still 52 (90 with the second pass). `unit_validate` checks 309,866 vectors against a rule model of its own, and `valid_refusal` and `unit_cfg` check the refusal of every validator one byte below its minimum length and of each IP validator with every other checksum kind, and `valid_refusal` runs an IPv4 in IPv4 packet whose inner layer fails rule 4 against its outer one | `make test` |
 | 64-byte frames, back to back | 768 Mpps, 20,000 packets, no drop | 20,000 packets in 10,000 cycles (768.0 Mpps) with no drop and about one frame in five with a spoiled checksum, with the second pass off (`throughput`) and on (`pass_throughput`). With the second pass on, 2,000 back-to-back frames of 257 to 600 bytes that all resume took 4,009 cycles, no drop | `make test` |
-| 64-byte frames at 800GbE, back to back | 1,536 Mpps against the 1,190 Mpps of 800GbE, 40,000 packets, no drop | `x4s_throughput`: 40,000 packets in 10,000 cycles (1,536.0 Mpps), no drop, at the small size. The full-size 800GbE build gives the same 40,000 packets in 10,000 cycles, no drop (tree da1315e) | `make test`, `make test-800g` |
-| 64- to 9,216-byte mix at 800 Gb/s | no drop | `x4s_linerate`: 5,000 packets offered at 800.2 Gb/s in 20,580 cycles, no drop, and the same at full size, where `five_tuple`, `random`, `throughput` and `linerate` pass at latency 52 (tree da1315e, testbench built in 1,410 s at two jobs) | `make test`, `make test-800g` |
-| 800GbE second pass (deep captures per pair) | every result as the model gives it | `x4s_x4_pass_pairs` runs 2,440 packets, of which 256 beats start resuming packets in segments 0 and 3 together and 1,800 are back-to-back 300- to 600-byte frames in every segment, second pass on, with every metadata block, status word and counter as the model gives it | `make test` |
+| 64-byte frames at 800GbE, back to back | 1,536 Mpps against the 1,190 Mpps of 800GbE, 40,000 packets, no drop | `x4s_throughput`: 40,000 packets in 10,000 cycles (1,536.0 Mpps), no drop, at the small size. The full-size 800GbE build gives the same 40,000 packets in 10,000 cycles, no drop (tree 58d2513) | `make test`, `make test-800g` |
+| 64- to 9,216-byte mix at 800 Gb/s | no drop | `x4s_linerate`: 5,000 packets offered at 800.2 Gb/s in 20,580 cycles, no drop, and the same at full size, where every test of `make test-800g` passes (tree 58d2513, testbench built in 1,175 s at two jobs) | `make test`, `make test-800g` |
+| 800GbE second pass (deep captures per pair) | every result as the model gives it | `x4s_x4_pass_pairs` runs 2,440 packets, of which 256 beats start resuming packets in segments 0 and 3 together and 1,800 are back-to-back 300- to 600-byte frames in every segment, second pass on, with every metadata block, status word and counter as the model gives it. At full size it runs the same 2,440 packets, of which 2,285 resume, at latency 90 (tree 58d2513) | `make test`, `make test-800g` |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s with no drop, half of them with an L4 range to the frame's end (`linerate`), and 600 packets at 400.0 Gb/s with the second pass on, no drop (`pass_throughput`) | `make test` |
 | randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed | `make regress` |
 | line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, over every top-level test and all 17 unit testbenches, not measured again on release 1.5. The 16 files the 800GbE build changed, over the 19 small 800GbE tests and five four-segment unit testbenches: lines 100% (223 of 223) and branches 98.5% (265 of 269), every file at 92.9% or more with 1 exclusion. The report was run again by hand after the exclusion's line number was corrected | `make coverage`, `make coverage-800g` |
@@ -135,7 +135,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | elab splits the design | `make elab` cuts out `rpe_md_assemble`, `rpe_md_merge`, `rpe_parse_stage` and `rpe_tlv`, because a flat check takes over ten minutes, and `make elab ELAB_JOBS=flat` runs it. |
 | mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
 | 800GbE planted faults | 21 rows drawn in the lines the 800GbE build changed were run with four-segment tests: 19 caught and 1 proved, but the row that ties a second-pass lane's head input to ones in `rpe_top` survives. The lane never reads that input, and the module proof cannot take the whole top, so the rows are not yet in the table and `make mutants` runs no fault at four segments. |
-| 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, and `make test-800g` runs no checksum test. The `x4s_*` randomized tests are not in `make regress`. |
+| 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, in `make test-800g` outside CI. The `x4s_*` randomized tests are not in `make regress`. |
 | 800GbE checks not reached | The deep capture cover point `c_write_at_bound` is never hit at four segments, the start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
 | stimulus load check | The generator does not check a round's offered load against the skid FIFO under backpressure, so an overflowing round is found only in simulation. |
 | elab path check and memories | The input to output path check of `make elab` follows combinational cells only, not an asynchronous memory read. None of the cut modules holds a memory. |
