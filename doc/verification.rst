@@ -628,10 +628,14 @@ run:
      - 4
      - 26
 
-The build of this target on tree 12a03af lost one compiler job to the
-machine's memory limit, so no test has yet run on the 800GbE macro path.
-Its Verilator output was complete, and the RAM check on it found the 13
-RAMs by name, 362 macro columns in all, and no other macro RAM.
+On tree 12a03af the RAM check found all 13 RAMs by name, 362 macro
+columns in all, and no other macro RAM. ``five_tuple`` (240 packets,
+latency 52) and ``x4_pass_pairs`` with the second pass on (2,440 packets,
+latency 90) passed, every packet and counter as the model gives it. One
+compiler job of that build was stopped by the machine's memory limit, so
+the compiler step of ``dv/tb/run_top.sh`` was finished by hand in the same
+folder, and the RAM check and both tests were then run with the commands
+of the target.
 
 Proofs
 ======

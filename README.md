@@ -114,7 +114,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
 | CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.5 (tree da1315e) with an empty HOME, every check passing (114 tests, seed 2 33 of 33): 71 min 0 s and 139.9 CPU minutes on 2 cores (`taskset -c 0,1`), and 32 min 29 s and 124.6 CPU minutes on 4 cores (`taskset -c 2-5`), both at once beside the full-size 800GbE tests. The 8-core figure was not measured, and the 4-core run bounds it | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | Tree bb28854 (the release 1.4 RTL with the `advance` copies): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name, and `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. Not run on the 800GbE RTL | `make macro-test` |
+| ASAP7 macro path | `five_tuple` with the same expected values | Tree bb28854 (the release 1.4 RTL with the `advance` copies): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name, and `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. On the 800GbE RTL (tree 12a03af, `MACRO_SEGMENTS=4`) all 13 RAMs are built from 362 models, each checked by name, and `five_tuple` (240 packets, latency 52) and `x4_pass_pairs` (2,440 packets, latency 90) pass | `make macro-test` |
 | planted faults | every row caught, at most two waived | 189 rows in both clean-clone `.ci/run` runs of tree da1315e: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. Rows whose lines the 800GbE build rewrote carry the same fault on the new line (m012 and m027 proved again). No row is drawn at four segments yet (known issues) | `make mutants` |
 
 ## Known issues
@@ -136,7 +136,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
 | 800GbE planted faults | 21 rows drawn in the lines the 800GbE build changed were run with four-segment tests: 19 caught and 1 proved, but the row that ties a second-pass lane's head input to ones in `rpe_top` survives. The lane never reads that input, and the module proof cannot take the whole top, so the rows are not yet in the table and `make mutants` runs no fault at four segments. |
 | 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, in `make test-800g` outside CI. The `x4s_*` randomized tests are not in `make regress`. |
-| 800GbE checks not reached | The deep capture cover point `c_write_at_bound` is never hit at four segments, the start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
+| 800GbE checks not reached | The deep capture cover point `c_write_at_bound` is never hit at four segments, and the start-beat check of the testbench stops once a drop is possible. |
 | stimulus load check | The generator does not check a round's offered load against the skid FIFO under backpressure, so an overflowing round is found only in simulation. |
 | elab path check and memories | The input to output path check of `make elab` follows combinational cells only, not an asynchronous memory read. None of the cut modules holds a memory. |
 | coverage points not reached | One line and five branches of `rtl/` stay missed: the `PAR_COUNT` saturation (2^32 reports), two `return` arms Verilator does not count, and `section_delay` of `rpe_lane_delay`, which runs only at elaboration. |
