@@ -28,6 +28,7 @@ import cpl  # noqa: E402
 import digest  # noqa: E402
 import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
+import skid_load  # noqa: E402
 from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, REG_TBL_TAG, table_command, CMD_CLEAR_IDLE,  # noqa: E402
                       CMD_READ, CMD_SET_IDLE, CMD_WRITE, CMD_WRITE_BAD, STAGING_WORDS, TBL_HASH, TBL_MATCH, TBL_ROOT,
                       hash_limit_broken, parity)
@@ -57,6 +58,9 @@ REPORT_LANES = rpe_config.LANES if SMALL else 2
 # ethertype of the small parity graph, which carries gre right behind ethernet to reach it by stage 1
 GRE_SMALL_TYPE = 0x88B5
 
+
+# tests whose testbench overflows the skid FIFO on purpose after the stimulus, with copies of its packets
+OVERFLOW_TESTS = {"overflow", "csum_overflow", "pass_gaps"}
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
 SEEDED_TESTS = {"random", "overflow", "throughput", "linerate", "hold", "commit", "stats", "tlv_options",
@@ -178,6 +182,9 @@ class Stim:
         self.lines.append("B")
 
     def save(self, folder):
+        bound = skid_load.check(self.name, self.lines)
+        trials = ", overflow trials of the testbench not checked" if self.name in OVERFLOW_TESTS else ""
+        print(f"{self.name}: skid FIFO at most {bound} of {rpe_config.SKID_DEPTH} beats{trials}")
         path = Path(folder) / f"{self.name}.stim"
         path.write_text("\n".join(self.lines) + "\n")
         return path
@@ -5059,11 +5066,19 @@ def main():
     args = parser.parse_args()
     run_seed = args.seed
     Path(args.out).mkdir(parents=True, exist_ok=True)
+    refused = []
     for name in args.test or TESTS:
-        path = TESTS[name](args.out)
+        try:
+            path = TESTS[name](args.out)
+        except skid_load.LoadError as error:
+            print(f"refused {error}")
+            refused.append(name)
+            continue
         if args.summary:
             print(path)
-    return 0
+    if refused:
+        print(f"stimulus refused for {len(refused)} tests: {' '.join(refused)}")
+    return 1 if refused else 0
 
 
 if __name__ == "__main__":
