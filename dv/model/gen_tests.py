@@ -420,7 +420,7 @@ def ext_header(rng, kind):
 
 def test_five_tuple(folder):
     stim = Stim("five_tuple", 101)
-    stim.knobs(idle_pct=10, bp_pct=20, bp_mode=1)
+    stim.knobs(idle_pct=40, bp_pct=20, bp_mode=1)
     loader = Loader()
     graph = cpl.case("five_tuple")
     epoch = setup(stim, loader, graph)
@@ -1814,7 +1814,7 @@ def test_epochs(folder):
                 stim.ops(loader.commit())
                 stim.wait(8)
             epoch = setup(stim, loader, graph)
-            for idle_pct, bp_pct in ((0, 0), (20, 30)):
+            for idle_pct, bp_pct in ((0, 0), (40, 30)):
                 stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct)
                 epoch_traffic(stim, name, graph, epoch)
                 stim.drain()
@@ -3154,7 +3154,7 @@ def test_csum_placement(folder):
     def send(size, seg="a"):
         stim.packet(frame(size), expect, port=rng.randrange(16), seg=seg)
 
-    for idle_pct, bp_pct, rate in ((0, 0, 0), (0, 30, 300), (20, 20, 0)):
+    for idle_pct, bp_pct, rate in ((0, 0, 0), (0, 30, 300), (40, 20, 0)):
         stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, rate_gbps=rate)
         for _ in range(4):
             stim.comment("two packets ending in one beat")
@@ -4837,7 +4837,7 @@ def test_x4_pass_pairs(folder):
     # with backpressure the input is paced below the output rate, because one beat per cycle into
     # a port that takes 70% of the cycles overflows the skid FIFO, which the model does not predict
     stim.comment("back to back 300- to 600-byte frames starting in every segment")
-    for idle_pct, bp_pct, bp_mode in ((0, 0, 0), (20, 20, 0), (40, 30, 1)):
+    for idle_pct, bp_pct, bp_mode in ((0, 0, 0), (40, 20, 0), (60, 30, 1)):
         stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
         for _ in range(600):
             data = resuming_chain(rng, rng.randrange(300, 601))

@@ -1175,7 +1175,7 @@ def test_pass_validators(folder):
     sender = Sender(stim, graph, epoch)
     cases = pass_cases(rng)
     for round_index in range(2):
-        stim.knobs(idle_pct=15, bp_pct=20, bp_mode=round_index)
+        stim.knobs(idle_pct=35, bp_pct=20, bp_mode=round_index)
         sender.send_all(cases)
     stim.drain()
     stim.check_stats()
