@@ -139,6 +139,50 @@ packet commands is therefore issued while those packets are in flight.
      - Holds ``rst_n`` low for ``n`` cycles (decimal) in the middle of the
        traffic, as described under `Commands and reset`_.
 
+Skid FIFO load
+--------------
+
+The model does not predict drops, so no round of stimulus may fill the
+64-beat skid FIFO. Before it writes a file, the generator bounds the FIFO
+level of every round (``dv/model/skid_load.py``). A file with a round that
+could overflow is not written, and ``gen_tests`` fails with a line that
+names the test, the round, its knobs and its chance of overflow. The other
+tests of the run are still written.
+
+A round is the packets queued between two commands that wait for an empty
+block (``D``, ``K``, ``Y`` or ``Z``). A knob line takes effect when it is
+read, while the packets queued before it are still being sent, so the knobs
+of a round are those in force at each of its commands that take cycles.
+Where they differ, the round is checked with the most backpressure, the
+fewest idle cycles, and a rate only when every command saw the same one.
+
+The check packs the round into beats as the receive driver does, with the
+holds, the random idle cycle before each beat and the token bucket, and
+follows the chance of every FIFO level cycle by cycle. The FIFO is read in
+every unstalled cycle in which it holds more than its newest entry, and a
+write that finds 64 entries is dropped. No cycle stalls in the first L
+cycles after the first write of a round, because no beat can have reached
+the transmit port, and every later cycle stalls with chance ``bp_pct``.
+Both rules make the level larger than the block's, because only a refused
+valid beat stalls and only the newest entry of an open packet waits. A
+round with both a rate and idle cycles is checked with the token bucket
+alone. That leaves out the credit that an idle cycle earns for a later
+beat, so such a round gets an estimate rather than a strict bound.
+
+Backpressure drawn at random can hold any round back long enough to fill
+the FIFO, so the level reported is one that the round exceeds with a chance
+below 10\ :sup:`-6`. A round is refused when its chance of a write finding
+the FIFO full is 10\ :sup:`-6` or more. A round without backpressure holds
+at most two beats. Each test prints its worst round in ``gen_tests.log`` as
+``<test>: skid FIFO at most <n> of 64 beats``.
+
+``overflow``, ``csum_overflow`` and ``pass_gaps`` overflow the FIFO on
+purpose in trials of their own that the testbench runs after the stimulus
+(see `Directed tests`_). Their stimulus rounds are checked like every other
+round, and their lines add that the trials are not checked. The traffic of
+the other directed procedures is not checked either. No stimulus round is
+meant to overflow.
+
 Top-level testbench
 ===================
 
@@ -2374,6 +2418,21 @@ target fails for that reason as well. One exclusion applies (the
 ``rpe_delay_line`` clear arm, line 185). 21 of 31 cover points and 324 of
 656 covergroup bins were hit. ``c_write_at_bound`` of the deep capture
 checker is among the cover points missed.
+
+``c_write_at_bound`` cannot be hit with four segments per beat. It waits
+for a deep segment written 2 × ``HOLD_WAIT`` - 1 cycles after its entry is
+allocated, the bound of two segments per beat, where the deep bytes of a
+start in segment 1 lie two beats after the start beat and each beat can
+wait ``HOLD_WAIT`` - 1 idle cycles. With four segments the deep bytes lie
+in the start beat or the next one, so only one such wait falls between the
+window close and the last deep write. ``unit_deep_capture_800g`` (``make
+test``) sends a packet from every start segment with ``HOLD_WAIT`` - 1 idle
+cycles after every beat, the slowest stream the receive port allows, and
+prints the first complete read at 2 cycles after the window close from
+segment 0 and 17 from segments 1 to 3, against the bound of 33, which
+``unit_deep_capture`` requires its two-segment stream to reach exactly. No
+stimulus was added for this
+point, and it stays missed in ``make coverage-800g``.
 
 ``rpe_ingress`` has instances and continuous assignments only, and
 ``rpe_pkg`` is a package, so neither has points. The ``return`` arms are
