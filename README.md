@@ -136,8 +136,8 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
 | 800GbE planted faults | 21 rows drawn in the lines the 800GbE build changed were run with four-segment tests: 19 caught and 1 proved, but the row that ties a second-pass lane's head input to ones in `rpe_top` survives. The lane never reads that input, and the module proof cannot take the whole top, so the rows are not yet in the table and `make mutants` runs no fault at four segments. |
 | 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, and `make test-800g` runs no checksum test. The `x4s_*` randomized tests are not in `make regress`. |
-| 800GbE checks not reached | The deep capture cover point `c_write_at_bound` is never hit at four segments, the start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
-| stimulus load check | The generator does not check a round's offered load against the skid FIFO under backpressure, so an overflowing round is found only in simulation. |
+| 800GbE checks not reached | The deep capture cover point `c_write_at_bound` cannot be hit at four segments, because the deep bytes arrive within one hold wait of the window close (`unit_deep_capture_800g` reads every entry complete 17 cycles after it at the latest, against the bound of 33). The start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
+| stimulus load check | The generator bounds the skid FIFO level of each stimulus round at a chance of 10^-6 from its own stall model, which gives only an estimate for a round with both a rate and idle cycles, and it does not see the traffic of the testbench's directed procedures. |
 | elab path check and memories | The input to output path check of `make elab` follows combinational cells only, not an asynchronous memory read. None of the cut modules holds a memory. |
 | coverage points not reached | One line and five branches of `rtl/` stay missed: the `PAR_COUNT` saturation (2^32 reports), two `return` arms Verilator does not count, and `section_delay` of `rpe_lane_delay`, which runs only at elaboration. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
