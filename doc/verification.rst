@@ -155,6 +155,9 @@ read, while the packets queued before it are still being sent, so the knobs
 of a round are those in force at each of its commands that take cycles.
 Where they differ, the round is checked with the most backpressure, the
 fewest idle cycles, and a rate only when every command saw the same one.
+Note that ``pass_validators`` and ``valid_ip_length`` set two knob sets in
+a loop with no such command between them, so only the second set governs
+their traffic.
 
 The check packs the round into beats as the receive driver does, with the
 holds, the random idle cycle before each beat and the token bucket, and
@@ -182,6 +185,42 @@ purpose in trials of their own that the testbench runs after the stimulus
 round, and their lines add that the trials are not checked. The traffic of
 the other directed procedures is not checked either. No stimulus round is
 meant to overflow.
+
+The check first refused seven rounds of five tests that had passed in
+simulation on their seeds: ``five_tuple`` (chance 0.03),
+``pass_validators`` (0.16), two rounds of ``epochs`` (up to 0.0014), one
+of ``csum_placement`` (0.0014 at the small configuration) and two of
+``x4_pass_pairs`` (up to 0.004). Each now has more idle cycles under the
+same backpressure, and ``five_tuple``, ``pass_validators``, ``epochs``,
+``csum_placement``, ``x4s_five_tuple``, ``x4s_csum_placement`` and
+``x4s_x4_pass_pairs`` pass on the paced stimulus (``make test`` targets,
+run one by one). The stimulus of ``make test``, of ``make regress`` at
+seeds 1 to 3 and of ``make test-800g`` is then written whole, and the
+check takes 3.2 CPU seconds over the 62 files of ``gen_tests``. The
+largest bounds are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - stimulus
+     - worst round
+     - test
+   * - ``gen_tests`` (``make test``)
+     - 64 of 64 beats
+     - ``csum_errors``, accepted at the limit
+   * - ``make regress``, seeds 1 to 3
+     - 49 of 64 beats
+     - ``tlv_errors``
+   * - ``SMALL_TESTS``
+     - 29 of 64 beats
+     - ``csum_placement``
+   * - ``X4S_TESTS``
+     - 48 of 64 beats
+     - ``x4_pass_pairs``
+   * - ``X4_TESTS`` (``make test-800g``)
+     - 25 of 64 beats
+     - ``five_tuple``
 
 Top-level testbench
 ===================
