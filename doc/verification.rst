@@ -192,8 +192,9 @@ simulation on their seeds: ``five_tuple`` (chance 0.03),
 of ``csum_placement`` (0.0014 at the small configuration) and two of
 ``x4_pass_pairs`` (up to 0.004). Each now has more idle cycles under the
 same backpressure, and ``five_tuple``, ``pass_validators``, ``epochs``,
-``csum_placement``, ``x4s_five_tuple``, ``x4s_csum_placement`` and
-``x4s_x4_pass_pairs`` pass on the paced stimulus (``make test`` targets,
+``csum_placement``, ``small_five_tuple``, ``small_csum_placement``,
+``x4s_five_tuple``, ``x4s_csum_placement`` and ``x4s_x4_pass_pairs`` pass
+on the paced stimulus (``make test`` targets,
 run one by one). The stimulus of ``make test``, of ``make regress`` at
 seeds 1 to 3 and of ``make test-800g`` is then written whole, and the
 check takes 3.2 CPU seconds over the 62 files of ``gen_tests``. The
