@@ -139,6 +139,90 @@ packet commands is therefore issued while those packets are in flight.
      - Holds ``rst_n`` low for ``n`` cycles (decimal) in the middle of the
        traffic, as described under `Commands and reset`_.
 
+Skid FIFO load
+--------------
+
+The model does not predict drops, so no round of stimulus may fill the
+64-beat skid FIFO. Before it writes a file, the generator bounds the FIFO
+level of every round (``dv/model/skid_load.py``). A file with a round that
+could overflow is not written, and ``gen_tests`` fails with a line that
+names the test, the round, its knobs and its chance of overflow. The other
+tests of the run are still written.
+
+A round is the packets queued between two commands that wait for an empty
+block (``D``, ``K``, ``Y`` or ``Z``). A knob line takes effect when it is
+read, while the packets queued before it are still being sent, so the knobs
+of a round are those in force at each of its commands that take cycles.
+Where they differ, the round is checked with the most backpressure, the
+fewest idle cycles, and a rate only when every command saw the same one.
+Note that ``pass_validators`` and ``valid_ip_length`` set two knob sets in
+a loop with no such command between them, so only the second set governs
+their traffic.
+
+The check packs the round into beats as the receive driver does, with the
+holds, the random idle cycle before each beat and the token bucket, and
+follows the chance of every FIFO level cycle by cycle. The FIFO is read in
+every unstalled cycle in which it holds more than its newest entry, and a
+write that finds 64 entries is dropped. No cycle stalls in the first L
+cycles after the first write of a round, because no beat can have reached
+the transmit port, and every later cycle stalls with chance ``bp_pct``.
+Both rules make the level larger than the block's, because only a refused
+valid beat stalls and only the newest entry of an open packet waits. A
+round with both a rate and idle cycles is checked with the token bucket
+alone. That leaves out the credit that an idle cycle earns for a later
+beat, so such a round gets an estimate rather than a strict bound.
+
+Backpressure drawn at random can hold any round back long enough to fill
+the FIFO, so the level reported is one that the round exceeds with a chance
+below 10\ :sup:`-6`. A round is refused when its chance of a write finding
+the FIFO full is 10\ :sup:`-6` or more. A round without backpressure holds
+at most two beats. Each test prints its worst round in ``gen_tests.log`` as
+``<test>: skid FIFO at most <n> of 64 beats``.
+
+``overflow``, ``csum_overflow`` and ``pass_gaps`` overflow the FIFO on
+purpose in trials of their own that the testbench runs after the stimulus
+(see `Directed tests`_). Their stimulus rounds are checked like every other
+round, and their lines add that the trials are not checked. The traffic of
+the other directed procedures is not checked either. No stimulus round is
+meant to overflow.
+
+The check first refused seven rounds of five tests that had passed in
+simulation on their seeds: ``five_tuple`` (chance 0.03),
+``pass_validators`` (0.16), two rounds of ``epochs`` (up to 0.0014), one
+of ``csum_placement`` (0.0014 at the small configuration) and two of
+``x4_pass_pairs`` (up to 0.004). Each now has more idle cycles under the
+same backpressure, and ``five_tuple``, ``pass_validators``, ``epochs``,
+``csum_placement``, ``small_five_tuple``, ``small_csum_placement``,
+``x4s_five_tuple``, ``x4s_csum_placement`` and ``x4s_x4_pass_pairs`` pass
+on the paced stimulus (``make test`` targets,
+run one by one). The stimulus of ``make test``, of ``make regress`` at
+seeds 1 to 3 and of ``make test-800g`` is then written whole, and the
+check takes 3.2 CPU seconds over the 62 files of ``gen_tests``. The
+largest bounds are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - stimulus
+     - worst round
+     - test
+   * - ``gen_tests`` (``make test``)
+     - 64 of 64 beats
+     - ``csum_errors``, accepted at the limit
+   * - ``make regress``, seeds 1 to 3
+     - 49 of 64 beats
+     - ``tlv_errors``
+   * - ``SMALL_TESTS``
+     - 29 of 64 beats
+     - ``csum_placement``
+   * - ``X4S_TESTS``
+     - 48 of 64 beats
+     - ``x4_pass_pairs``
+   * - ``X4_TESTS`` (``make test-800g``)
+     - 25 of 64 beats
+     - ``five_tuple``
+
 Top-level testbench
 ===================
 
@@ -2604,6 +2688,21 @@ target fails for that reason as well. One exclusion applies (the
 checker is among the cover points missed. ``unit_stats_800g`` and
 ``unit_csum_check_small_800g`` were added after this run and are not in
 its figures.
+
+``c_write_at_bound`` cannot be hit with four segments per beat. It waits
+for a deep segment written 2 × ``HOLD_WAIT`` - 1 cycles after its entry is
+allocated, the bound of two segments per beat, where the deep bytes of a
+start in segment 1 lie two beats after the start beat and each beat can
+wait ``HOLD_WAIT`` - 1 idle cycles. With four segments the deep bytes lie
+in the start beat or the next one, so only one such wait falls between the
+window close and the last deep write. ``unit_deep_capture_800g`` (``make
+test``) sends a packet from every start segment with ``HOLD_WAIT`` - 1 idle
+cycles after every beat, the slowest stream the receive port allows, and
+prints the first complete read at 2 cycles after the window close from
+segment 0 and 17 from segments 1 to 3, against the bound of 33, which
+``unit_deep_capture`` requires its two-segment stream to reach exactly. No
+stimulus was added for this
+point, and it stays missed in ``make coverage-800g``.
 
 ``rpe_ingress`` has instances and continuous assignments only, and
 ``rpe_pkg`` is a package, so neither has points. The ``return`` arms are

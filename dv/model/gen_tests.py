@@ -28,6 +28,7 @@ import cpl  # noqa: E402
 import digest  # noqa: E402
 import rpe_config  # noqa: E402
 import rpe_model  # noqa: E402
+import skid_load  # noqa: E402
 from cpl_regs import (Loader, REG_COMMIT, REG_TBL_CMD, REG_TBL_DATA, REG_TBL_TAG, table_command, CMD_CLEAR_IDLE,  # noqa: E402
                       CMD_READ, CMD_SET_IDLE, CMD_WRITE, CMD_WRITE_BAD, STAGING_WORDS, TBL_HASH, TBL_MATCH, TBL_ROOT,
                       hash_limit_broken, parity)
@@ -57,6 +58,9 @@ REPORT_LANES = rpe_config.LANES if SMALL else 2
 # ethertype of the small parity graph, which carries gre right behind ethernet to reach it by stage 1
 GRE_SMALL_TYPE = 0x88B5
 
+
+# tests whose testbench overflows the skid FIFO on purpose after the stimulus, with copies of its packets
+OVERFLOW_TESTS = {"overflow", "csum_overflow", "pass_gaps"}
 
 # randomized tests draw a fresh stream for each run seed, and seed 1 keeps each test's own seed
 SEEDED_TESTS = {"random", "overflow", "throughput", "linerate", "hold", "commit", "stats", "tlv_options",
@@ -178,6 +182,9 @@ class Stim:
         self.lines.append("B")
 
     def save(self, folder):
+        bound = skid_load.check(self.name, self.lines)
+        trials = ", overflow trials of the testbench not checked" if self.name in OVERFLOW_TESTS else ""
+        print(f"{self.name}: skid FIFO at most {bound} of {rpe_config.SKID_DEPTH} beats{trials}")
         path = Path(folder) / f"{self.name}.stim"
         path.write_text("\n".join(self.lines) + "\n")
         return path
@@ -413,7 +420,7 @@ def ext_header(rng, kind):
 
 def test_five_tuple(folder):
     stim = Stim("five_tuple", 101)
-    stim.knobs(idle_pct=10, bp_pct=20, bp_mode=1)
+    stim.knobs(idle_pct=40, bp_pct=20, bp_mode=1)
     loader = Loader()
     graph = cpl.case("five_tuple")
     epoch = setup(stim, loader, graph)
@@ -1807,7 +1814,7 @@ def test_epochs(folder):
                 stim.ops(loader.commit())
                 stim.wait(8)
             epoch = setup(stim, loader, graph)
-            for idle_pct, bp_pct in ((0, 0), (20, 30)):
+            for idle_pct, bp_pct in ((0, 0), (40, 30)):
                 stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct)
                 epoch_traffic(stim, name, graph, epoch)
                 stim.drain()
@@ -3147,7 +3154,7 @@ def test_csum_placement(folder):
     def send(size, seg="a"):
         stim.packet(frame(size), expect, port=rng.randrange(16), seg=seg)
 
-    for idle_pct, bp_pct, rate in ((0, 0, 0), (0, 30, 300), (20, 20, 0)):
+    for idle_pct, bp_pct, rate in ((0, 0, 0), (0, 30, 300), (40, 20, 0)):
         stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, rate_gbps=rate)
         for _ in range(4):
             stim.comment("two packets ending in one beat")
@@ -4830,7 +4837,7 @@ def test_x4_pass_pairs(folder):
     # with backpressure the input is paced below the output rate, because one beat per cycle into
     # a port that takes 70% of the cycles overflows the skid FIFO, which the model does not predict
     stim.comment("back to back 300- to 600-byte frames starting in every segment")
-    for idle_pct, bp_pct, bp_mode in ((0, 0, 0), (20, 20, 0), (40, 30, 1)):
+    for idle_pct, bp_pct, bp_mode in ((0, 0, 0), (40, 20, 0), (60, 30, 1)):
         stim.knobs(idle_pct=idle_pct, bp_pct=bp_pct, bp_mode=bp_mode)
         for _ in range(600):
             data = resuming_chain(rng, rng.randrange(300, 601))
@@ -5059,11 +5066,19 @@ def main():
     args = parser.parse_args()
     run_seed = args.seed
     Path(args.out).mkdir(parents=True, exist_ok=True)
+    refused = []
     for name in args.test or TESTS:
-        path = TESTS[name](args.out)
+        try:
+            path = TESTS[name](args.out)
+        except skid_load.LoadError as error:
+            print(f"refused {error}")
+            refused.append(name)
+            continue
         if args.summary:
             print(path)
-    return 0
+    if refused:
+        print(f"stimulus refused for {len(refused)} tests: {' '.join(refused)}")
+    return 1 if refused else 0
 
 
 if __name__ == "__main__":
