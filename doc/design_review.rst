@@ -10,7 +10,8 @@ to 26 come from the review of the checksum validation plan, rows 27 and
 28 from the review of the steering hash plan, rows 29 to 31 from the
 review of the second pass plan, and rows 32 and 33 from the same review's
 cases for the per-layer validators. Row 34 comes from a review of the
-validators as built, and row 35 from the review of the 800GbE build. The
+validators as built, row 35 from the review of the 800GbE build, and rows
+36 and 37 from a review of the 800GbE build as built. The
 table keeps every case that held for the plan, its fix, and the test or run
 that covers it. A test named here is a top-level test of ``make test``
 unless another target is given. A run that covers only part of a case
@@ -406,3 +407,23 @@ says which part.
        frames starting in every segment, second pass on),
        ``unit_deep_capture_800g``, and the ``ingress/full_head_four``
        proof
+   * - 36
+     - Two full-window heads of one beat are legal in the 800GbE build only
+       in segments 0 and 3, but the checker and the proof stated no more
+       than one per pair, so a capture fault that marked full heads in
+       segments 1 and 3 of one beat would pass every ingress assertion.
+     - low
+     - ``a_full_heads_apart`` and the ``ingress/full_head`` harness assert
+       that two full heads in one cycle lie in the first and the last
+       segment, with invariants between any two segments of a beat in the
+       harness.
+     - ``ingress/full_head_four`` (``make formal``, unbounded), the ``x4s_*``
+       tests with the checker bound
+   * - 37
+     - The statistics and match unit testbenches hold four-segment and
+       six-lane cases, but no build ran them, so the four-packet statistics
+       report and six comparator sets were tested only through the top.
+     - low
+     - Four-segment builds of both testbenches (``stats_800g`` and
+       ``xmatch_800g``) in ``make test``.
+     - ``unit_stats_800g``, ``unit_xmatch_800g``

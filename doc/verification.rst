@@ -2094,11 +2094,14 @@ changed, with ``dv/mutants/draw_mutants.py --count 21 --seed
 rpe-mutants-800g --added-since bb28854 --min-units 1``. They fall in
 ``rpe_deep_capture`` (8 rows), ``rpe_head_capture`` (4), ``rpe_csum_check``
 (3), ``rpe_delay_line`` (3), ``rpe_stats``, ``rpe_rx_normalise`` and
-``rpe_top``. Every row but m310 and m312 names a four-segment unit
-testbench (800GbE build, above) or ``equiv``. In a run of
-``dv/mutants/run_mutants.sh`` on these 19 rows (``MUTANTS_JOBS=3``,
+``rpe_top``. Every row names a four-segment unit testbench (800GbE
+build, above), ``unit_ingress`` or ``equiv``. In a run of
+``dv/mutants/run_mutants.sh`` on 19 of these rows (``MUTANTS_JOBS=3``,
 ``MUTANTS_VERILATOR_JOBS=2``), 17 were caught, m298 was proved and m301
-survived.
+survived ``unit_deep_capture_800g``. m301 then became an ``equiv`` row and
+is proved, with m298 and m310, at all four configurations
+(``equivalent.rst``). m312 was entered as ``equiv``, and the proof found it
+to differ, so it names ``unit_ingress``.
 
 .. list-table::
    :header-rows: 1
@@ -2110,12 +2113,12 @@ survived.
    * - ``unit_deep_capture_800g``
      - m297, m299, m303, m304, m308, m309, m311
      - caught
-   * - ``unit_deep_capture_800g``
-     - m301
-     - survived
    * - ``unit_ingress_800g``
      - m296, m302, m305
      - caught
+   * - ``unit_ingress``
+     - m312
+     - caught by the deep capture checker
    * - ``unit_csum_check_800g``
      - m295, m313, m315
      - caught
@@ -2129,8 +2132,8 @@ survived.
      - m300
      - caught
    * - ``equiv``
-     - m298
-     - proved at the full and the small configuration
+     - m298, m301, m310
+     - proved at all four configurations
 
 m300 counts a walk report in a cycle without ``advance``. It survives
 ``unit_cfg_800g``, which ties ``advance`` high, and ``unit_stats_800g``
@@ -2143,12 +2146,10 @@ The head reads that flag only together with the end flag, which the same
 arm clears, so no output changes. m301 is a default of the held-segment
 count in the deep capture of the last pair of segments (pair 1 at four
 segments, the only pair at two), where no deep segment lies in a packet's
-start beat. There ``held_a`` is tied low and the write count never reads the held count, so
-no output changes either. ``dv/mutants/prove_row.py`` cannot prove it,
-because slang elaborates ``rpe_deep_capture`` alone with its interface
-port ``deep`` unconnected and the proof ends undecided. m301 therefore
-counts as survived, and ``make mutants`` fails on it. m310 and m312 name
-no test in the table.
+start beat. There ``held_a`` is tied low and the write count never reads
+the held count, so no output changes either. slang cannot take
+``rpe_deep_capture`` as its top, because of its interface port ``deep``,
+so ``prove_row.py`` reads it through a wrapper.
 
 Specification cross-reference
 =============================
@@ -3030,8 +3031,10 @@ configurations and the m016 check took 71 s. Each row ran in under 2 s.
 The copy's first build and run with no row of each testbench took the CPU
 times below, so the rows add about 280 s of CPU time to a mutant stage
 with a cold cache. ``unit_stats_800g`` and ``unit_csum_check_small_800g``
-also add 42 and 35 s of CPU time to the test stage. The whole table was not
-run on this tree.
+also add 42 and 35 s of CPU time to the test stage. The whole table of
+210 rows then ran in the clean-clone runs of tree 8a47ab0 (Release 1.5
+runs): 195 caught, 13 proved at all four configurations, 2 waived and 0
+survived.
 
 No row of the table names an ``x4s_`` test. That path was run with
 ``MUTANTS_TABLE`` set to a table holding m307 alone, named
@@ -3156,6 +3159,47 @@ On eight cores the largest steps were the full-size testbench build (926
 CPU s), the small-configuration builds of the mutant copy and of the
 product (234 and 217 s), the product's and the copy's ``unit_md_assemble``
 (206 and 172 s), ``unit_cfg`` (159 and 131 s) and ``digest`` (147 s).
+
+Release 1.5 runs
+~~~~~~~~~~~~~~~~
+
+Release 1.5 (tree 8a47ab0) was measured on the same eight-core machine,
+first on 8 cores with nothing else running and then pinned to cores 0 and
+1 with ``taskset -c 0,1``, with only two short proofs and document edits on
+the other cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - step
+     - 2 cores
+     - 8 cores
+   * - whole run, wall-clock
+     - 77 min 4 s (4,624 s)
+     - 20 min 39 s (1,239 s)
+   * - CPU time of the run
+     - 152.8 min
+     - 146.5 min
+   * - lint, elab, tests and seed 2 (one make)
+     - 2,949 s, 5,839 CPU s
+     - 803 s, 5,564 CPU s
+   * - mutant stage
+     - 1,672 s, 3,324 CPU s
+     - 430 s, 3,222 CPU s
+   * - result
+     - the same as on 8 cores
+     - 117 passed, 0 failed; seed 2 46 passed; 195 caught, 13 proved,
+       2 waived, 0 survived
+
+On eight cores the proofs set the length of the mutant stage (429 s, eight
+at a time beside the copy's builds), while the copy's builds and runs took
+317 s and the rows 42 s. The rows with the longest proofs were m237, m027
+and m012, with 767, 541 and 496 s of wall-clock time summed over their four
+configurations. The largest steps
+of the run were the full-size testbench build (961 CPU s), the small
+800GbE build (375 s) and the small builds of the copy and of the product
+(257 and 216 s).
 
 Top-level testbench build
 ~~~~~~~~~~~~~~~~~~~~~~~~~

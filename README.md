@@ -65,7 +65,7 @@ reads 1.5, 0x00010005).
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, full and small configuration and the full 800GbE build | yes |
 | `make elab` | Yosys in eight jobs, one of them the full 800GbE top, for latches, loops, undriven and multiply driven nets, the cut parse stage, TLV engine and assembler asserted free of input to output paths and the merge trees asserted registered | yes |
-| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, the top-level tests (`five_tuple` also as `small_five_tuple`), and the small 800GbE build's own testbench with its 19 tests (`x4s_*`), each ending with the statistics counters compared with the model | yes |
+| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, the top-level tests (`five_tuple` also as `small_five_tuple`), and the small 800GbE build's own testbench with its 19 tests (`x4s_*`). Eight unit testbenches also run in the 800GbE build (`unit_*_800g`, one of them at the small size), each ending with the statistics counters compared with the model | yes |
 | `make test-800g` | the full-size 800GbE testbench with `five_tuple`, `random`, `throughput`, `linerate`, the five `csum_*` tests and `x4_pass_pairs`. Its build takes about 45 CPU minutes, more than CI can spend beside the other builds, so it runs once per release | no |
 | `make mutants` | every planted fault of `dv/mutants`, drawn at least two per RTL module and planted in one copy behind a run-time row select, with the rows that cannot change an output proved equivalent in Yosys and ABC (`dv/mutants/equivalent.rst`) | yes |
 | `make test-small` | `five_tuple` at the small configuration, with its own stimulus and expected values from the model | no |
@@ -106,16 +106,16 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | 64- to 9,216-byte mix at 800 Gb/s | no drop | `x4s_linerate`: 5,000 packets offered at 800.2 Gb/s in 20,580 cycles, no drop, and the same at full size, where every test of `make test-800g` passes (tree 58d2513, testbench built in 1,175 s at two jobs) | `make test`, `make test-800g` |
 | 800GbE second pass (deep captures per pair) | every result as the model gives it | `x4s_x4_pass_pairs` runs 2,440 packets, of which 256 beats start resuming packets in segments 0 and 3 together and 1,800 are back-to-back 300- to 600-byte frames in every segment, second pass on, with every metadata block, status word and counter as the model gives it. At full size it runs the same 2,440 packets, of which 2,285 resume, at latency 90 (tree 58d2513) | `make test`, `make test-800g` |
 | 64- to 9,216-byte mix at 400 Gb/s | no drop | 2,500 packets offered at 400.1 Gb/s with no drop, half of them with an L4 range to the frame's end (`linerate`), and 600 packets at 400.0 Gb/s with the second pass on, no drop (`pass_throughput`) | `make test` |
-| randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed. Release 1.5, seeds 1 to 20 (tree 4d858d8): the ten randomized tests of the small 800GbE build passed 199 of 200 runs, and `x4s_overflow` on seed 14 fails a testbench check (known issues) | `make regress` |
-| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, over every top-level test and all 17 unit testbenches, not measured again on release 1.5. The 16 files the 800GbE build changed, over the 19 small 800GbE tests and five four-segment unit testbenches: lines 100% (223 of 223) and branches 98.5% (265 of 269), every file at 92.9% or more with 1 exclusion. The report was run again by hand after the exclusion's line number was corrected | `make coverage`, `make coverage-800g` |
+| randomized tests over seeds | every seed passes | Release 1.4, seeds 1 to 20: the eleven top-level randomized tests passed 220 of 220 runs on the RTL of tree 4db37b5, and the unit testbenches passed 300 of 340 on tree 64e5f5f, where `unit_cfg` and `unit_digest` still wrote IP validators without their checksum kind. After their stimulus was fixed, both passed 40 of 40 runs on the final tree, so every unit testbench passes on every seed. `unit_csum_window` reaches its floor of 40 on every seed. Release 1.5, seeds 1 to 20 (tree 4d858d8, before the generator's load check paced five tests): the ten randomized tests of the small 800GbE build passed 199 of 200 runs, and `x4s_overflow` on seed 14 fails a testbench check (known issues) | `make regress` |
+| line and branch coverage of `rtl/` | at least 90% for the block and 80% for every file, bound checkers left out | Release 1.4 (tree 9128508): lines 99.9% (723 of 724) and branches 99.3% (729 of 734), every file at 83.3% or more with 4 exclusions, over every top-level test and all 17 unit testbenches, not measured again on release 1.5. The 16 files the 800GbE build changed, over the 19 small 800GbE tests and five four-segment unit testbenches: lines 100% (223 of 223) and branches 98.5% (265 of 269), every file at 92.9% or more with 1 exclusion. The report was run again by hand after the exclusion's line number was corrected. The stats, match and small checksum testbenches of the 800GbE build came later and are not in these figures | `make coverage`, `make coverage-800g` |
 | commit | governs every admission from c+4, no mixed epochs | admissions at c to c+5 with and without a freeze, every packet on its predicted epoch | `make test` (`commit_offsets`, `commit`) |
-| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth, and at four segments the window and full-window head proofs | All 58 runs passed on release 1.5 (tree 8d8ee96) in 934 s, three at a time, each inside its 900 s limit, the longest `frame_order_pass` at 397 s. At four segments, `ingress_window_four` and `ingress_full_head_four` (no cycle admits more than two full-window heads, none two in one pair of segments) are unbounded, by induction at depth 2 | `make formal` |
-| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by the top on tree 8d8ee96 at +632.8 ps (1,073,440 cells, 182 macros, units black-boxed), after each unit got its own copy of the `advance` register and the deep capture's write index lost its `advance` term (-554.7 ps on release 1.4). Met at full size in the 800GbE build by `rpe_ingress` +278.5 ps (162,100 cells, 128 macros), `rpe_egress` +510.9 ps (231,250 cells, 130 macros), `rpe_xmatch` with six comparator sets +273.8 ps (222,867 cells) and `rpe_stats` +403.8 ps (42,320 cells), whose RTL equals the final tree's. Every other unit as in `doc/design.rst` | `make synth` |
+| proofs | five properties at two stages, four entries and a 16-byte TLV region, each bounded proof stating its depth, and at four segments the window and full-window head proofs | All 58 runs passed on release 1.5 (tree 8d8ee96) in 934 s, three at a time, each inside its 900 s limit, the longest `frame_order_pass` at 397 s. At four segments, `ingress_window_four` and `ingress_full_head_four` (no two full-window heads in one pair of segments in a cycle, and two in one cycle only in segments 0 and 3) are unbounded, by induction at depth 2. The `ingress/full_head` proofs were run again on tree 8a47ab0, whose ingress checker and proof harness hold the segment 0 and 3 property, in 7 s and 13 s | `make formal` |
+| setup slack before placement, ASAP7 RVT slow corner | at least 0 at 2,604 ps (384 MHz) | Met by the top on tree 8d8ee96 at +632.8 ps (1,073,440 cells, 182 macros, units black-boxed), after each unit got its own copy of the `advance` register and the deep capture's write index lost its `advance` term (-554.7 ps on release 1.4). Met at full size in the 800GbE build by `rpe_ingress` +278.5 ps (162,100 cells, 128 macros), `rpe_egress` +510.9 ps (231,250 cells, 130 macros), `rpe_xmatch` with six comparator sets +273.8 ps (222,867 cells) and `rpe_stats` +403.8 ps (42,320 cells), whose logic equals the final tree's (later changes to these units are comments). Every other unit as in `doc/design.rst` | `make synth` |
 | layout, ASAP7 after routing | setup met at WC and hold at BC at 2,604 ps, no router DRC violation | The three-lane `rpe_xmatch` at the small configuration (20,957 cells, 2,381.1 µm²) is routed with setup +296.3 ps at WC, hold +19.3 ps at BC and 0 DRC violations. No unit with SRAM macros is routed (known issues) | `make pnr` |
 | routed netlist from unknown values | every control output known after reset, unit testbench passes | The routed three-lane `rpe_xmatch` has 1,366 output bits unknown before reset and none after, and `tb_xmatch` passes its 60,000 checks on it | `make gate-test` |
-| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.5 (tree da1315e) with an empty HOME, every check passing (114 tests, seed 2 33 of 33): 71 min 0 s and 139.9 CPU minutes on 2 cores (`taskset -c 0,1`), and 32 min 29 s and 124.6 CPU minutes on 4 cores (`taskset -c 2-5`), both at once beside the full-size 800GbE tests. The 8-core figure was not measured, and the 4-core run bounds it | `.ci/run` |
-| ASAP7 macro path | `five_tuple` with the same expected values | Tree bb28854 (the release 1.4 RTL with the `advance` copies): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name, and `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. On the 800GbE RTL (tree 12a03af, `MACRO_SEGMENTS=4`) all 13 RAMs are built from 362 models, each checked by name, and `five_tuple` (240 packets, latency 52) and `x4_pass_pairs` (2,440 packets, latency 90) pass | `make macro-test` |
-| planted faults | every row caught, at most two waived | 189 rows in both clean-clone `.ci/run` runs of tree da1315e: 177 caught, 10 proved equivalent, 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. Rows whose lines the 800GbE build rewrote carry the same fault on the new line (m012 and m027 proved again). No row is drawn at four segments yet (known issues) | `make mutants` |
+| CI run time, clean clone | under 60 minutes on 8 cores, under 100 minutes on 2 | Release 1.5 (tree 8a47ab0) with an empty HOME, every check passing (117 tests, seed 2 46 of 46): 20 min 39 s and 146.5 CPU minutes on 8 cores with nothing else running, and 77 min 4 s and 152.8 CPU minutes on 2 cores (`taskset -c 0,1`) | `.ci/run` |
+| ASAP7 macro path | `five_tuple` with the same expected values | Tree bb28854 (the release 1.4 RTL with the `advance` copies): all 9 RAMs of the full-size top are built from 182 `fakeregfile_64x64` models, each checked by name, and `five_tuple` (240 packets, latency 52) and `pass_ipv6_ext` with the second pass on (295 packets, latency 90) pass, every packet as the model gives it. On the 800GbE RTL (tree 12a03af, `MACRO_SEGMENTS=4`) all 13 RAMs are built from 362 models, each checked by name, and `five_tuple` (240 packets, latency 52) and `x4_pass_pairs` (2,440 packets, latency 90) pass. In that run one compiler job was killed for lack of memory, the rest of the build was finished by hand in the same folder, and the RAM check and both tests then ran with the target's own commands | `make macro-test` |
+| planted faults | every row caught, at most two waived | 210 rows in the clean-clone `.ci/run` runs of tree 8a47ab0: 195 caught, 13 proved equivalent at all four configurations (full and small, 400GbE and 800GbE), 2 waived (m232 and m242, `dv/mutants/waivers.txt`), 0 survived. The 21 rows drawn in the lines the 800GbE build changed (m295 to m315) run on four-segment unit testbenches, except m312, which `unit_ingress` catches, and three (m298, m301, m310) are proved | `make mutants` |
 
 ## Known issues
 
@@ -123,7 +123,7 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 |---|---|
 | proofs bounded or at the small configuration | The framing, epoch, minimum-length and TLV timing proofs are bounded (order 30 cycles or 40 with the second pass, latency 28, L2 50, epochs 16, minimum length 6, TLV timing 8), every proof but the window and full-window head proofs runs at the small configuration, and the chain of header and TLV lemmas is checked by reading. |
 | gaps in the proofs | The read side of the epochs, the handover wait RAM returning each slot unchanged, a TLV feed lemma of the second-pass lane, a mode switch between packets and L2 past 15 cycles or with the full ingress are not proved, and an unbounded `abc pdr` run of L2 gave no result in 18 minutes. |
-| macro nets unbuffered before placement | The worst paths of the top and of the 800GbE units still run through nets that drive 32 to 129 RAM macro pins (1.05 to 1.13 ns each), which only layout buffers. The `rpe_cfg` copy of `advance` is merged by synthesis with the `rpe_egress` register, which carries no keep attribute. The 800GbE top was not synthesized, and no top has been laid out. |
+| macro nets unbuffered before placement | The worst paths of the top and of the 800GbE units still run through nets that drive 32 to 129 RAM macro pins (1.05 to 1.13 ns each), which only layout buffers. The `rpe_cfg` copy of `advance` is merged by synthesis with the `rpe_egress` register, which carries no keep attribute. In the 800GbE build the skid FIFO's read and write enables and the deep capture write enables are gates that drive 64 and 16 macro enable pins, where the delay line was given registered enables, and the unit reports name no worst path at four segments. The 800GbE top was not synthesized, and no top has been laid out. |
 | no proof of the validators | No harness proves what the validators read or decide, or the table command refusals. They rest on simulation, and the bounds harnesses leave the validator and checksum kind fields free. |
 | waived mutants | m232 (`rpe_toeplitz` area select) and m242 (`rpe_match_bank` read select) change an output only for values that other units never pass, so the module proof cannot show them equivalent. |
 | sixth doubling step | With at most 16 TLVs per region the sixth pointer-doubling step, which the specification asks for, cannot change an output, so a fault in it cannot be caught. |
@@ -134,10 +134,13 @@ Rates are simulated cycles at 384 MHz. Earlier releases are in
 | layout report corners | `syn/pnr/pnr_report.py` flags only setup at WC and hold at BC, although `6_corners.rpt` holds all four checks. |
 | elab splits the design | `make elab` cuts out `rpe_md_assemble`, `rpe_md_merge`, `rpe_parse_stage` and `rpe_tlv`, because a flat check takes over ten minutes, and `make elab ELAB_JOBS=flat` runs it. |
 | mutant lines of one statement | `dv/mutants/draw_mutants.py` never draws a line that continues an expression, so a fault in such a line can only be planted by a row drawn on its first line. |
-| 800GbE planted faults | m301 sets the held-segment count in the deep capture of the last pair of segments, which never holds a segment, so it cannot change an output. `dv/mutants/prove_row.py` cannot prove it, because `rpe_deep_capture` elaborated alone leaves its interface port `deep` unconnected, so it survives `unit_deep_capture_800g` and `make mutants` fails on it. m310 and m312 name no test in the table. |
-| 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only at full size, and `make test-800g` runs no checksum test. The `x4s_*` randomized tests are not in `make regress`. |
-| 800GbE checks not reached | The deep capture cover point `c_write_at_bound` cannot be hit at four segments, because the deep bytes arrive within one hold wait of the window close (`unit_deep_capture_800g` reads every entry complete 17 cycles after it at the latest, against the bound of 33). The start-beat check of the testbench stops once a drop is possible, and the ASAP7 macro path was not run on the 800GbE RTL. |
+| 800GbE planted faults | m312 changes the full-window flag of a long start in the last segment. It is caught by the deep capture checker in `unit_ingress`, at two segments, and was not run against a four-segment test. The port cut of `dv/mutants/prove_row.py`, which proves m310, is not exercised by the caught control row m016, and it does not follow a port into the receiving module's own instances, so such a row stays undecided. |
+| 800GbE stimulus at the small size | The small graphs (`gre_small`, `exceptions_small`, `csum_bare`) stand in where the full graphs do not fit four entries, so TCP and UDP checksums over four segments run only in `make test-800g`, outside CI. That stimulus asks for four ends in one beat, and no port check confirms that such beats occur at full size. |
+| 800GbE checks not reached | The deep capture cover point `c_write_at_bound` cannot be hit at four segments, because the deep bytes arrive within one hold wait of the window close (`unit_deep_capture_800g` reads every entry complete 17 cycles after it at the latest, against the bound of 33). The start-beat check of the testbench stops once a drop is possible. |
 | stimulus load check | The generator bounds the skid FIFO level of each stimulus round at a chance of 10^-6 from its own stall model, which gives only an estimate for a round with both a rate and idle cycles, and it does not see the traffic of the testbench's directed procedures. |
+| deep capture lifetime check | `a_no_live_overwrite` in `rpe_deep_capture_checker` assumes the fixed lifetime of an entry, not the handover's actual read, so a read later than that lifetime would be found only by the model comparison of its packet. |
+| lane field of a slot | `slot_t.lane` is one bit, set from `LANE` (`i % 2` at the top) and read only by the parse stage checker, so in the 800GbE build lanes 0 and 2 (and 1 and 3) carry the same value. |
+| validator test settings | `pass_validators` and `valid_ip_length` set two sets of generator settings with no wait between them, so only the second applies. |
 | elab path check and memories | The input to output path check of `make elab` follows combinational cells only, not an asynchronous memory read. None of the cut modules holds a memory. |
 | coverage points not reached | One line and five branches of `rtl/` stay missed: the `PAR_COUNT` saturation (2^32 reports), two `return` arms Verilator does not count, and `section_delay` of `rpe_lane_delay`, which runs only at elaboration. |
 | hash good bit one cycle late | `rpe_hash_check` registers its good bits from the next value of each profile, so a stored bit that flips without a command reaches `hash_good` one cycle later. |
