@@ -353,12 +353,26 @@ module rpe_cfg_checker
   cover property (@(posedge clk) disable iff (!rst_n) commit_write && drain);
 
   // second pass mode: changed only by an accepted write, each followed by one clear
+  logic pass_enable_q;
+  logic pass_write_q;
+
+  // $past would keep the values from before a reset of one cycle, so reset clears these copies
+  // as it clears the mode register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_enable_q <= 1'b0;
+      pass_write_q  <= 1'b0;
+    end else begin
+      pass_enable_q <= pass_enable;
+      pass_write_q  <= pass_write;
+    end
+  end
+
   a_mode_only_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pass_enable != $past(pass_enable) |-> $past(pass_write));
+  assert property (@(posedge clk) disable iff (!rst_n) pass_enable != pass_enable_q |-> pass_write_q);
 
   a_clear_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_clear == $past(pass_write));
+  assert property (@(posedge clk) disable iff (!rst_n) pass_clear == pass_write_q);
 
   a_write_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) pass_write |-> block_empty && (inflight == '0));

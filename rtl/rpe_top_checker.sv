@@ -10,6 +10,7 @@ module rpe_top_checker
     input logic [ADVANCE_COPIES-1:0] advance_copy,
 
     // second pass mode
+    input logic pass_write,
     input logic pass_enable,
     input logic pass_clear,
 
@@ -66,9 +67,11 @@ module rpe_top_checker
   logic       [SEGMENTS-1:0]            start_seen;
   logic       [SEGMENTS-1:0]            due_seen;
 
-  // a mode write forgets the admissions that left under the old latency
+  // A mode write forgets the admissions that left under the old latency. The write itself clears
+  // the history, at the edge that changes the mode, so the new latency never reads an admission
+  // of the old one.
   always_ff @(posedge clk) begin
-    if (!rst_n || pass_clear) begin
+    if (!rst_n || pass_write) begin
       for (int s = 0; s < SEGMENTS; s++) begin
         history[s] <= '0;
       end
@@ -217,6 +220,7 @@ bind rpe_top rpe_top_checker #(
     .rst_n              (rst_n),
     .advance            (advance),
     .advance_copy       (advance_copy),
+    .pass_write         (u_cfg.pass_write),
     .pass_enable        (pass_enable),
     .pass_clear         (pass_clear),
     .lane_out           (lane_result),
