@@ -2064,11 +2064,14 @@ the empty message. ``DIGEST0`` holds H0, whose bits 31:24 are the first byte
 of the hash, and ``DIGEST7`` holds H7.
 
 ``DIGEST_STATUS`` bit 0 (busy) and ``EPOCH`` bit 2 are set from the cycle
-after the start write until the hash is ready. A round takes one cycle and
-a 64-byte block 66 cycles, and the scan of the 412 entries overlaps the
-hashing, so a digest of n message words takes about
-66 × ceil((n + 3) / 16) cycles, and never less than the scan. Bit 1
-(valid) is set when the hash is ready. It is cleared by a start, by every
+after the start write until the hash is ready. Bit 1 (valid) is set when
+the hash is ready. After a start write with cycle c, the hash of a message
+of n 32-bit words is ready, with busy clear and valid set, in cycle
+c + 66 × ceil((n + 3) / 16) + 430 at the latest, or
+c + 66 × ceil((n + 3) / 16) + 54 in the small configuration. The empty
+image takes exactly this bound, 496 cycles (120 in the small
+configuration). An image of every entry has 5,740 words (476) and is ready
+within 24,124 cycles (2,034). Valid is cleared by a start, by every
 table command that stores its entry (from cycle c+3 of the command), by a
 commit and by reset, and ``DIGEST0`` to ``DIGEST7`` read zero while it is
 clear.

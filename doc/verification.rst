@@ -1593,7 +1593,12 @@ and end with the statistics check.
      - padding and compression against ``hashlib``, table images through
        the configuration block, the requests refused during a digest or a
        drain, the valid bit, and reset in mid-digest followed by a read or
-       a start in the first cycle
+       a start in the first cycle. Every image, from the empty one to one of
+       every entry, is digested twice more and polled from cycles c+1 and
+       c+2, so that the first cycle in which busy reads clear is measured
+       exactly and checked against the digest bound of the interface
+       specification. The testbench runs in the full and the small
+       configuration
    * - ``unit_toeplitz``
      - ``rpe_toeplitz`` against a bit-serial Toeplitz product written in the
        testbench. The five IPv4 and three IPv6 examples of Microsoft's

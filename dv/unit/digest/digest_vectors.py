@@ -31,6 +31,8 @@ TABLES = [
     (3, 1, 4, 490),
     (4, 1, 8, 372),
 ]
+SMALL_STAGES = 2
+SMALL_ENTRIES = 4
 MATCH = 0
 ROOT = 1
 HASH = 4
@@ -171,6 +173,12 @@ def all_keys():
 def image_steps(rng):
     model = Image()
     steps = []
+    stages, entries = TABLES[MATCH][1], TABLES[MATCH][2]
+
+    # match keys folded into the configuration's tables
+    def fold(key):
+        table, stage, index = key
+        return (table, stage % stages, index % entries) if table == MATCH else key
 
     def stage_all():
         model.staging = rng.getrandbits(512)
@@ -231,16 +239,16 @@ def image_steps(rng):
     # a few entries of every table, one written but left out of the epoch
     picks = [(0, 0, 0), (0, 0, 31), (0, 5, 7), (0, 11, 31), (1, 0, 0), (1, 0, 7), (2, 0, 3),
              (3, 0, 0), (3, 0, 3), (4, 0, 0), (4, 0, 5), (4, 0, 7)]
-    for key in picks:
+    for key in map(fold, picks):
         stage_all()
         write(key)
         set_idle(key, 1)
     stage_all()
-    write((0, 6, 6))
+    write(fold((0, 6, 6)))
     digest(1)
 
     # membership toggled, a rewrite, and a READ-free refresh
-    set_idle((0, 5, 7), 0)
+    set_idle(fold((0, 5, 7)), 0)
     stage_word(3)
     write((1, 0, 7))
     digest(0)
@@ -257,15 +265,15 @@ def image_steps(rng):
 
     # each validator with min_len one byte short of its reads, then at its bound
     for validator in range(1, 8):
-        key = [(0, 0, 0), (1, 0, 7), (0, 3, 4)][validator % 3]
+        key = fold([(0, 0, 0), (1, 0, 7), (0, 3, 4)][validator % 3])
         refused_descriptor(key, validator, VALIDATOR_MIN_LEN[validator] - 1)
     for validator, kind in [(1, 0), (1, 2), (2, 0), (2, 1), (2, 3)]:
-        refused_descriptor((validator - 1, 0, 5), validator, VALIDATOR_MIN_LEN[validator], kind)
+        refused_descriptor(fold((validator - 1, 0, 5)), validator, VALIDATOR_MIN_LEN[validator], kind)
     digest(0)
     for validator in range(1, 8):
         stage_descriptor(validator, VALIDATOR_MIN_LEN[validator])
-        write((0, 3, validator))
-        set_idle((0, 3, validator), 1)
+        write(fold((0, 3, validator)))
+        set_idle(fold((0, 3, validator)), 1)
     stage_descriptor(2, 40)
     write((1, 0, 2))
     digest(0)
@@ -273,8 +281,8 @@ def image_steps(rng):
     # the other epoch after a commit: old members are active, a shared entry and new ones are idle
     steps.append("K")
     model.active ^= 1
-    set_idle((0, 0, 31), 1)
-    for key in [(0, 2, 9), (2, 0, 7), (3, 0, 1), (4, 0, 3), (4, 0, 7)]:
+    set_idle(fold((0, 0, 31)), 1)
+    for key in map(fold, [(0, 2, 9), (2, 0, 7), (3, 0, 1), (4, 0, 3), (4, 0, 7)]):
         stage_all()
         write(key)
         set_idle(key, 1)
@@ -296,7 +304,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--small", action="store_true", help="match tables of the small configuration")
     args = parser.parse_args()
+    if args.small:
+        TABLES[MATCH] = (MATCH, SMALL_STAGES, SMALL_ENTRIES, TABLES[MATCH][3])
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 

@@ -25,9 +25,16 @@ module tb_digest;
   localparam logic [31:0] STATUS_BUSY = 32'h1;
   localparam logic [31:0] STATUS_VALID = 32'h2;
 
-  // entries the scan visits, and cycles per round allowed
-  localparam int SCAN_ENTRIES = 12 * 32 + 8 + 8 + 4 + 8;
-  localparam int ROUND_CYCLES = 2;
+  // digest bound of the interface specification
+  localparam int SCAN_ENTRIES = STAGES * ENTRIES + 8 + 8 + 4 + 8;
+  localparam int BLOCK_CYCLES = 66;
+  localparam int BOUND_EXTRA = 18;
+
+`ifdef RPE_CONFIG_SMALL
+  localparam string NAME = "tb_digest_small";
+`else
+  localparam string NAME = "tb_digest";
+`endif
 
   localparam longint WATCHDOG = 2000000;
 
@@ -263,19 +270,19 @@ module tb_digest;
   end
 
   // match storage in place of the bank, read the way the bank reads it
-  match_store_t bank[12][32];
+  match_store_t bank[STAGES][ENTRIES];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < 12; s++) begin
-        for (int i = 0; i < 32; i++) bank[s][i] <= '0;
+      for (int s = 0; s < STAGES; s++) begin
+        for (int i = 0; i < ENTRIES; i++) bank[s][i] <= '0;
       end
     end else if (tbl_if.wr_en) begin
       bank[tbl_if.wr_stage][tbl_if.wr_index] <= tbl_if.wr_store;
     end
   end
 
-  assign tbl_if.rd_store = (int'(tbl_if.rd_stage) < 12) ? bank[tbl_if.rd_stage][tbl_if.rd_index] : '0;
+  assign tbl_if.rd_store = (int'(tbl_if.rd_stage) < STAGES) ? bank[tbl_if.rd_stage][tbl_if.rd_index] : '0;
 
   rpe_cfg u_dut (
       .clk           (clk),
@@ -441,6 +448,53 @@ module tb_digest;
     cycles = cycle - started;
   endtask
 
+  // start in cycle c and read DIGEST_STATUS every other cycle from c+1+phase, returning the offset
+  // of the first read with busy clear. Phases 0 and 1 together give that cycle exactly.
+  task automatic time_digest(input int phase, output longint cycles);
+    longint started;
+    longint taken;
+    logic [31:0] data;
+    logic first = 1'b1;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    awaddr  = A_DIGEST_CTRL;
+    wdata   = 32'h1;
+    settle();
+    while (!(awready && wready)) begin
+      tick();
+      settle();
+    end
+    started = cycle;
+    tick();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b1;
+    settle();
+    if (!bvalid || bresp !== OKAY) fail("timed start not answered OKAY in cycle c+1");
+    repeat (phase) tick();
+    arvalid = 1'b1;
+    araddr  = A_DIGEST_STATUS;
+    rready  = 1'b1;
+    do begin
+      settle();
+      while (!arready) begin
+        tick();
+        settle();
+      end
+      taken = cycle;
+      tick();
+      settle();
+      data = rdata;
+      if (first && !data[0]) fail("timed digest not busy at the first poll");
+      first = 1'b0;
+    end while (data[0]);
+    arvalid = 1'b0;
+    tick();
+    bready = 1'b0;
+    rready = 1'b0;
+    cycles = taken - started;
+  endtask
+
   // requests the digest refuses or that it blocks while it runs
   task automatic poke_running();
     logic [31:0] epoch_before;
@@ -452,8 +506,8 @@ module tb_digest;
     expect_write(A_DIGEST_CTRL, 32'h1, SLVERR, "start while running");
     expect_write(A_COMMIT, 32'h1, SLVERR, "commit while running");
     expect_command(C_READ, T_ROOT, 0, 0, SLVERR, "read while running");
-    expect_command(C_WRITE, T_MATCH, 4, 4, SLVERR, "write while running");
-    expect_command(C_SET_IDLE, T_MATCH, 4, 4, SLVERR, "set while running");
+    expect_command(C_WRITE, T_MATCH, 4 % STAGES, 4 % ENTRIES, SLVERR, "write while running");
+    expect_command(C_SET_IDLE, T_MATCH, 4 % STAGES, 4 % ENTRIES, SLVERR, "set while running");
     expect_command(C_CLEAR_IDLE, T_MATCH, 0, 0, SLVERR, "clear while running");
     expect_read(A_EPOCH, epoch_before, OKAY, "EPOCH unchanged");
   endtask
@@ -475,6 +529,8 @@ module tb_digest;
     int words;
     hash_t expected;
     longint cycles;
+    longint timed[2];
+    longint bound;
     int blocks;
     int digests = 0;
 
@@ -512,11 +568,22 @@ module tb_digest;
           wait_digest(cycles);
           expect_digest(expected, $sformatf("digest %0d", digests));
           expect_read(A_EPOCH, {29'd0, 1'b0, 1'b0, epoch_if.active}, OKAY, "EPOCH after digest");
+
+          // the same image again, timed from the start write
+          time_digest(0, timed[0]);
+          expect_digest(expected, $sformatf("digest %0d timed", digests));
+          time_digest(1, timed[1]);
+          expect_digest(expected, $sformatf("digest %0d timed again", digests));
+          if (timed[0] - timed[1] != 1 && timed[1] - timed[0] != 1) begin
+            fail($sformatf("timed digests of one image in c+%0d and c+%0d", timed[0], timed[1]));
+          end
+          cycles = (timed[0] < timed[1]) ? timed[0] : timed[1];
           blocks = (words + 3 + 15) / 16;
-          $display("[%0d] digest of %0d words, %0d blocks, in %0d cycles", cycle, words, blocks,
-                   cycles);
-          if (cycles > longint'(blocks) * (64 * ROUND_CYCLES + 4) + SCAN_ENTRIES + 64) begin
-            fail($sformatf("digest of %0d blocks took %0d cycles", blocks, cycles));
+          bound  = longint'(blocks) * BLOCK_CYCLES + SCAN_ENTRIES + BOUND_EXTRA;
+          $display("[%0d] digest of %0d words, %0d blocks, busy clear from c+%0d, bound c+%0d",
+                   cycle, words, blocks, cycles, bound);
+          if (cycles > bound) begin
+            fail($sformatf("%0d words clear at c+%0d, bound c+%0d", words, cycles, bound));
           end
           if (!have_empty) begin
             empty_hash = expected;
@@ -548,7 +615,7 @@ module tb_digest;
     expect_digest(last_hash, "valid after a hash profile refused in cycle c");
     expect_write(A_COMMIT, 32'h0, OKAY, "commit write of zero");
     expect_digest(last_hash, "valid after a commit write of zero");
-    expect_command(C_CLEAR_IDLE, T_MATCH, 7, 7, OKAY, "clear after digest");
+    expect_command(C_CLEAR_IDLE, T_MATCH, 7 % STAGES, 7 % ENTRIES, OKAY, "clear after digest");
     expect_no_digest("valid after a clear");
 
     // a commit clears it
@@ -664,17 +731,17 @@ module tb_digest;
     test_reset_midway();
     tick();
     if (errors == 0) begin
-      $display("TEST tb_digest PASS");
+      $display("TEST %s PASS", NAME);
       $finish;
     end else begin
-      $display("TEST tb_digest FAIL %0d errors, first: %s", errors, first_error);
+      $display("TEST %s FAIL %0d errors, first: %s", NAME, errors, first_error);
       $fatal(1);
     end
   end
 
   always @(posedge clk) begin
     if (cycle > WATCHDOG) begin
-      $display("TEST tb_digest FAIL watchdog at cycle %0d", cycle);
+      $display("TEST %s FAIL watchdog at cycle %0d", NAME, cycle);
       $fatal(1);
     end
   end
@@ -684,7 +751,7 @@ module tb_digest;
 
   always @(posedge clk) begin
     if (stop_on_failure && (errors != 0)) begin
-      $display("TEST tb_digest FAIL stopped at the first mismatch");
+      $display("TEST %s FAIL stopped at the first mismatch", NAME);
       $fatal(1);
     end
   end
