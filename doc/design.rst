@@ -531,9 +531,13 @@ Configurations
 Every size that drives area is a constant of ``rtl/rpe_pkg.sv``, and one
 configuration is chosen for each build. The full configuration is the
 default. Defining ``RPE_CONFIG_SMALL`` when the package is compiled selects
-the small configuration, which the proofs use. The
-register map, ``sw/rpe_regs.h`` and the interface specification describe
-the full configuration only.
+the small configuration, which the proofs use. The register map,
+``sw/rpe_regs.h`` and the interface specification describe the full
+configuration, apart from a few figures given for both. In the small
+configuration a match command takes stage 0 or 1 and index 0 to 3 and is
+refused otherwise, the digest reads only those match entries, and a
+transition hit at stage 1 ends the walk with ``HEADER_LIMIT``. A
+``header_limit`` of 0 or above 2 means 2 in that configuration.
 
 .. list-table::
    :header-rows: 1
