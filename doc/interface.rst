@@ -2113,8 +2113,9 @@ Requests that meet
        that names that profile
      - the node at stage k checks the profile's parity, and for a hash
        profile its good bit, in cycle w + 2 + 3k after the window close w
-       (w + 40 + W + 3k for a node of the second pass, see
-       `Latency with the second pass`_), against the entry stored in that cycle. The walk ends with
+       (w + 40 + W + 3k for a node of the second pass, and w + 10 + W + 3k
+       in the small configuration, see `Latency with the second pass`_),
+       against the entry stored in that cycle. The walk ends with
        ``PARITY`` when that entry fails the check and with ``CONFIG``
        otherwise
    * - a table command and a later commit, table command or digest start
