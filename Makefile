@@ -28,7 +28,7 @@ SIM_SEED ?= 1
 
 TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tcp_options bounds runt exceptions commit random throughput linerate \
-	hold reset reset_seed2 commit_offsets drain overflow \
+	hold latency_port reset reset_seed2 commit_offsets drain overflow \
 	parity parity_capture digest stats tlv_options tlv_errors \
 	tlv_bounds parity_tlv_stop par_clear epochs exception_lanes features rx_framing \
 	tbl_timing \
@@ -38,16 +38,16 @@ TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	pass_gaps pass_throughput random_pass pass_edges \
 	valid_rules valid_fragments valid_ip_length valid_ranking pass_validators valid_refusal random_valid
 # top-level tests of the small configuration, run in the test stage as small_<test>
-SMALL_TESTS ?= five_tuple pass_gaps csum_placement
+SMALL_TESTS ?= five_tuple pass_gaps csum_placement latency_port
 SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 # top-level tests of the small 800GbE build, run in the test stage as x4s_<test>
-X4S_TESTS ?= five_tuple random random_pass overflow hold x4_hold commit_offsets csum_layers csum_jumbo \
-	csum_placement csum_errors csum_overflow x4_pass_pairs stats throughput linerate parity parity_capture \
-	par_clear
+X4S_TESTS ?= five_tuple random random_pass overflow hold x4_hold latency_port commit_offsets csum_layers \
+	csum_jumbo csum_placement csum_errors csum_overflow x4_pass_pairs stats throughput linerate parity \
+	parity_capture par_clear
 X4S_STAGE_TESTS := $(addprefix x4s_,$(X4S_TESTS))
 # top-level tests of the full-size 800GbE build, run by make test-800g only
 X4_TESTS ?= five_tuple random throughput linerate csum_layers csum_jumbo csum_placement csum_errors \
-	csum_overflow x4_pass_pairs
+	csum_overflow x4_pass_pairs latency_port
 
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))

@@ -181,6 +181,9 @@ class Stim:
     def stray(self):
         self.lines.append("B")
 
+    def label(self, text):
+        self.lines.append(f"L {text}")
+
     def save(self, folder):
         bound = skid_load.check(self.name, self.lines)
         trials = ", overflow trials of the testbench not checked" if self.name in OVERFLOW_TESTS else ""
@@ -197,7 +200,7 @@ def packet_runs(lines):
         if line[0] == "P":
             fields = line.split()
             runs[-1].append((len(fields[6]) // 2, fields[4] if fields[4] == "a" else int(fields[4])))
-        elif line[0] not in "ENCVHM#":
+        elif line[0] not in "ENCVHLM#":
             runs.append([])
     return [(run, rpe_model.place(run)) for run in runs if run]
 
@@ -1050,6 +1053,55 @@ def test_x4_hold(folder):
         stim.packet(data, [(graph, epoch)], seg=seg, hold=wait - 1, every_beat=True)
     stim.drain()
     stim.check_stats()
+    return stim.save(folder)
+
+
+def test_latency_port(folder):
+    stim = Stim("latency_port", 170)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    beat_bytes = SEGMENTS * rpe_model.SEG_BYTES
+    gaps = sorted({0, 1, 5, 10, 15, rpe_model.HOLD_WAIT - 1})
+
+    def send(size, seg, hold=0):
+        stim.packet(five_tuple_packet(rng, size), [(graph, epoch)], port=rng.randrange(16), seg=seg, hold=hold)
+
+    def short():
+        return rng.choice([64, 100, 128])
+
+    # each round starts on an empty block, so its figures do not depend on the rounds before
+    stim.comment("case 1: packets ending in their start beat, then a longer packet that waits for its next beat")
+    for gap in gaps:
+        for open_seg in range(1, SEGMENTS):
+            stim.label(f"case1 gap{gap} open_seg{open_seg}")
+            for seg in range(open_seg):
+                send(short(), seg)
+            send(400, open_seg, gap)
+            stim.drain()
+    stim.comment("case 2: a 600-byte packet filling its start beat from segment 0")
+    for gap in gaps:
+        stim.label(f"case2 gap{gap}")
+        send(600, 0, gap)
+        stim.drain()
+    stim.comment("case 3: back to back, packets ending in their start beat and packets from segment 0 continuing")
+    for _ in range(64):
+        if rng.randrange(3):
+            stim.label("case3 gap0 ends_in_start_beat")
+            send(rng.choice([60, 64, 100, 128]), "a")
+        else:
+            stim.label("case3 gap0 continues")
+            send(rng.choice([300, 600, 1000, 1500]), 0)
+    stim.drain()
+    stim.comment("case 4: the end of a packet, then a packet that waits for its next beat")
+    for gap in gaps:
+        for open_seg in range(1, SEGMENTS):
+            stim.label(f"case4 gap{gap} open_seg{open_seg}")
+            send(beat_bytes + open_seg * rpe_model.SEG_BYTES - rng.choice([0, 28, 64]), 0)
+            send(400, open_seg, gap)
+            stim.drain()
     return stim.save(folder)
 
 
@@ -5008,6 +5060,7 @@ TESTS = {
     "linerate": test_linerate,
     "hold": test_hold,
     "reset": test_reset,
+    "latency_port": test_latency_port,
     "parity": test_parity,
     "stats": test_stats,
     "digest": test_digest,

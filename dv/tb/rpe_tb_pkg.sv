@@ -157,7 +157,9 @@ package rpe_tb_pkg;
     // filled in by the driver
     int start_seg;
     longint start_cycle;
+    longint window_cycle = -1;
     byte unsigned tail[];
+    string label = "";
 
     function bit has_expect();
       return variant[0] != null || variant[1] != null;
@@ -280,6 +282,37 @@ package rpe_tb_pkg;
   longint last_in_cycle = -1;
   longint first_out_cycle = -1;
   longint last_out_cycle = -1;
+
+  // latency from head window completion at the receive port, by stimulus label and start segment
+  class tb_latency_row;
+    string label;
+    int count[SEGMENTS];
+    int least[SEGMENTS];
+    int most[SEGMENTS];
+
+    function void add(int seg, int latency);
+      if (count[seg] == 0 || latency < least[seg]) least[seg] = latency;
+      if (count[seg] == 0 || latency > most[seg]) most[seg] = latency;
+      count[seg]++;
+    endfunction
+
+    function string text();
+      string line = "";
+      for (int s = 0; s < SEGMENTS; s++) begin
+        if (count[s] == 0) continue;
+        line = {line, $sformatf(" seg%0d %0d", s, least[s])};
+        if (most[s] != least[s]) line = {line, $sformatf("-%0d", most[s])};
+      end
+      return line;
+    endfunction
+  endclass
+
+  bit port_latency_on = 0;
+  tb_latency_row port_rows[$];
+  int port_latency_min = 0;
+  int port_latency_max = 0;
+  int port_latency_count = 0;
+  int port_latency_left_out = 0;
 
   function automatic void fail(string message);
     errors++;

@@ -24,9 +24,16 @@ module rpe_tb_rx_driver
   bit idle_drawn;
   longint tokens;
   bit accepted;
+  // packets whose head window completes in the beat on the bus
+  tb_packet window_done[$];
 
   function automatic bit busy();
     return current != null || rx_queue.size() != 0 || s_axis_tvalid || hold_left != 0;
+  endfunction
+
+  // the window is the start segment and the packet's next one, so it ends at byte 256 or earlier
+  function automatic int window_bytes(tb_packet packet);
+    return (packet.data.size() < 2 * SEG_BYTES) ? packet.data.size() : 2 * SEG_BYTES;
   endfunction
 
   task automatic junk();
@@ -42,6 +49,7 @@ module rpe_tb_rx_driver
     int hold_max = 0;
     int cost = 0;
     tb_packet touched[$];
+    window_done.delete();
     junk();
 
     // stray beat
@@ -77,6 +85,8 @@ module rpe_tb_rx_driver
         for (int i = 0; i < used; i++) s_axis_tdata[8*(SEG_BYTES*s+i)+:8] = current.data[offset+i];
         offset += used;
         cost += used;
+        if (offset - used < window_bytes(current) && offset >= window_bytes(current))
+          window_done.push_back(current);
         if (offset == current.data.size() && current.open_end) begin
           current.tail = new[0];
           current = null;
@@ -114,6 +124,8 @@ module rpe_tb_rx_driver
       if (first_in_cycle < 0) first_in_cycle = cycle;
       last_in_cycle = cycle;
       note_progress();
+      foreach (window_done[i]) window_done[i].window_cycle = cycle;
+      window_done.delete();
     end
   end
 
@@ -126,6 +138,7 @@ module rpe_tb_rx_driver
       idle_drawn = 0;
       tokens = 0;
       s_axis_tvalid = 1'b0;
+      window_done.delete();
       junk();
     end else if (s_axis_tvalid && !accepted) begin
       // refused beat stays on the bus

@@ -32,6 +32,7 @@ module rpe_tb_tx_monitor
 
   tb_admission admissions[SEGMENTS][$];
   tb_admission presented[SEGMENTS];
+  longint present_cycle[SEGMENTS];
 
   longint unstalled;
   logic [15:0] advance_history;
@@ -47,6 +48,7 @@ module rpe_tb_tx_monitor
   int open_expected_epoch;
   longint open_admit_cycle;
   longint open_out_cycle;
+  longint open_present_cycle;
   logic [MD_BITS-1:0] open_md;
   logic [STATUS_BITS-1:0] open_status;
   byte unsigned got[$];
@@ -110,6 +112,32 @@ module rpe_tb_tx_monitor
     end
   endfunction
 
+  // A head window completes in the cycle in which the beat with its byte 256, or its end when that
+  // comes first, is accepted. The metadata is out in the first cycle that presents the start segment.
+  function automatic void note_port_latency(tb_packet packet, bit truncated);
+    int latency;
+    tb_latency_row row = null;
+    if (truncated) begin
+      port_latency_left_out++;
+      return;
+    end
+    if (packet.window_cycle < 0) begin
+      fail($sformatf("packet %0d left before its head window was sent", packet.id));
+      return;
+    end
+    latency = int'(open_present_cycle - packet.window_cycle);
+    if (port_latency_count == 0 || latency < port_latency_min) port_latency_min = latency;
+    if (port_latency_count == 0 || latency > port_latency_max) port_latency_max = latency;
+    port_latency_count++;
+    foreach (port_rows[i]) if (port_rows[i].label == packet.label) row = port_rows[i];
+    if (row == null) begin
+      row = new();
+      row.label = packet.label;
+      port_rows.push_back(row);
+    end
+    row.add(packet.start_seg, latency);
+  endfunction
+
   function automatic void note_admission(int s);
     tb_admission admission = new();
     int unstalled_seen = 0;
@@ -152,6 +180,7 @@ module rpe_tb_tx_monitor
     open_expected_epoch = predict_epoch(admit_cycle);
     open_admit_cycle = admit_cycle;
     open_out_cycle = cycle;
+    open_present_cycle = present_cycle[s];
     if (admission != null) cover_commit(admit_cycle, admission.frozen);
 
     if (expected.size() == 0) begin
@@ -215,6 +244,8 @@ module rpe_tb_tx_monitor
 
     cut = tolerate_drops && trunc_seen && !variant.trunc && out_len < variant.out_len;
     if (cut) cut_packets++;
+    // packets cut or closed by normalisation rules 2 to 4 are left out, and dropped ones never leave
+    if (port_latency_on) note_port_latency(packet, trunc_seen || variant.trunc);
     if (cut && variant.cut.exists(out_len)) cut_variant = variant.cut[out_len];
     expected_len = cut ? out_len : variant.out_len;
 
@@ -387,6 +418,7 @@ module rpe_tb_tx_monitor
         for (int s = 0; s < SEGMENTS; s++) begin
           presented[s] = null;
           if (m_axis_tsop[s]) begin
+            present_cycle[s] = cycle;
             if (admissions[s].size() != 0) presented[s] = admissions[s].pop_front();
             if (presented[s] == null) fail($sformatf("start in segment %0d without admission", s));
             else record_latency(presented[s]);
@@ -399,6 +431,8 @@ module rpe_tb_tx_monitor
         take_beat();
         note_progress();
       end
+      if (port_latency_on && !m_axis_tready)
+        fail("m_axis_tready low while the latency from the receive port is measured");
       refused <= m_axis_tvalid && !m_axis_tready;
       saved_beat <= beat_fields;
     end

@@ -173,6 +173,7 @@ module tb_top;
   int line_numbers[$];
   tb_expect expects[int][2];
   tb_packet packets[$];
+  string packet_label = "";
 
   longint effect;
 
@@ -741,8 +742,18 @@ module tb_top;
           return;
         end
         if (expects.exists(packet.id)) packet.variant = expects[packet.id];
+        packet.label = packet_label;
         if (!packet.open_end) packets.push_back(packet);
         rx_queue.push_back(packet);
+      end
+
+      "L": begin
+        if (fields.size() < 2) begin
+          ok = 0;
+          return;
+        end
+        packet_label = fields[1];
+        for (int k = 2; k < fields.size(); k++) packet_label = {packet_label, " ", fields[k]};
       end
 
       "B": begin
@@ -1389,6 +1400,20 @@ module tb_top;
   endfunction
 
   // results
+  function automatic void check_port_latency();
+    foreach (port_rows[i]) $display("port latency %s:%s", port_rows[i].label, port_rows[i].text());
+    $display("port latency of %0d packets, %0d truncated packets left out", port_latency_count,
+             port_latency_left_out);
+    if (port_latency_count == 0) begin
+      fail("no packet measured from its head window");
+      return;
+    end
+    $display("latency from window completion min %0d max %0d cycles", port_latency_min,
+             port_latency_max);
+    if (port_latency_min != port_latency_max) fail("latency from window completion is not fixed");
+    if (port_latency_max > LATENCY_LIMIT) fail("latency from window completion above 56 cycles");
+  endfunction
+
   task automatic check_rate_test();
     logic [31:0] dropped;
     logic [31:0] truncated;
@@ -1431,6 +1456,7 @@ module tb_top;
       default: names = '{test_name};
     endcase
     if (test_name == "") finish("no +test given");
+    port_latency_on = test_name == "latency_port";
     if (!open_stim(names)) finish($sformatf("no stimulus file for %s in %s", test_name, stim_dir));
     if (!parse_expects()) finish("");
 
@@ -1462,6 +1488,7 @@ module tb_top;
       if (latency_min[1] != latency_max[1]) fail("latency with the second pass is not fixed");
     end
     if (latency_count[0] + latency_count[1] == 0) $display("latency not measured, no packet left");
+    if (port_latency_on) check_port_latency();
     if (test_name == "throughput" || test_name == "linerate" || test_name == "pass_throughput")
       check_rate_test();
     check_statistics();
