@@ -135,6 +135,10 @@ packet commands is therefore issued while those packets are in flight.
    * - ``B``
      - Queues one valid beat in which no segment belongs to a packet (a
        stray beat), sent when no packet is open.
+   * - ``L <label>``
+     - Labels the packets of the ``P`` commands that follow, up to the next
+       ``L``. The label is the rest of the line, and ``latency_port``
+       prints its latency table by label.
    * - ``Z <n>``
      - Holds ``rst_n`` low for ``n`` cycles (decimal) in the middle of the
        traffic, as described under `Commands and reset`_.
@@ -579,10 +583,11 @@ predicts exactly that. The testbench is built with
 ``+define+RPE_CONFIG_SMALL``, which also sets its latency figure to 21.
 
 ``make test`` runs each test of ``SMALL_TESTS`` (``five_tuple``,
-``pass_gaps`` and ``csum_placement``) on the small configuration as
-``small_<test>``, from its own build in ``build/small/top`` and its own
-stimulus in ``build/small/tests``. Every mutant row with a top-level test
-names one of these, so the mutant copy needs no full-size top-level build.
+``pass_gaps``, ``csum_placement`` and ``latency_port``) on the small
+configuration as ``small_<test>``, from its own build in
+``build/small/top`` and its own stimulus in ``build/small/tests``. Every
+mutant row with a top-level test names one of these, so the mutant copy
+needs no full-size top-level build.
 The rows m021, m024, m152, m153, m212 and m213, in ``rpe_match_bank``,
 ``rpe_lane`` and ``rpe_top``, name ``small_five_tuple``. In that test m021
 fails on the status words of lane 1, m153 on the staging words read back
@@ -680,14 +685,15 @@ which gives two banks at either configuration.
 ``make test-800g`` builds the full-size 800GbE testbench into
 ``build/x4/top`` and runs ``X4_TESTS`` from stimulus drawn with
 ``RPE_SEGMENTS=4``, printing the latency, rate and packet lines of each.
-Besides ``five_tuple``, ``random``, ``throughput`` and ``linerate`` it runs
-the five checksum tests and ``x4_pass_pairs``, which at full size load the
-``csum`` and ``bounds`` graphs in place of the small stand-ins, so TCP and
-UDP checksums are checked over four segments with up to four ends in one
-beat. It is not part of CI because its testbench build costs more CPU time
-than CI has. Every test passed on tree 58d2513, whose RTL and testbench
-equal those of release 1.5, with the testbench built in 1,175 s at two
-compiler jobs beside other builds.
+Besides ``five_tuple``, ``random``, ``throughput``, ``linerate`` and
+``latency_port`` it runs the five checksum tests and ``x4_pass_pairs``,
+which at full size load the ``csum`` and ``bounds`` graphs in place of
+the small stand-ins, so TCP and UDP checksums are checked over four
+segments with up to four ends in one beat. It is not part of CI because
+its testbench build costs more CPU time than CI has. Every test but
+``latency_port``, which it did not yet hold, passed on tree 58d2513,
+whose RTL and testbench equal those of release 1.5, with the testbench
+built in 1,175 s at two compiler jobs beside other builds.
 
 .. list-table::
    :header-rows: 1
@@ -1672,6 +1678,24 @@ and end with the statistics check.
      - segment-1 packets with idle beats, the hold wait boundary and head
        gap, skid FIFO overflow under a long freeze, and reset in
        mid-traffic followed by an access and a packet
+   * - ``latency_port``
+     - the latency from the receive port, on graph ``five_tuple`` with
+       ``m_axis_tready`` high throughout. A head window completes in the
+       cycle in which the beat that carries the packet's byte 256, or its
+       end when that comes first, is accepted, and the latency runs from
+       there to the first cycle in which the packet's start segment is
+       presented. The traffic is short packets, each ending in its own
+       segment, followed in the same beat by a 400-byte packet in each
+       later segment in turn, a 600-byte packet filling its start beat from
+       segment 0, back-to-back packets that end in their start beat or
+       continue from segment 0, and the end of a packet followed by a
+       400-byte packet in each later segment. Every start beat but the
+       back-to-back ones is followed by 0, 1, 5, 10 and 15
+       (``HOLD_WAIT`` - 1) idle cycles in turn. The run prints the latency
+       of each stimulus label per start segment, leaves truncated packets
+       out, and fails unless every packet shows the same value of at most 56
+       cycles. It also runs as ``small_latency_port``, ``x4s_latency_port``
+       and in ``make test-800g``
    * - ``random``, ``throughput``, ``linerate``
      - random graphs and features with backpressure (``random`` with a
        random hash profile and key on about five nodes in six, some
