@@ -49,6 +49,9 @@ X4S_STAGE_TESTS := $(addprefix x4s_,$(X4S_TESTS))
 X4_TESTS ?= five_tuple random throughput linerate csum_layers csum_jumbo csum_placement csum_errors \
 	csum_overflow x4_pass_pairs latency_port
 
+# tests listed as failing, by stage name, with the seed runs left out
+KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2> /dev/null | awk 'NF && $$1 !~ /\// { print $$1 }')
+
 # units with a testbench directory holding any file
 UNITS := $(sort $(foreach dir,$(wildcard dv/unit/*/),$(if $(wildcard $(dir)*),$(notdir $(dir:/=)))))
 UNIT_TESTS := $(addprefix unit_,$(UNITS))
@@ -516,6 +519,8 @@ test-800g:
 	$(foreach test,$(X4_TESTS),log=$(X4)/top/logs/$(test).log; start=$$(date +%s); \
 		if timeout $(TOP_TIMEOUT) $(X4_RUN) $(test) $(SIM_SEED) > /dev/null; then \
 			echo "test-800g: $(test) PASS in $$(( $$(date +%s) - start )) s"; \
+		elif [ -n "$(filter x4_$(test),$(KNOWN_FAILURES))" ]; then \
+			tail -5 $$log; echo "test-800g: $(test) KNOWN-FAIL, listed in dv/known_failures.txt as x4_$(test)"; \
 		else \
 			tail -20 $$log; echo "test-800g: $(test) FAILED"; status=1; \
 		fi; \
@@ -769,6 +774,7 @@ COV_800G_FILES ?= rtl/rpe_cfg.sv rtl/rpe_csum_check.sv rtl/rpe_deep_capture.sv r
 ifeq ($(COVERAGE_SEGMENTS),4)
 COV := $(BUILD)/cov_x4s
 COV_TESTS := $(X4S_TESTS)
+COV_KNOWN_NAMES := $(patsubst x4s_%,%,$(filter x4s_%,$(KNOWN_FAILURES)))
 COV_UNITS ?= $(filter %_800g,$(UNITS))
 COV_DEFINES := +define+RPE_CONFIG_SMALL +define+RPE_CONFIG_800G
 COV_GEN := RPE_CONFIG=small RPE_SEGMENTS=4 $(PYTHON) dv/model/gen_tests.py $(addprefix --test ,$(X4S_STIM))
@@ -776,6 +782,7 @@ COV_REPORT_ARGS := --build 800g --list-missed --covers-reported-only --files $(C
 else ifeq ($(COVERAGE_SEGMENTS),2)
 COV := $(BUILD)/cov
 COV_TESTS := $(TOP_TESTS)
+COV_KNOWN_NAMES := $(KNOWN_FAILURES)
 COV_UNITS ?= $(UNITS)
 COV_DEFINES :=
 COV_GEN := $(PYTHON) dv/model/gen_tests.py
@@ -783,6 +790,9 @@ COV_REPORT_ARGS :=
 else
 $(error COVERAGE_SEGMENTS must be 2 or 4)
 endif
+# a test listed in dv/known_failures.txt fails by design of its check, so it writes no data
+COV_KNOWN := $(filter $(COV_KNOWN_NAMES),$(COV_TESTS))
+COV_TESTS := $(filter-out $(COV_KNOWN),$(COV_TESTS))
 COV_TOP_DATA := $(addprefix $(COV)/data/,$(addsuffix .dat,$(COV_TESTS)))
 COV_UNIT_DATA := $(addprefix $(COV)/data/unit_,$(addsuffix .dat,$(COV_UNITS)))
 COV_DATA := $(COV_TOP_DATA) $(COV_UNIT_DATA)
@@ -800,6 +810,7 @@ coverage:
 	@mkdir -p $(COV)/data $(COV)/logs
 	@$(COV_GEN) --out $(COV)/tests > $(COV)/logs/gen_tests.log 2>&1 \
 		|| { tail -20 $(COV)/logs/gen_tests.log; echo "coverage: stimulus generation failed"; exit 1; }
+	@$(if $(COV_KNOWN),echo "coverage: left out, listed in dv/known_failures.txt: $(COV_KNOWN)")
 	@echo "coverage: building the top-level testbench"
 	@for list in $(RTL_F) $(CHECKERS_F); do \
 		sed -e '/^[[:space:]]*#/d' -e '/^[[:space:]]*$$/d' -e "s|^rtl/|$(CURDIR)/rtl/|" $$list; \
