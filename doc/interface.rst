@@ -316,6 +316,32 @@ which its start beat is first presented with ``m_axis_tvalid``. With
 ``m_axis_tready`` held high this is cycle w + 52. L does not depend on the
 packet, its length, the graph, the epoch or the exception.
 
+Latency from the receive port
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The requirement measures latency from the cycle in which a packet's head
+window completes at the receive port, which is the cycle that accepts the
+beat carrying its 256th byte, or its end when that comes first. The block
+does not meet a fixed figure from that point. With ``m_axis_tready`` held
+high, a beat accepted in cycle t is read from the skid FIFO in cycle r, and
+its packets have the window close w = r + 1, where r is the latest of
+
+* t + 2,
+* the cycle after the previous beat's read,
+* min(n, t + ``HOLD_WAIT``) + 2 when the beat leaves a packet open, with
+  n the cycle that accepts the next valid receive beat.
+
+The latency from the port is therefore L + 3 (55) for a packet whose start
+beat leaves no packet open and follows an idle cycle. It is L + 4 (56) for
+such a packet behind a read that was held. It is L + 3 + min(n - t,
+``HOLD_WAIT``) (56 to 71) for a packet whose window completes in a start
+beat that leaves a packet open, and L + 3 for a packet in the last segment
+whose window takes segment 0 of the beat accepted in n. The range is 55 to
+71 cycles in both 400GbE and 800GbE builds, and 25 to 41 in the small
+configuration. No order of reads can make it fixed, because the packets of
+one start beat leave in one transmit beat while their windows can complete
+up to ``HOLD_WAIT`` cycles apart.
+
 Metadata block
 ==============
 
