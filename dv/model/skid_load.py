@@ -12,7 +12,7 @@ START_COST = 20
 TOKEN_SCALE = 3072
 
 # lines after which the testbench waits for every packet to leave, and a reset
-ROUND_ENDS = "DKYZ"
+ROUND_ENDS = "DKQYZ"
 # lines that take cycles while the queued packets are sent, so that the knobs then in force apply
 TIMED = "WRUTSJ" + ROUND_ENDS
 

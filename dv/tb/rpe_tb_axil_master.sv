@@ -33,8 +33,9 @@ module rpe_tb_axil_master
   logic r_held;
   logic [33:0] r_saved;
 
+  // at_once drives the request from the current negative edge instead of the next one
   task automatic write_request(input logic [11:0] address, input logic [31:0] data,
-                               output longint effect_cycle);
+                               output longint effect_cycle, input bit at_once = 0);
     int order = fast ? 0 : int'(rng_axil.below(3));
     int address_gap = fast ? 0 : int'(rng_axil.below(4));
     int data_gap = fast ? 0 : int'(rng_axil.below(4));
@@ -43,7 +44,7 @@ module rpe_tb_axil_master
     longint address_cycle = 0;
     longint data_cycle = 0;
 
-    @(negedge clk);
+    if (!at_once) @(negedge clk);
     if (order != 2) begin
       s_axil_awvalid = 1'b1;
       s_axil_awaddr = address;
@@ -110,8 +111,9 @@ module rpe_tb_axil_master
     write_response(address, data, effect_cycle, resp);
   endtask
 
-  task automatic read_request(input logic [11:0] address, output longint accept_cycle);
-    @(negedge clk);
+  task automatic read_request(input logic [11:0] address, output longint accept_cycle,
+                              input bit at_once = 0);
+    if (!at_once) @(negedge clk);
     if (!fast) repeat (rng_axil.below(3)) @(negedge clk);
     s_axil_arvalid = 1'b1;
     s_axil_araddr = address;

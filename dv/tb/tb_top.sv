@@ -201,6 +201,7 @@ module tb_top;
   // reset tracking
   int reset_cycles;
   int run_cycles;
+  int reset_asked = 0;
   longint reset_end_cycle = -1;
 
   // reset and ready checks, from the second cycle of each reset
@@ -218,6 +219,11 @@ module tb_top;
       run_cycles <= 0;
     end else begin
       if (run_cycles > 0 && !s_axis_tready) fail("s_axis_tready low out of reset");
+      if (reset_cycles > 0 && reset_asked > 0) begin
+        if (reset_cycles != reset_asked)
+          fail($sformatf("rst_n sampled low at %0d edges, %0d asked", reset_cycles, reset_asked));
+        reset_asked <= 0;
+      end
       reset_cycles <= 0;
       run_cycles <= run_cycles + 1;
     end
@@ -226,11 +232,13 @@ module tb_top;
   // admissions and irq, for a write placed against a report cycle
   longint admit_total = 0;
   longint admit_last_cycle = -1;
+  longint admit_run_start = -1;
   bit irq_trace[longint];
   bit irq_trace_enable = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.admit != 0) begin
+      if (admit_last_cycle != cycle - 1) admit_run_start <= cycle;
       admit_total <= admit_total + 1;
       admit_last_cycle <= cycle;
     end
@@ -519,7 +527,10 @@ module tb_top;
     fail("EPOCH stayed busy");
   endtask
 
+  // rst_n falls after a rising edge, so that it is sampled low at exactly count edges
   task automatic do_reset(int count);
+    if (!clk) @(posedge clk);
+    reset_asked = count;
     rst_n <= 1'b0;
     @(negedge clk);
     rx_queue.delete();
@@ -583,6 +594,54 @@ module tb_top;
         break;
       end
     end
+  endtask
+
+  // a PASS_CTRL write and a PASS_STATUS read, both accepted in the first cycle after the last
+  // transmit beat, which is the first cycle of an empty block while no beat is received
+  task automatic empty_write(logic [31:0] data, string where);
+    longint last_beat;
+    longint effect_cycle;
+    longint accept_cycle;
+    logic [31:0] status;
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+
+    wait_sent();
+    if (!u_monitor.busy()) begin
+      fail($sformatf("no packet in flight before the PASS_CTRL write (%s)", where));
+      return;
+    end
+    do begin
+      @(negedge clk);
+      note_progress();
+    end while (u_monitor.busy());
+    last_beat = last_out_cycle;
+
+    u_axil.fast = 1;
+    fork
+      begin
+        u_axil.write_request(REG_PASS_CTRL, data, effect_cycle, 1);
+        u_axil.write_response(REG_PASS_CTRL, data, effect_cycle, write_resp);
+      end
+      begin
+        u_axil.read_request(REG_PASS_STATUS, accept_cycle, 1);
+        u_axil.read_response(status, read_resp);
+      end
+    join
+    u_axil.fast = 0;
+
+    $display("PASS_CTRL %0h written in cycle %0d, last transmit beat in cycle %0d", data,
+             effect_cycle, last_beat);
+    $display("admissions in every cycle from %0d to %0d", admit_run_start, admit_last_cycle);
+    if (effect_cycle != last_beat + 1 || accept_cycle != last_beat + 1)
+      fail($sformatf("PASS_CTRL write in cycle %0d and PASS_STATUS read in cycle %0d, not %0d (%s)",
+                     effect_cycle, accept_cycle, last_beat + 1, where));
+    if (read_resp != RESP_OKAY || !status[0])
+      fail($sformatf("PASS_STATUS %08h responded %0d in the cycle after the last beat (%s)", status,
+                     read_resp, where));
+    if (write_resp != RESP_OKAY)
+      fail($sformatf("PASS_CTRL write responded %0d in the cycle after the last beat (%s)",
+                     write_resp, where));
   endtask
 
   // commands
@@ -830,6 +889,14 @@ module tb_top;
         end
         wait_done();
         rate_phase(fields[1]);
+      end
+
+      "Q": begin
+        if (fields.size() != 2 || !is_hex(fields[1])) begin
+          ok = 0;
+          return;
+        end
+        empty_write(32'(fields[1].atohex()), where);
       end
 
       "Z": begin
