@@ -28,13 +28,13 @@ SIM_SEED ?= 1
 
 TOP_TESTS ?= five_tuple gre_ipv6_tcp gre_flags qinq vxlan geneve ipv6_ext \
 	tcp_options bounds runt exceptions commit random throughput linerate \
-	hold reset reset_seed2 commit_offsets drain overflow \
+	hold reset reset_seed2 reset_short commit_offsets drain overflow \
 	parity parity_capture digest stats tlv_options tlv_errors \
 	tlv_bounds parity_tlv_stop par_clear epochs exception_lanes features rx_framing \
 	tbl_timing \
 	csum_layers csum_jumbo csum_placement csum_errors csum_overflow \
 	hash_rss hash_areas hash_tunnel hash_commit hash_parity hash_config \
-	pass_ipv6_ext pass_bounds pass_tunnels pass_csum pass_tlv pass_limits pass_parity pass_mode \
+	pass_ipv6_ext pass_bounds pass_tunnels pass_csum pass_tlv pass_limits pass_parity pass_mode pass_switch \
 	pass_gaps pass_throughput random_pass pass_edges \
 	valid_rules valid_fragments valid_ip_length valid_ranking pass_validators valid_refusal random_valid
 # top-level tests of the small configuration, run in the test stage as small_<test>
@@ -43,7 +43,7 @@ SMALL_STAGE_TESTS := $(addprefix small_,$(SMALL_TESTS))
 # top-level tests of the small 800GbE build, run in the test stage as x4s_<test>
 X4S_TESTS ?= five_tuple random random_pass overflow hold x4_hold commit_offsets csum_layers csum_jumbo \
 	csum_placement csum_errors csum_overflow x4_pass_pairs stats throughput linerate parity parity_capture \
-	par_clear
+	par_clear reset_short pass_switch
 X4S_STAGE_TESTS := $(addprefix x4s_,$(X4S_TESTS))
 # top-level tests of the full-size 800GbE build, run by make test-800g only
 X4_TESTS ?= five_tuple random throughput linerate csum_layers csum_jumbo csum_placement csum_errors \

@@ -116,6 +116,7 @@ class Stim:
 
     def reset(self, cycles):
         self.lines.append(f"Z {cycles}")
+        self.mode = False
 
     def check_stats(self):
         self.lines.append("K")
@@ -124,6 +125,11 @@ class Stim:
         self.write(REG_PASS_CTRL, int(on), resp)
         if resp == 0:
             self.mode = bool(on)
+
+    def pass_mode_when_empty(self, on):
+        """PASS_CTRL written in the first cycle after the last transmit beat, answered OKAY."""
+        self.lines.append(f"Q {int(on)}")
+        self.mode = bool(on)
 
     def packet(self, data, expect, port=0, err=0, seg="a", hold=0, faults=None, report=True, open_end=False,
                hold_beat=1, every_beat=False, cuts=False):
@@ -1093,6 +1099,69 @@ def test_reset(folder):
     for _ in range(40):
         stim.packet(five_tuple_packet(rng, rng.choice([64, 128, 700])), [(graph, epoch)])
     stim.drain()
+    return stim.save(folder)
+
+
+def test_reset_short(folder):
+    stim = Stim("reset_short", 171)
+    stim.knobs(idle_pct=5)
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    for _ in range(30):
+        stim.packet(five_tuple_packet(rng, rng.choice([64, 300])), [(graph, epoch)])
+    stim.drain()
+
+    stim.comment("one-cycle reset on an idle block with the second pass on")
+    # no admission within L2 cycles of the write
+    stim.wait(LATENCY2)
+    stim.read(REG_PASS_STATUS, PASS_EMPTY, 0xFF01)
+    stim.pass_mode(True)
+    stim.lines.append("J 5")
+    stim.reset(1)
+    stim.read(REG_PASS_CTRL, 0, 1)
+    stim.read(REG_PASS_STATUS, PASS_EMPTY, 0xFF01)
+    stim.read(REG_EPOCH, 0, 7)
+    loader.reset()
+    for _ in range(4):
+        stim.packet(five_tuple_packet(rng, 64), [(None, 0)])
+    stim.drain()
+
+    stim.comment("one-cycle reset under traffic with the second pass on, register read first")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    for _ in range(200):
+        stim.packet(five_tuple_packet(rng, rng.choice([64, 500])), [(graph, epoch)])
+    for _ in range(30):
+        stim.read(REG_ID, ID_VALUE)
+    stim.reset(1)
+    stim.read(REG_PASS_CTRL, 0, 1)
+    stim.read(REG_ID, ID_VALUE)
+    stim.read(REG_EPOCH, 0, 7)
+    loader.reset()
+    for _ in range(4):
+        stim.packet(five_tuple_packet(rng, 64), [(None, 0)])
+    stim.drain()
+
+    stim.comment("one-cycle reset under traffic with the second pass on, packet first")
+    epoch = setup(stim, loader, graph)
+    pass_on(stim)
+    for _ in range(100):
+        stim.packet(five_tuple_packet(rng, 200), [(graph, epoch)])
+    for _ in range(4):
+        stim.read(REG_ID, ID_VALUE)
+    stim.reset(1)
+    loader.reset()
+    for _ in range(3):
+        stim.packet(five_tuple_packet(rng, 64), [(None, 0)])
+    stim.read(REG_PASS_CTRL, 0, 1)
+    stim.drain()
+    epoch = setup(stim, loader, graph)
+    for _ in range(40):
+        stim.packet(five_tuple_packet(rng, rng.choice([64, 128, 700])), [(graph, epoch)])
+    stim.drain()
+    stim.check_stats()
     return stim.save(folder)
 
 
@@ -4673,6 +4742,31 @@ def test_pass_mode(folder):
     return stim.save(folder)
 
 
+def test_pass_switch(folder):
+    stim = Stim("pass_switch", 172)
+    stim.knobs()
+    loader = Loader()
+    graph = cpl.case("five_tuple")
+    epoch = setup(stim, loader, graph)
+    rng = stim.rng
+    stim.read(REG_PASS_CTRL, 0, 1)
+
+    # a packet in every segment of every beat, so that one is admitted in every cycle
+    def burst(beats):
+        for _ in range(beats * SEGMENTS):
+            stim.packet(five_tuple_packet(rng, rng.randrange(60, 121)), [(graph, epoch)])
+
+    burst(60)
+    for value in (True, False):
+        stim.comment(f"second pass {'on' if value else 'off'} in the first empty cycle")
+        stim.pass_mode_when_empty(value)
+        burst(60)
+        stim.read(REG_PASS_CTRL, int(value), 1)
+    stim.drain()
+    stim.check_stats()
+    return stim.save(folder)
+
+
 def gap_chain(rng, lead, second, total):
     """Ethernet, a blob to lead, a blob of second bytes and an end byte, padded to total bytes.
 
@@ -5008,6 +5102,7 @@ TESTS = {
     "linerate": test_linerate,
     "hold": test_hold,
     "reset": test_reset,
+    "reset_short": test_reset_short,
     "parity": test_parity,
     "stats": test_stats,
     "digest": test_digest,
@@ -5041,6 +5136,7 @@ TESTS = {
     "pass_limits": test_pass_limits,
     "pass_parity": test_pass_parity,
     "pass_mode": test_pass_mode,
+    "pass_switch": test_pass_switch,
     "pass_gaps": test_pass_gaps,
     "pass_throughput": test_pass_throughput,
     "random_pass": test_random_pass,
