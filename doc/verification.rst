@@ -120,6 +120,14 @@ packet commands is therefore issued while those packets are in flight.
        cycles (decimal).
    * - ``D``
      - Waits until every expected packet has left the transmit port.
+   * - ``Q <value>``
+     - Waits as ``D`` and writes ``value`` to ``PASS_CTRL`` in the first
+       cycle after the last transmit beat, with a read of ``PASS_STATUS``
+       accepted in the same cycle. At least one packet must still be in
+       flight when the command starts. Both handshakes must complete in
+       that cycle, ``PASS_STATUS`` bit 0 must be set and the write must
+       answer ``OKAY``. The log shows the write cycle and the last run of
+       cycles with an admission in every cycle.
    * - ``J <n>``
      - Waits ``n`` cycles (decimal) while the driver goes on sending, to
        place the next command inside the traffic.
@@ -136,8 +144,9 @@ packet commands is therefore issued while those packets are in flight.
      - Queues one valid beat in which no segment belongs to a packet (a
        stray beat), sent when no packet is open.
    * - ``Z <n>``
-     - Holds ``rst_n`` low for ``n`` cycles (decimal) in the middle of the
-       traffic, as described under `Commands and reset`_.
+     - Holds ``rst_n`` low for exactly ``n`` clock edges (decimal, 1 or
+       more) in the middle of the traffic, as described under `Commands
+       and reset`_.
 
 Skid FIFO load
 --------------
@@ -150,9 +159,9 @@ names the test, the round, its knobs and its chance of overflow. The other
 tests of the run are still written.
 
 A round is the packets queued between two commands that wait for an empty
-block (``D``, ``K``, ``Y`` or ``Z``). A knob line takes effect when it is
-read, while the packets queued before it are still being sent, so the knobs
-of a round are those in force at each of its commands that take cycles.
+block (``D``, ``K``, ``Q``, ``Y`` or ``Z``). A knob line takes effect when
+it is read, while the packets queued before it are still being sent, so the
+knobs of a round are those in force at each of its commands that take cycles.
 Where they differ, the round is checked with the most backpressure, the
 fewest idle cycles, and a rate only when every command saw the same one.
 Note that ``pass_validators`` and ``valid_ip_length`` set two knob sets in
@@ -328,10 +337,11 @@ Commands and reset
 
 Register commands choose at random (on the fixed seed) whether address and
 data go together or in either order with gaps, and whether the response
-ready waits. ``Z`` drives ``rst_n`` low for the given number of cycles,
-discards the queued and expected packets (none of them may leave
-afterwards), and issues the next command in the first cycle with ``rst_n``
-high. A register command at that point must
+ready waits. ``Z`` lowers ``rst_n`` right after a rising edge, so that it
+is sampled low at exactly the given number of edges, which the testbench
+counts and checks. It discards the queued and expected packets (none of
+them may leave afterwards), and issues the next command in the first cycle
+with ``rst_n`` high. A register command at that point must
 complete its handshakes within that cycle or the next. From the second
 cycle of a reset on, ``s_axis_tready``, ``m_axis_tvalid``, every
 AXI4-Lite ready and valid output and ``irq`` must be low, because outputs
@@ -650,6 +660,9 @@ so CI runs them. The latency figure is that of the small configuration.
      - 40,000 back-to-back 64-byte frames at four per clock, no drop
    * - ``x4s_linerate``
      - 5,000 frames of 64 to 9,216 bytes offered at 800 Gb/s, no drop
+   * - ``x4s_reset_short``, ``x4s_pass_switch``
+     - ``reset_short`` and ``pass_switch`` at four segments, so that
+       ``x4s_pass_switch`` has four packets in every beat
 
 Seven unit testbenches run at four segments in ``make test``. Each
 directory ending in ``_800g`` holds a ``files.f`` that begins with
@@ -1672,6 +1685,11 @@ and end with the statistics check.
      - segment-1 packets with idle beats, the hold wait boundary and head
        gap, skid FIFO overflow under a long freeze, and reset in
        mid-traffic followed by an access and a packet
+   * - ``reset_short``
+     - resets of one cycle with the second pass on: on an idle block more
+       than L2 cycles after the last admission, and twice in mid-traffic, each
+       followed by a ``PASS_CTRL`` read of 0 in the first cycle after
+       reset, then packets on empty tables and the counters
    * - ``random``, ``throughput``, ``linerate``
      - random graphs and features with backpressure (``random`` with a
        random hash profile and key on about five nodes in six, some
@@ -1949,6 +1967,12 @@ and end with the statistics check.
        whose remainder is still to come, which keeps the block from being
        empty. Packets, latency per mode and the counters are checked after
        every phase
+   * - ``pass_switch``
+     - 60 beats of 60- to 120-byte packets in every segment, so that one
+       start beat is admitted in every cycle, then the second pass turned
+       on with ``Q`` in the first empty cycle, 60 more such beats, the pass
+       turned off the same way and 60 beats more, with packets, latency
+       per mode and the counters checked
    * - ``pass_gaps``
      - graph ``bounds``, in both configurations (``small_pass_gaps``): head
        gap packets with holds of 15 to 30 cycles, later beats held past

@@ -65,7 +65,7 @@ reads 1.5, 0x00010005).
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists, full and small configuration and the full 800GbE build | yes |
 | `make elab` | Yosys in eight jobs, one of them the full 800GbE top, for latches, loops, undriven and multiply driven nets, the cut parse stage, TLV engine and assembler asserted free of input to output paths and the merge trees asserted registered | yes |
-| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, the top-level tests (`five_tuple` also as `small_five_tuple`), and the small 800GbE build's own testbench with its 19 tests (`x4s_*`), each ending with the statistics counters compared with the model. Eight unit testbenches also run in the 800GbE build (`unit_*_800g`, one of them at the small size) | yes |
+| `make test` | register header checks, unit testbenches, model self-test, scapy and tshark cross-check, the top-level tests (`five_tuple` also as `small_five_tuple`), and the small 800GbE build's own testbench with its 21 tests (`x4s_*`), each ending with the statistics counters compared with the model. Eight unit testbenches also run in the 800GbE build (`unit_*_800g`, one of them at the small size) | yes |
 | `make test-800g` | the full-size 800GbE testbench with `five_tuple`, `random`, `throughput`, `linerate`, the five `csum_*` tests and `x4_pass_pairs`. Its build takes about 45 CPU minutes, more than CI can spend beside the other builds, so it runs once per release | no |
 | `make mutants` | every planted fault of `dv/mutants`, drawn at least two per RTL module and planted in one copy behind a run-time row select, with the rows that cannot change an output proved equivalent in Yosys and ABC (`dv/mutants/equivalent.rst`) | yes |
 | `make test-small` | `five_tuple` at the small configuration, with its own stimulus and expected values from the model | no |
