@@ -339,7 +339,8 @@ Register commands choose at random (on the fixed seed) whether address and
 data go together or in either order with gaps, and whether the response
 ready waits. ``Z`` lowers ``rst_n`` right after a rising edge, so that it
 is sampled low at exactly the given number of edges, which the testbench
-counts and checks. It discards the queued and expected packets (none of
+counts and checks. A ``Z`` before the first command that takes a cycle
+lengthens the reset at the start of the test instead. It discards the queued and expected packets (none of
 them may leave afterwards), and issues the next command in the first cycle
 with ``rst_n`` high. A register command at that point must
 complete its handshakes within that cycle or the next. From the second

@@ -527,10 +527,11 @@ module tb_top;
     fail("EPOCH stayed busy");
   endtask
 
-  // rst_n falls after a rising edge, so that it is sampled low at exactly count edges
+  // rst_n falls after a rising edge, so that it is sampled low at exactly count edges. A reset
+  // asked for before rst_n has risen, at the start of a test, lengthens the reset under way.
   task automatic do_reset(int count);
     if (!clk) @(posedge clk);
-    reset_asked = count;
+    reset_asked = rst_n ? count : 0;
     rst_n <= 1'b0;
     @(negedge clk);
     rx_queue.delete();
