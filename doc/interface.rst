@@ -981,8 +981,10 @@ the skid FIFO is empty, no packet is open at the receive side (a start
 received without its end), and no packet or beat is anywhere behind the
 FIFO: in capture, a lane, the second pass, the payload delay line or the
 output buffer. A packet whose rest is being dropped after normalisation
-rule 3 or 4 counts as open until its end or the next start arrives. A write while the block is not empty answers ``SLVERR`` and
-changes nothing. An accepted write, even one that leaves the bit as it was,
+rule 3 or 4 counts as open until its end or the next start arrives. The
+block is also not empty in the cycle after any valid receive beat, even one
+that normalisation drops. A write while the block is not empty answers
+``SLVERR`` and changes nothing. An accepted write, even one that leaves the bit as it was,
 also clears the framing of the payload delay line, the lane output delays
 and the egress state of the open packet, as reset does.
 
