@@ -609,10 +609,11 @@ sources are:
      - 7
      - nothing
 
-The last four sources are 16-bit immediates. They are written in the
-little-endian host order of the kernel, byte 0 first, and bytes past the
-second are zero. A 2-byte ``OFFSET`` rule at ``md_off`` 0 is the
-``ip_offset`` of the reference's five-tuple parser.
+``OFFSET``, ``LENGTH``, ``NODE``, ``COUNTER`` and ``CONST`` are 16-bit
+immediates. They are written in the little-endian host order of the
+kernel, byte 0 first, and bytes past the second are zero. A 2-byte
+``OFFSET`` rule at ``md_off`` 0 is the ``ip_offset`` of the reference's
+five-tuple parser.
 
 TLV regions
 -----------
