@@ -169,17 +169,21 @@ Normalisation
 -------------
 
 Every packet that enters the block leaves it with exactly one start and one
-end. The receive side applies these rules in this order.
+end. A beat received in cycle t is normalised in cycle t+1 and, unless a
+rule below drops it, written to the skid FIFO in that cycle. It can be read
+from cycle t+2. The receive side applies these rules in this order.
 
 1. A valid beat in which no segment belongs to a packet is dropped and
    counted in ``RX_STRAY``.
 2. A start while a packet is open ends the open packet at its last segment,
    with the truncated mark, and counts it in ``RX_TRUNCATED``.
-3. When the skid FIFO is full, an arriving beat is dropped whole. A packet
-   that was open before that beat ends at its last written segment with the
-   truncated mark and is counted in ``RX_TRUNCATED``. A packet whose start is
-   in the dropped beat is dropped whole and counted in ``RX_DROPPED``. The
-   remaining segments of both, up to their ends, are dropped.
+3. When the skid FIFO is full, an arriving beat is dropped whole. The FIFO
+   is full when it holds ``SKID_DEPTH`` beats, and a read in that cycle
+   makes no room for the arriving beat. A packet that was open before that
+   beat ends at its last written segment with the truncated mark and is
+   counted in ``RX_TRUNCATED``. A packet whose start is in the dropped beat
+   is dropped whole and counted in ``RX_DROPPED``. The remaining segments
+   of both, up to their ends, are dropped.
 4. The newest FIFO entry of a packet that has no end yet is not read out
    until another beat has been written behind it. When ``HOLD_WAIT``
    consecutive cycles without a valid receive beat follow it, the packet
@@ -197,9 +201,10 @@ segment after a truncation end never continues the truncated packet.
 Head window
 -----------
 
-The skid FIFO is read at most once per unstalled cycle. A packet is
-admitted a fixed number of unstalled cycles after its start beat is read,
-the same for every segment. This cycle is the window close. It is the
+The skid FIFO is read only in unstalled cycles. In every unstalled cycle
+in which it holds a beat that rule 4 does not hold back, its oldest beat is
+read and removed. A packet is admitted in the first unstalled cycle after
+its start beat is read. This cycle is the window close. It is the
 reference point of the latency figure, and every packet has the same timing
 from it on. All packets of one start beat are admitted in the same cycle
 and are stamped with the same epoch.
