@@ -1889,15 +1889,14 @@ A commit whose write takes effect in cycle c governs every packet admitted
 in cycle c+4 or later, and no packet admitted earlier. All packets of one
 start beat are admitted in the same cycle and so always share an epoch.
 ``EPOCH`` shows the new active epoch, and the drain as busy, from cycle
-c+1. The drain ends in the first cycle, at c+4 or later, in which no packet
-admitted in the old epoch is still being parsed, which is at most L cycles
-(L2 with the second pass on) after the last such admission plus any
-stalled cycles. While the drain is
-busy, a commit and every table command but ``READ`` respond with
-``SLVERR``. A table command or commit whose cycle c is the cycle in which
-the drain ends is accepted. A packet is therefore parsed with the tables of
-one epoch only, and no entry that a packet in flight can use is ever
-changed.
+c+1. The drain ends in the first cycle, at c+4 or later, that follows the
+report cycle (see `Parity`_) of every packet admitted in the old epoch,
+which is at most L cycles (L2 with the second pass on) after the last such
+admission plus any stalled cycles. While the drain is busy, a commit and
+every table command but ``READ`` respond with ``SLVERR``. A table command
+or commit whose cycle c is the cycle in which the drain ends is accepted. A
+packet is therefore parsed with the tables of one epoch only, and no entry
+that a packet in flight can use is ever changed.
 
 Parity
 ------
