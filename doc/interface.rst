@@ -1740,8 +1740,13 @@ and ``wstrb`` are ignored, and every write is a full word.
      - RO
      - visits of node id n (n = 0 to 63)
 
-The three receive counters are 32 bits, wrap, and clear on reset. A read
-of an unmapped address returns zero with ``SLVERR``, and a write to an
+The three receive counters are 32 bits, wrap, and clear on reset, and
+``STATS_CTRL`` does not clear them. A read accepted in cycle r includes the
+events of every beat received in cycle r-3 or earlier and of no later beat.
+A truncation by rule 4 counts as an event of the last of its ``HOLD_WAIT``
+idle cycles.
+
+A read of an unmapped address returns zero with ``SLVERR``, and a write to an
 unmapped or read-only address is ignored with ``SLVERR``. This holds for
 every unmapped word inside 0x080 to 0x09f, 0x0c0 to 0x0ff and 0x400 to
 0x7ff as well. Reads
