@@ -2039,10 +2039,10 @@ in the 800GbE build. An admission
 is counted in its window close cycle and a start segment in the cycle it
 is accepted.
 
-A read returns counts that include every event at least 4 cycles older
-than the cycle in which the read is accepted. A write of 1 to bit 0 of
-``STATS_CTRL`` that takes effect in cycle c clears every event of cycle c
-and earlier, and every event from cycle c+1 on is counted.
+A read accepted in cycle r returns counts that include every event of
+cycle r-3 or earlier and no event of a later cycle. A write of 1 to bit 0
+of ``STATS_CTRL`` that takes effect in cycle c clears every event of cycle
+c and earlier, and every event from cycle c+1 on is counted.
 
 Digest
 ------
