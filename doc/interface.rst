@@ -1668,7 +1668,8 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
-     - 0 enables ``irq`` from ``PAR_STATUS`` bits 0 and 1
+     - 0 enables ``irq`` from ``PAR_STATUS`` bits 0 and 1. Bits 31:1 read
+       0 and are ignored.
    * - 0x088
      - ``PAR_COUNT``
      - RW
