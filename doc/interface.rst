@@ -1650,7 +1650,8 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x020
      - ``TBL_CMD``
      - WO
-     - 31:28 command, 27:24 table, 19:16 stage, 7:0 index
+     - 31:28 command, 27:24 table, 19:16 stage, 7:0 index, other bits are
+       ignored
    * - 0x024
      - ``TBL_TAG``
      - RO
