@@ -990,15 +990,15 @@ output buffer. A packet whose rest is being dropped after normalisation
 rule 3 or 4 counts as open until its end or the next start arrives. The
 block is also not empty in the cycle after any valid receive beat, even one
 that normalisation drops. A write while the block is not empty answers
-``SLVERR`` and changes nothing. An accepted write, even one that leaves the bit as it was,
-also clears the framing of the payload delay line, the lane output delays
-and the egress state of the open packet, as reset does.
+``SLVERR`` and changes nothing. An accepted write, even one that leaves
+the bit as it was, also clears the framing of the payload delay line, the
+lane output delays and the egress state of the open packet, as reset does.
 
 A new mode governs every packet whose start beat is received in the cycle
-of the accepted write or later. A beat received in that cycle is already
-in the skid FIFO when the mode changes, and leaves it under the new mode.
-The mode belongs to no epoch, is not in the digest and is not changed by a
-commit.
+of the accepted write or later. A beat received in that cycle is written
+to the skid FIFO after the mode has changed, and leaves it under the new
+mode. The mode belongs to no epoch, is not in the digest and is not changed
+by a commit.
 
 Latency with the second pass
 ----------------------------
