@@ -169,17 +169,21 @@ Normalisation
 -------------
 
 Every packet that enters the block leaves it with exactly one start and one
-end. The receive side applies these rules in this order.
+end. A beat received in cycle t is normalised in cycle t+1 and, unless a
+rule below drops it, written to the skid FIFO in that cycle. It can be read
+from cycle t+2. The receive side applies these rules in this order.
 
 1. A valid beat in which no segment belongs to a packet is dropped and
    counted in ``RX_STRAY``.
 2. A start while a packet is open ends the open packet at its last segment,
    with the truncated mark, and counts it in ``RX_TRUNCATED``.
-3. When the skid FIFO is full, an arriving beat is dropped whole. A packet
-   that was open before that beat ends at its last written segment with the
-   truncated mark and is counted in ``RX_TRUNCATED``. A packet whose start is
-   in the dropped beat is dropped whole and counted in ``RX_DROPPED``. The
-   remaining segments of both, up to their ends, are dropped.
+3. When the skid FIFO is full, an arriving beat is dropped whole. The FIFO
+   is full when it holds ``SKID_DEPTH`` beats, and a read in that cycle
+   makes no room for the arriving beat. A packet that was open before that
+   beat ends at its last written segment with the truncated mark and is
+   counted in ``RX_TRUNCATED``. A packet whose start is in the dropped beat
+   is dropped whole and counted in ``RX_DROPPED``. The remaining segments
+   of both, up to their ends, are dropped.
 4. The newest FIFO entry of a packet that has no end yet is not read out
    until another beat has been written behind it. When ``HOLD_WAIT``
    consecutive cycles without a valid receive beat follow it, the packet
@@ -197,9 +201,10 @@ segment after a truncation end never continues the truncated packet.
 Head window
 -----------
 
-The skid FIFO is read at most once per unstalled cycle. A packet is
-admitted a fixed number of unstalled cycles after its start beat is read,
-the same for every segment. This cycle is the window close. It is the
+The skid FIFO is read only in unstalled cycles. In every unstalled cycle
+in which it holds a beat that rule 4 does not hold back, its oldest beat is
+read and removed. A packet is admitted in the first unstalled cycle after
+its start beat is read. This cycle is the window close. It is the
 reference point of the latency figure, and every packet has the same timing
 from it on. All packets of one start beat are admitted in the same cycle
 and are stamped with the same epoch.
@@ -635,10 +640,11 @@ sources are:
      - 7
      - nothing
 
-The last four sources are 16-bit immediates. They are written in the
-little-endian host order of the kernel, byte 0 first, and bytes past the
-second are zero. A 2-byte ``OFFSET`` rule at ``md_off`` 0 is the
-``ip_offset`` of the reference's five-tuple parser.
+``OFFSET``, ``LENGTH``, ``NODE``, ``COUNTER`` and ``CONST`` are 16-bit
+immediates. They are written in the little-endian host order of the
+kernel, byte 0 first, and bytes past the second are zero. A 2-byte
+``OFFSET`` rule at ``md_off`` 0 is the ``ip_offset`` of the reference's
+five-tuple parser.
 
 TLV regions
 -----------
@@ -1007,16 +1013,18 @@ the skid FIFO is empty, no packet is open at the receive side (a start
 received without its end), and no packet or beat is anywhere behind the
 FIFO: in capture, a lane, the second pass, the payload delay line or the
 output buffer. A packet whose rest is being dropped after normalisation
-rule 3 or 4 counts as open until its end or the next start arrives. A write while the block is not empty answers ``SLVERR`` and
-changes nothing. An accepted write, even one that leaves the bit as it was,
-also clears the framing of the payload delay line, the lane output delays
-and the egress state of the open packet, as reset does.
+rule 3 or 4 counts as open until its end or the next start arrives. The
+block is also not empty in the cycle after any valid receive beat, even one
+that normalisation drops. A write while the block is not empty answers
+``SLVERR`` and changes nothing. An accepted write, even one that leaves
+the bit as it was, also clears the framing of the payload delay line, the
+lane output delays and the egress state of the open packet, as reset does.
 
 A new mode governs every packet whose start beat is received in the cycle
-of the accepted write or later. A beat received in that cycle is already
-in the skid FIFO when the mode changes, and leaves it under the new mode.
-The mode belongs to no epoch, is not in the digest and is not changed by a
-commit.
+of the accepted write or later. A beat received in that cycle is written
+to the skid FIFO after the mode has changed, and leaves it under the new
+mode. The mode belongs to no epoch, is not in the digest and is not changed
+by a commit.
 
 Latency with the second pass
 ----------------------------
@@ -1668,7 +1676,8 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x020
      - ``TBL_CMD``
      - WO
-     - 31:28 command, 27:24 table, 19:16 stage, 7:0 index
+     - 31:28 command, 27:24 table, 19:16 stage, 7:0 index, other bits are
+       ignored
    * - 0x024
      - ``TBL_TAG``
      - RO
@@ -1686,7 +1695,8 @@ and ``wstrb`` are ignored, and every write is a full word.
    * - 0x084
      - ``IRQ_ENABLE``
      - RW
-     - 0 enables ``irq`` from ``PAR_STATUS`` bits 0 and 1
+     - 0 enables ``irq`` from ``PAR_STATUS`` bits 0 and 1. Bits 31:1 read
+       0 and are ignored.
    * - 0x088
      - ``PAR_COUNT``
      - RW
@@ -1758,8 +1768,13 @@ and ``wstrb`` are ignored, and every write is a full word.
      - RO
      - visits of node id n (n = 0 to 63)
 
-The three receive counters are 32 bits, wrap, and clear on reset. A read
-of an unmapped address returns zero with ``SLVERR``, and a write to an
+The three receive counters are 32 bits, wrap, and clear on reset, and
+``STATS_CTRL`` does not clear them. A read accepted in cycle r includes the
+events of every beat received in cycle r-3 or earlier and of no later beat.
+A truncation by rule 4 counts as an event of the last of its ``HOLD_WAIT``
+idle cycles.
+
+A read of an unmapped address returns zero with ``SLVERR``, and a write to an
 unmapped or read-only address is ignored with ``SLVERR``. This holds for
 every unmapped word inside 0x080 to 0x09f, 0x0c0 to 0x0ff and 0x400 to
 0x7ff as well. Reads
@@ -1907,15 +1922,14 @@ A commit whose write takes effect in cycle c governs every packet admitted
 in cycle c+4 or later, and no packet admitted earlier. All packets of one
 start beat are admitted in the same cycle and so always share an epoch.
 ``EPOCH`` shows the new active epoch, and the drain as busy, from cycle
-c+1. The drain ends in the first cycle, at c+4 or later, in which no packet
-admitted in the old epoch is still being parsed, which is at most L cycles
-(L2 with the second pass on) after the last such admission plus any
-stalled cycles. While the drain is
-busy, a commit and every table command but ``READ`` respond with
-``SLVERR``. A table command or commit whose cycle c is the cycle in which
-the drain ends is accepted. A packet is therefore parsed with the tables of
-one epoch only, and no entry that a packet in flight can use is ever
-changed.
+c+1. The drain ends in the first cycle, at c+4 or later, that follows the
+report cycle (see `Parity`_) of every packet admitted in the old epoch,
+which is at most L cycles (L2 with the second pass on) after the last such
+admission plus any stalled cycles. While the drain is busy, a commit and
+every table command but ``READ`` respond with ``SLVERR``. A table command
+or commit whose cycle c is the cycle in which the drain ends is accepted. A
+packet is therefore parsed with the tables of one epoch only, and no entry
+that a packet in flight can use is ever changed.
 
 Parity
 ------
@@ -2053,10 +2067,10 @@ in the 800GbE build. An admission
 is counted in its window close cycle and a start segment in the cycle it
 is accepted.
 
-A read returns counts that include every event at least 4 cycles older
-than the cycle in which the read is accepted. A write of 1 to bit 0 of
-``STATS_CTRL`` that takes effect in cycle c clears every event of cycle c
-and earlier, and every event from cycle c+1 on is counted.
+A read accepted in cycle r returns counts that include every event of
+cycle r-3 or earlier and no event of a later cycle. A write of 1 to bit 0
+of ``STATS_CTRL`` that takes effect in cycle c clears every event of cycle
+c and earlier, and every event from cycle c+1 on is counted.
 
 Digest
 ------
